@@ -1,0 +1,331 @@
+Kelvin-RTR microarchitecture
+============================
+
+Kelvin-RTR is an 8 x 8 array of tiles on one 450 MHz clock. Tile ``(r, c)``
+holds port ``p = 8r + c``, both its input half and its output half. A packet
+from input ``i`` (row ``ri``, column ``ci``) to output ``o`` (row ``ro``,
+column ``co``) takes this path:
+
+#. the input buffer of ``i``,
+#. the row bus of row ``ri``, which reaches every tile of the row,
+#. row buffer ``ci`` in tile ``(ri, co)``,
+#. the subswitch of tile ``(ri, co)``, to its column output ``ro``,
+#. the column channel down column ``co``,
+#. column buffer ``ri`` in tile ``(ro, co)``,
+#. the output allocator and output port ``o``.
+
+The row buffers give every input its own landing space in every tile of its
+row, and the column buffers give every row its own landing space at every
+output, so the crossbar behaves like a buffered crossbar. A packet waiting
+for a busy output never blocks an input's traffic to other columns beyond
+the 16 flits of one row buffer.
+
+Every size is a parameter of ``klv_pkg``. Defining ``KLV_SMALL`` builds the
+same RTL with 2 x 2 tiles, two VCs, four-flit buffers and 128-bit flits, for
+formal proofs and layout.
+
+Units and files
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``klv_router``
+     - top: 64 tiles, row buses, column channels, reset synchronizer,
+       register block, ``ready``
+   * - ``klv_tile``
+     - one tile: input port, switch slice, output slice
+   * - ``klv_input_port``
+     - wrapper of the input front, route unit, input buffer and row-bus
+       arbiter
+   * - ``klv_input_front``
+     - link register, framing and length checks, credit grants, input
+       timeout, counters, route result joined to the head
+   * - ``klv_route_unit``
+     - double-banked group and in-group tables, routing function, level rule
+   * - ``klv_input_buffer``
+     - 256-flit 1R1W buffer with 32 linked lists and a free list
+   * - ``klv_rowbus_arbiter``
+     - choice of the next flit for the row bus, row-buffer credits and
+       blocked bits, error tails
+   * - ``klv_tile_switch``
+     - row buffers, subswitch allocator and crossbar of one tile
+   * - ``klv_tile_output``
+     - column buffers, output allocator and output port of one tile
+   * - ``klv_regs``
+     - APB4 completer, configuration, table writes, counters, interrupt
+   * - primitives
+     - ``klv_rr_arbiter``, ``klv_prio_arbiter``, ``klv_wrr_arbiter``,
+       ``klv_wait_counter``, ``klv_fifo``, ``klv_ram_1r1w``,
+       ``klv_ram_1rw``, ``klv_reset_sync``, ``klv_lfsr``, ``klv_popcount``
+
+Tiles take their position as input signals, not parameters, so that all 64
+instances share one elaborated module.
+
+Unit interfaces
+---------------
+
+The types come from ``klv_pkg``. ``R`` and ``C`` are ``TILE_ROWS`` and
+``TILE_COLS``, ``V`` is ``NUM_VCS``. Every output listed as registered comes
+straight from a flop.
+
+Internal flit
+~~~~~~~~~~~~~
+
+From the input buffer to the output port a flit travels as ``int_flit_t``:
+``head``, ``tail``, ``poison``, ``vc`` (arrival VC), ``out_vc``,
+``out_port``, ``sclass`` and ``data``. Every flit of a packet carries the
+``out_port``, ``out_vc`` and ``sclass`` of its head. The tile column of a
+port is ``port % C`` and its row ``port / C``.
+
+Input front to route unit
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``klv_route_unit`` ports: ``clk``, ``rst_n``, ``cfg_global``
+(``cfg_global_t``), ``port_id`` (``port_t``), ``table_write``
+(``table_write_t``), and the lookup:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - meaning
+   * - ``front_route_valid_s2``
+     - in
+     - a head asks for a route in stage 2
+   * - ``front_route_header_s2``
+     - in
+     - its header (``header_t``)
+   * - ``front_route_vc_s2``
+     - in
+     - its arrival VC
+   * - ``route_front_valid_s4``
+     - out, registered
+     - result, two cycles after the request
+   * - ``route_front_port_s4``
+     - out, registered
+     - output port
+   * - ``route_front_vc_s4``
+     - out, registered
+     - output VC
+   * - ``route_front_drop_s4``
+     - out, registered
+     - drop the packet whole
+   * - ``route_front_reason_s4``
+     - out, registered
+     - ``REASON_UNROUTABLE`` or ``REASON_ROUTE_ERROR``
+
+One lookup per cycle, fixed latency two. The group table bank is
+``cfg_global.active_bank`` in the request cycle. Table writes go to the other
+bank in the cycle that ``table_write.valid`` is high.
+
+Input front to input buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir (from front)
+     - meaning
+   * - ``front_buffer_valid``
+     - out, registered
+     - write one flit, at most one per cycle
+   * - ``front_buffer_flit``
+     - out, registered
+     - ``int_flit_t``, routed; a head's body flits repeat its route and
+       class
+   * - ``front_buffer_trunc_valid``
+     - out, registered
+     - end the packet open on ``front_buffer_trunc_vc`` with an error tail
+   * - ``front_buffer_trunc_vc``
+     - out, registered
+     - VC to truncate
+   * - ``buffer_front_release``
+     - in, ``[V-1:0]``
+     - one slot of that VC left the buffer this cycle
+
+A truncation applies before a write in the same cycle, so a new head on the
+same VC follows the error tail. The front sends a truncation only for a
+packet whose head it wrote. The buffer ends the packet by marking the last
+flit written for that VC with ``tail`` and ``poison`` if it has not been
+read yet, and otherwise by sending a synthesized error tail with zero data
+that takes no buffer slot. The front counts ``held(v)`` up on each write and
+down on each release.
+
+Input port to the row
+~~~~~~~~~~~~~~~~~~~~~
+
+``klv_input_port`` ports: ``clk``, ``rst_n``, ``port_id``, ``link_up``,
+``rx_valid``, ``rx_head``, ``rx_tail``, ``rx_poison``, ``rx_vc``,
+``rx_data``, ``rx_credit[V-1:0]``, ``cfg_global``, ``cfg_port``
+(``cfg_port_t``), ``table_write``, ``counter_select[CNT_SEL_W-1:0]``,
+``counter_value[COUNTER_W-1:0]`` (registered, the selected input counter one
+cycle after the select), ``reason_event[NUM_REASONS-1:0]`` (one pulse per
+counted event), and:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - meaning
+   * - ``input_rowbus_valid``
+     - out, registered
+     - a flit on this input's row bus
+   * - ``input_rowbus_flit``
+     - out, registered
+     - ``int_flit_t``; tile ``(r, c)`` takes it when ``out_port % C == c``
+   * - ``rowbuf_input_credit``
+     - in, ``[C-1:0][V-1:0]``
+     - from tile column ``t`` of the row: one flit of VC ``v`` left this
+       input's row buffer there
+   * - ``rowbuf_input_blocked``
+     - in, ``[C-1:0][V-1:0]``
+     - from tile column ``t``: the front packet of VC ``v`` in this input's
+       row buffer waits for a column VC
+
+The row-bus arbiter keeps, per tile column and VC, the row buffer occupancy
+``occ``. It may send a flit of VC ``v`` to tile ``t`` when ``occ[t][v]`` is 0
+(the reserved slot) or when the shared slots in use,
+``sum over u of max(occ[t][u] - 1, 0)``, are below ``RBUF_DEPTH - V`` and
+``rowbuf_input_blocked[t][v]`` is low. It sends the flits of one packet on a
+VC without interleaving another packet of that VC, across all tiles of the
+row.
+
+Switch slice
+~~~~~~~~~~~~
+
+``klv_tile_switch`` ports: ``clk``, ``rst_n``, ``tile_row``, ``tile_col``,
+and:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - meaning
+   * - ``rowbus_valid``
+     - in, ``[C-1:0]``
+     - row bus of input ``(tile_row, j)``, unregistered wire from the input
+   * - ``rowbus_flit``
+     - in, ``[C-1:0]``
+     - ``int_flit_t``
+   * - ``rowbuf_credit``
+     - out, registered, ``[C-1:0][V-1:0]``
+     - credit to input ``j`` per arrival VC
+   * - ``rowbuf_blocked``
+     - out, registered, ``[C-1:0][V-1:0]``
+     - blocked bit to input ``j`` per arrival VC
+   * - ``colch_valid``
+     - out, registered, ``[R-1:0]``
+     - column channel to column buffer ``tile_row`` of output
+       ``(ro, tile_col)``
+   * - ``colch_flit``
+     - out, registered, ``[R-1:0]``
+     - ``int_flit_t``; from here on ``out_vc`` is the VC
+   * - ``colch_reqcount``
+     - out, registered, ``[R-1:0][V-1:0][REQCOUNT_W-1:0]``
+     - row inputs waiting for or owning column VC ``(ro, w)``
+   * - ``colbuf_credit``
+     - in, ``[R-1:0][V-1:0]``
+     - from column buffer ``tile_row`` of output ``(ro, tile_col)``: one
+       flit of VC ``w`` left it
+   * - ``colbuf_blocked``
+     - in, ``[R-1:0][V-1:0]``
+     - from the same buffer: its front packet of VC ``w`` waits for the link
+       VC
+
+The switch registers the row buses on entry and keeps only the flits for its
+own column. A column VC ``(ro, w)`` has one owner (row input, arrival VC)
+from head to tail, and the sharing rule toward the column buffer is the row
+buffer rule with ``CBUF_DEPTH``.
+
+Output slice
+~~~~~~~~~~~~
+
+``klv_tile_output`` ports: ``clk``, ``rst_n``, ``link_up``, ``cfg_global``,
+``cfg_port``, ``counter_select``, ``counter_value`` (registered),
+``colch_valid``, ``colch_flit``, ``colch_reqcount`` (inputs, ``[R-1:0]``,
+from subswitch output ``tile_row`` of tile ``(k, tile_col)`` for ``k`` = 0
+to ``R - 1``, unregistered), ``colbuf_credit`` and ``colbuf_blocked``
+(outputs, registered, ``[R-1:0][V-1:0]``, to those subswitches), ``tx_valid``,
+``tx_head``, ``tx_tail``, ``tx_poison``, ``tx_vc``, ``tx_data`` (registered)
+and ``tx_credit[V-1:0]``.
+
+The slice registers the column channels on entry. A link VC has one owner
+(column buffer) from head to tail.
+
+Register block
+~~~~~~~~~~~~~~
+
+``klv_regs`` ports: ``clk``, ``rst_n`` (synchronized), the APB4 signals as
+at the top, ``irq``, ``cfg_global`` (``cfg_global_t``), ``cfg_port``
+(``cfg_port_t [NUM_PORTS-1:0]``), ``table_write`` (``table_write_t``),
+``counter_select`` (``[CNT_SEL_W-1:0]``, broadcast),
+``in_counter_value`` and ``out_counter_value``
+(``[NUM_PORTS-1:0][COUNTER_W-1:0]``, inputs), and ``reason_event``
+(``[NUM_PORTS-1:0][NUM_REASONS-1:0]``, input).
+
+A counter read drives ``counter_select``, waits for the registered
+``counter_value`` of every tile and then selects the port.
+
+Zero-load latency budget
+------------------------
+
+A head that is sampled from the ``rx`` pins by clock edge 1 leaves on the
+``tx`` pins after edge 14. Each row ends in a register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - edge
+     - unit
+     - stage
+   * - 1
+     - input front
+     - link input register
+   * - 2
+     - input front, route unit
+     - framing check, header decode, table read
+   * - 3
+     - input front, route unit
+     - candidate selection, live mask, level
+   * - 4
+     - input front
+     - route joined to the head, drop decision, write to the buffer
+   * - 5
+     - row-bus arbiter
+     - zero-load bypass, arbitration, credit check, row bus register
+   * - 6
+     - switch slice
+     - row bus register at the tile
+   * - 7
+     - switch slice
+     - row buffer bypass, column VC allocation
+   * - 8
+     - switch slice
+     - switch allocation
+   * - 9
+     - switch slice
+     - crossbar, column channel register
+   * - 10
+     - output slice
+     - column channel register at the output
+   * - 11
+     - output slice
+     - column buffer bypass, output allocation, first stage
+   * - 12
+     - output slice
+     - output allocation, second stage
+   * - 13
+     - output slice
+     - credit decrement, error tail
+   * - 14
+     - output slice
+     - link output register
+
+Two edges are spare against the limit of 16.

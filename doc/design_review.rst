@@ -1,0 +1,160 @@
+Design review
+=============
+
+The plan was reviewed before design began by engineers who had no part in
+it. They worked concrete cases through it and reported each fault with the
+case that shows it. A second review of the plan against the requirements
+added five more cases (SR rows). The table gives each case, its severity,
+the fix now in the architecture and the test or run that covers it. A test
+named here is in ``dv/tests`` and runs in ``make test`` unless the row says
+otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - DR-1
+     - Service class is not part of the VC. In a 63-to-1 hotspot where every
+       input offers the four classes equally, each class leaves at its
+       offered 25% instead of 53, 27, 13 and 7%.
+     - high
+     - One linked list per VC and service class at the input (32 per port),
+       and class deficit counters at the row bus, the subswitch column-VC
+       allocation and the output.
+     - None yet. The 32 input lists are built; the class weights are not.
+   * - DR-2
+     - A packet that owns a column VC streams through one reserved row-buffer
+       slot while a waiting packet of another VC of the same input fills the
+       shared slots.
+     - high
+     - The subswitch returns a blocked bit per arrival VC with its credits,
+       and a blocked VC takes no further shared slot. The output does the
+       same for the column buffers.
+     - ``dr2_owner_streams``
+   * - DR-3
+     - Intra-group packets meet the UGAL condition at their destination
+       router and leave non-minimally under a terminal hotspot.
+     - high
+     - Adaptive decisions only for packets whose destination group is not
+       this router's group.
+     - None yet. Adaptive routing is not built.
+   * - DR-4
+     - Round robin across rows and across VC owners gives inputs unequal
+       shares of a hotspot output (up to 7:1).
+     - medium
+     - Requester counts per column output and VC, token-weighted switch
+       allocation, counts sent with the column channel, flit deficit
+       counters at the output.
+     - None yet. The counts are carried on the column channel; the weighting
+       is not built.
+   * - DR-5
+     - Flits sent minus credits returned is never positive under grant
+       initialisation, so the congestion estimate reads zero.
+     - medium
+     - Programmed downstream allotment per output and VC; credits in use are
+       the allotment minus the counter.
+     - None yet. The register exists; the estimator is not built.
+   * - DR-6
+     - An ordered flow hashed over the live links moves when an unrelated
+       parallel link dies or revives, or at a bank swap.
+     - high
+     - Hash over the programmed count, a dead pick takes the next live link,
+       and software quiesces ordered traffic before a swap or re-enable.
+     - ``dr6_flows_stay``
+   * - DR-7
+     - A port reset zeroes the output's credits while the partner still
+       counts its grants, so the VC never gets a credit again.
+     - high
+     - A ready output per port; both ends restart from zero credits when it
+       rises.
+     - ``partner_ready`` covers the restart from zero. Port reset is not
+       built.
+   * - DR-8
+     - Credits, flits and APB accesses in the first cycles after the reset
+       release are lost.
+     - high
+     - Ready comes from the synchronized reset, and PREADY stays low while
+       the register block is in reset.
+     - ``global_reset``
+   * - DR-9
+     - Raising a reservation while one VC fills the buffer grants credits
+       for slots that do not exist.
+     - high
+     - A grant also needs the total committed below the buffer size.
+     - ``dr9_reservation_full``
+   * - DR-10
+     - A partner that dies mid-packet leaves an output VC owned for good, and
+       every input waiting for it hangs.
+     - high
+     - Per-VC input timeout ends the open packet with an error tail. A dead
+       link also ends its input's open packets.
+     - ``dr10_partner_stops`` covers the timeout. The dead-link part is not
+       built.
+   * - DR-11
+     - Output allocation learns of a tail too late, so idle cycles follow
+       every packet on one link VC and throughput falls to 0.80.
+     - high
+     - Ownership and credit qualify requests inside each allocator, and the
+       next owner is chosen while the current packet streams.
+     - ``dr11_back_to_back``, ``uniform_random``
+   * - DR-12
+     - A head waiting for a slowly draining VC owner never escalates, so
+       waits reach 441 cycles.
+     - high
+     - The wait counts from the front of the queue whatever it waits for,
+       escalation lifts the owner too, and the minimum threshold is derived
+       from the longest fair-share wait.
+     - None yet. Aging is not built.
+   * - DR-13
+     - The latency budget had two adds in one stage and shared the row-bus
+       wire with the SRAM read-out.
+     - medium
+     - Precomputed multiples of the congestion estimate, the head held in a
+       register beside its buffer write, one spare cycle kept.
+     - ``latency``, ``dr13_latency``. Synthesis timing has not been run.
+   * - SR-1
+     - ``ready`` is only an output, so a router cannot see a neighbouring
+       router reset, and the link hangs with stale credits at both ends.
+     - high
+     - A ``partner_ready`` input per port. While either ready is low the
+       port sends nothing, ignores its inputs, ends open packets and holds
+       its link state at zero.
+     - ``partner_ready``
+   * - SR-2
+     - With allotments that sum above the buffer, idle VCs keep the shared
+       credits and a busy VC on a long link falls to its reservation.
+     - high
+     - The allotments of one port must sum to at most the buffer size, and
+       the register block refuses a write that breaks this, so every VC
+       reaches its full allotment.
+     - ``allotment_sum``
+   * - SR-3
+     - After a short port reset, credits and flits still in flight from
+       before the reset reach the restarted link.
+     - high
+     - When port reset is built, ready stays low for a programmed minimum
+       time of at least the link round trip plus the partner's response.
+     - None yet. Port reset is not built; the rule is in the interface
+       specification.
+   * - SR-4
+     - After a link death, ordered packets sent on the next live link can
+       overtake older packets of the flow still held beyond the dead link.
+     - medium
+     - When dead-link handling is built, ordered packets that hash to a dead
+       link are dropped with reason "ordered dead" until software has
+       quiesced the flow and restored its path.
+     - None yet. Dead-link handling is not built.
+   * - SR-5
+     - Credits are per VC, so when one partner sends several classes on one
+       VC, low-class packets fill the allotment and the classes leave at
+       the partner's mix.
+     - medium
+     - Every sender queues by class and applies the class weights when it
+       picks the next packet for a VC. The link partner rule is in the
+       interface specification.
+     - None yet. The hotspot test comes with the class weights.

@@ -1,0 +1,239 @@
+// Kelvin-RTR shared parameters, types and encodings
+package klv_pkg;
+
+  // Build sizes
+`ifdef KLV_SMALL
+  localparam int TILE_ROWS = 2;
+  localparam int TILE_COLS = 2;
+  localparam int NUM_VCS = 2;
+  localparam int FLIT_W = 128;
+  localparam int IBUF_DEPTH = 4;
+  localparam int RBUF_DEPTH = 4;
+  localparam int CBUF_DEPTH = 4;
+  localparam int GROUP_TABLE_DEPTH = 16;
+  localparam int INGROUP_TABLE_DEPTH = 4;
+`else
+  localparam int TILE_ROWS = 8;
+  localparam int TILE_COLS = 8;
+  localparam int NUM_VCS = 8;
+  localparam int FLIT_W = 512;
+  localparam int IBUF_DEPTH = 256;
+  localparam int RBUF_DEPTH = 16;
+  localparam int CBUF_DEPTH = 16;
+  localparam int GROUP_TABLE_DEPTH = 1024;
+  localparam int INGROUP_TABLE_DEPTH = 64;
+`endif
+
+  // Derived sizes
+  localparam int NUM_PORTS = TILE_ROWS * TILE_COLS;
+  localparam int PORT_W = $clog2(NUM_PORTS);
+  localparam int ROW_W = (TILE_ROWS > 1) ? $clog2(TILE_ROWS) : 1;
+  localparam int COL_W = (TILE_COLS > 1) ? $clog2(TILE_COLS) : 1;
+  localparam int VC_W = $clog2(NUM_VCS);
+  localparam int NUM_MCLASSES = 2;
+  localparam int NUM_LEVELS = NUM_VCS / NUM_MCLASSES;
+  localparam int LEVEL_W = 2;
+  localparam int NUM_SCLASSES = 4;
+  localparam int SCLASS_W = 2;
+  localparam int NUM_QUEUES = NUM_VCS * NUM_SCLASSES;
+  localparam int QUEUE_W = $clog2(NUM_QUEUES);
+  localparam int IBUF_ADDR_W = $clog2(IBUF_DEPTH);
+  localparam int RBUF_ADDR_W = $clog2(RBUF_DEPTH);
+  localparam int CBUF_ADDR_W = $clog2(CBUF_DEPTH);
+  localparam int IBUF_CNT_W = $clog2(IBUF_DEPTH + 1);
+  localparam int RBUF_CNT_W = $clog2(RBUF_DEPTH + 1);
+  localparam int CBUF_CNT_W = $clog2(CBUF_DEPTH + 1);
+  localparam int GT_INDEX_W = $clog2(GROUP_TABLE_DEPTH);
+  localparam int IG_INDEX_W = $clog2(INGROUP_TABLE_DEPTH);
+  localparam int REQCOUNT_W = $clog2(TILE_COLS + 1);
+
+  // Packet and header
+  localparam int HEADER_W = 128;
+  localparam int MAX_PKT_LEN = 33;
+  localparam int LEN_W = 6;
+  localparam int ADDR_W = 20;
+  localparam int GROUP_FIELD_W = 10;
+  localparam int TABLE_ENTRY_W = 16;
+  localparam int INGROUP_ENTRY_W = 7;
+
+  // Register widths that do not change with the build
+  localparam int ALLOT_W = 9;
+  localparam int TIMEOUT_W = 16;
+  localparam int COUNTER_W = 32;
+  localparam int APB_ADDR_W = 16;
+  localparam int APB_DATA_W = 32;
+  localparam int VC_STRIDE = 8;
+
+  typedef logic [VC_W-1:0] vc_t;
+  typedef logic [PORT_W-1:0] port_t;
+  typedef logic [SCLASS_W-1:0] sclass_t;
+  typedef logic [LEVEL_W-1:0] level_t;
+  typedef logic [ALLOT_W-1:0] allot_t;
+
+  // Header in the low 128 bits of a head flit
+  typedef struct packed {
+    logic [63:0] reserved_high;
+    logic [2:0] reserved_low;
+    logic [GROUP_FIELD_W-1:0] inter_group;
+    logic nonminimal;
+    logic ordered;
+    sclass_t sclass;
+    logic mclass;
+    logic [LEN_W-1:0] length;
+    logic [ADDR_W-1:0] src;
+    logic [ADDR_W-1:0] dst;
+  } header_t;
+
+  // Flit inside the router, from the input buffer to the output port
+  typedef struct packed {
+    logic head;
+    logic tail;
+    logic poison;
+    vc_t vc;
+    vc_t out_vc;
+    port_t out_port;
+    sclass_t sclass;
+    logic [FLIT_W-1:0] data;
+  } int_flit_t;
+
+  // Port roles
+  typedef enum logic [1:0] {
+    ROLE_DISABLED = 2'd0,
+    ROLE_TERMINAL = 2'd1,
+    ROLE_LOCAL = 2'd2,
+    ROLE_GLOBAL = 2'd3
+  } port_role_e;
+
+  // Drop and poison reasons, also the index of the input counter
+  localparam int NUM_REASONS = 16;
+  localparam int REASON_W = 4;
+  typedef enum logic [REASON_W-1:0] {
+    REASON_NO_CREDIT = 4'd0,
+    REASON_ORPHAN_FLIT = 4'd1,
+    REASON_HEAD_IN_PACKET = 4'd2,
+    REASON_BAD_LENGTH = 4'd3,
+    REASON_BAD_VC = 4'd4,
+    REASON_CLASS_MISMATCH = 4'd5,
+    REASON_SHORT_PACKET = 4'd6,
+    REASON_LONG_PACKET = 4'd7,
+    REASON_UNROUTABLE = 4'd8,
+    REASON_ROUTE_ERROR = 4'd9,
+    REASON_POISON_IN = 4'd10,
+    REASON_INPUT_TIMEOUT = 4'd11,
+    REASON_LINK_DOWN = 4'd12,
+    REASON_DRAIN_DISCARD = 4'd13,
+    REASON_ORDERED_DEAD = 4'd14,
+    REASON_RESERVED = 4'd15
+  } reason_e;
+
+  // Counter selects beyond the reasons
+  localparam int CNT_SEL_W = 5;
+  localparam int CNT_IN_FLITS = 16;
+  localparam int CNT_IN_PACKETS = 17;
+  localparam int CNT_OUT_FLITS = 0;
+  localparam int CNT_OUT_PACKETS = 1;
+
+  // Configuration seen by every tile
+  typedef struct packed {
+    logic [GROUP_FIELD_W-1:0] group_id;
+    logic [5:0] router_id;
+    logic [2:0] terminal_width;
+    logic [2:0] router_width;
+    logic [3:0] group_width;
+    logic adaptive_enable;
+    logic active_bank;
+    logic [TIMEOUT_W-1:0] input_timeout;
+    logic [NUM_PORTS-1:0][1:0] port_role;
+    logic [NUM_PORTS-1:0] port_valid;
+  } cfg_global_t;
+
+  // Configuration of one port
+  typedef struct packed {
+    logic [NUM_VCS-1:0][ALLOT_W-1:0] allotment;
+    logic [NUM_VCS-1:0][ALLOT_W-1:0] reservation;
+    logic [NUM_VCS-1:0][ALLOT_W-1:0] ds_allotment;
+  } cfg_port_t;
+
+  // Table write broadcast to the inactive bank of every input
+  typedef struct packed {
+    logic valid;
+    logic ingroup;
+    logic [GT_INDEX_W-1:0] index;
+    logic [TABLE_ENTRY_W-1:0] data;
+  } table_write_t;
+
+  // Group table entry
+  typedef struct packed {
+    logic valid;
+    logic [2:0] reserved;
+    logic [5:0] count;
+    logic [5:0] base;
+  } group_entry_t;
+
+  // In-group table entry
+  typedef struct packed {
+    logic valid;
+    logic [5:0] port;
+  } ingroup_entry_t;
+
+  // VC number is {message class, level}, levels clamp to what the build has
+  function automatic level_t level_clamp(input level_t level);
+    if (int'(level) > NUM_LEVELS - 1) begin
+      return level_t'(NUM_LEVELS - 1);
+    end
+    return level;
+  endfunction
+
+  function automatic vc_t vc_encode(input logic mclass, input level_t level);
+    return vc_t'(int'(mclass) * NUM_LEVELS + int'(level_clamp(level)));
+  endfunction
+
+  function automatic level_t vc_level(input vc_t vc);
+    return level_t'(int'(vc) % NUM_LEVELS);
+  endfunction
+
+  function automatic logic vc_mclass(input vc_t vc);
+    return (int'(vc) >= NUM_LEVELS);
+  endfunction
+
+  function automatic header_t flit_header(input logic [FLIT_W-1:0] data);
+    return header_t'(data[HEADER_W-1:0]);
+  endfunction
+
+  // Flow hash, the XOR of the five bytes of {src, dst}
+  function automatic logic [7:0] flow_hash(input logic [ADDR_W-1:0] src,
+                                           input logic [ADDR_W-1:0] dst);
+    logic [39:0] key;
+    key = {src, dst};
+    return key[7:0] ^ key[15:8] ^ key[23:16] ^ key[31:24] ^ key[39:32];
+  endfunction
+
+  // Register map
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 16'h0000;
+  localparam logic [APB_ADDR_W-1:0] REG_PARAMS = 16'h0004;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 16'h0008;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 16'h000C;
+  localparam logic [APB_ADDR_W-1:0] REG_ROUTER_ID = 16'h0010;
+  localparam logic [APB_ADDR_W-1:0] REG_FIELD_WIDTHS = 16'h0014;
+  localparam logic [APB_ADDR_W-1:0] REG_INPUT_TIMEOUT = 16'h0018;
+  localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS = 16'h0020;
+  localparam logic [APB_ADDR_W-1:0] REG_INT_ENABLE = 16'h0024;
+  localparam logic [APB_ADDR_W-1:0] REG_PORT_VALID_LO = 16'h0030;
+  localparam logic [APB_ADDR_W-1:0] REG_PORT_VALID_HI = 16'h0034;
+  localparam logic [APB_ADDR_W-1:0] REG_PORT_ROLE_BASE = 16'h0040;
+  localparam logic [APB_ADDR_W-1:0] REG_ALLOTMENT_BASE = 16'h1000;
+  localparam logic [APB_ADDR_W-1:0] REG_RESERVATION_BASE = 16'h1800;
+  localparam logic [APB_ADDR_W-1:0] REG_DS_ALLOTMENT_BASE = 16'h2000;
+  localparam logic [APB_ADDR_W-1:0] REG_GROUP_TABLE_BASE = 16'h4000;
+  localparam logic [APB_ADDR_W-1:0] REG_INGROUP_TABLE_BASE = 16'h6000;
+  localparam logic [APB_ADDR_W-1:0] REG_IN_COUNTER_BASE = 16'h8000;
+  localparam logic [APB_ADDR_W-1:0] REG_OUT_COUNTER_BASE = 16'hA000;
+  localparam logic [31:0] KLV_ID_VALUE = 32'h4B4C_5652;
+
+  // Reset values
+  localparam int ALLOTMENT_RESET = IBUF_DEPTH / NUM_VCS;
+  localparam int RESERVATION_RESET = 2;
+  localparam int DS_ALLOTMENT_RESET = IBUF_DEPTH / NUM_VCS;
+  localparam int INPUT_TIMEOUT_RESET = 4096;
+
+endpackage
