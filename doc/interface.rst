@@ -655,8 +655,8 @@ a stride of eight VCs in both builds.
      - ``OUT_COUNTER``
      - RO
      - 0
-     - output ``p``: ``s`` = 0 flits sent, 1 packets sent, 2 flits discarded
-       at link down
+     - output ``p``: ``s`` = 0 flits sent, 1 packets sent (heads), 2 flits
+       discarded at link down
 
 Counters are 32 bits and wrap. Group table entries that no packet looks up
 need not be written, and entries never written read as undefined in a

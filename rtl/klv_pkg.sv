@@ -132,6 +132,7 @@ package klv_pkg;
   localparam int CNT_IN_PACKETS = 17;
   localparam int CNT_OUT_FLITS = 0;
   localparam int CNT_OUT_PACKETS = 1;
+  localparam int CNT_OUT_LINK_DOWN = 2;
 
   // Configuration seen by every tile
   typedef struct packed {
@@ -196,9 +197,12 @@ package klv_pkg;
     return (int'(vc) >= NUM_LEVELS);
   endfunction
 
+  // Payload bits above the header are not part of it
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic header_t flit_header(input logic [FLIT_W-1:0] data);
     return header_t'(data[HEADER_W-1:0]);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Flow hash, the XOR of the five bytes of {src, dst}
   function automatic logic [7:0] flow_hash(input logic [ADDR_W-1:0] src,

@@ -1,0 +1,197 @@
+// Output slice of one tile: column buffers, output allocator and output port
+//
+// The R column channels are registered on entry and written into one column
+// buffer per row, queued by link VC. The allocator hands each link VC to one
+// buffer from head to tail and picks one flit per cycle, and the output port
+// sends it two cycles later against its downstream credits.
+module klv_tile_output
+  import klv_pkg::*;
+(
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
+    input  logic                                                     link_up,
+    /* verilator lint_off UNUSEDSIGNAL */  // weights are not built yet
+    input  cfg_global_t                                              cfg_global,
+    input  cfg_port_t                                                cfg_port,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [CNT_SEL_W-1:0]                              counter_select,
+    output logic        [COUNTER_W-1:0]                              counter_value,
+    input  logic        [TILE_ROWS-1:0]                              colch_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // class and reqcount wait for the weights
+    input  int_flit_t   [TILE_ROWS-1:0]                              colch_flit,
+    input  logic        [TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] colch_reqcount,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        [TILE_ROWS-1:0][NUM_VCS-1:0]                 colbuf_credit,
+    output logic        [TILE_ROWS-1:0][NUM_VCS-1:0]                 colbuf_blocked,
+    output logic                                                     tx_valid,
+    output logic                                                     tx_head,
+    output logic                                                     tx_tail,
+    output logic                                                     tx_poison,
+    output vc_t                                                      tx_vc,
+    output logic        [   FLIT_W-1:0]                              tx_data,
+    input  logic        [  NUM_VCS-1:0]                              tx_credit
+);
+
+  typedef struct packed {
+    logic head;
+    logic tail;
+    logic poison;
+  } column_meta_t;
+
+  localparam int META_W = $bits(column_meta_t);
+
+  logic         [TILE_ROWS-1:0]                              colch_valid_s10_q;
+  vc_t          [TILE_ROWS-1:0]                              colch_vc_s10_q;
+  logic         [TILE_ROWS-1:0]                              colch_head_s10_q;
+  logic         [TILE_ROWS-1:0]                              colch_tail_s10_q;
+  logic         [TILE_ROWS-1:0]                              colch_poison_s10_q;
+  column_meta_t [TILE_ROWS-1:0]                              write_meta;
+  logic         [TILE_ROWS-1:0][ FLIT_W-1:0]                 colch_data_s10_q;
+
+  logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_valid;
+  column_meta_t [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_meta;
+  logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_head;
+  logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_tail;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
+  logic         [TILE_ROWS-1:0][NUM_VCS-1:0][CBUF_CNT_W-1:0] occupancy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic         [TILE_ROWS-1:0]                              read_valid;
+  vc_t                                                       read_vc;
+  logic         [TILE_ROWS-1:0][ FLIT_W-1:0]                 read_data;
+  column_meta_t [TILE_ROWS-1:0]                              read_meta;
+  logic         [TILE_ROWS-1:0]                              read_head;
+  logic         [TILE_ROWS-1:0]                              read_tail;
+  logic         [TILE_ROWS-1:0]                              read_poison;
+
+  logic                                                      grant_valid_s12;
+  logic         [    ROW_W-1:0]                              grant_row_s12;
+  vc_t                                                       grant_vc_s12;
+  logic                                                      grant_discard_s12;
+  logic         [  NUM_VCS-1:0]                              credit_ok;
+
+  // Column channel registers, edge 10
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      colch_valid_s10_q <= '0;
+    end else begin
+      colch_valid_s10_q <= colch_valid;
+    end
+  end
+
+  for (genvar k = 0; k < TILE_ROWS; k++) begin : g_colch
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        colch_vc_s10_q[k]     <= '0;
+        colch_head_s10_q[k]   <= 1'b0;
+        colch_tail_s10_q[k]   <= 1'b0;
+        colch_poison_s10_q[k] <= 1'b0;
+      end else if (colch_valid[k]) begin
+        colch_vc_s10_q[k]     <= colch_flit[k].out_vc;
+        colch_head_s10_q[k]   <= colch_flit[k].head;
+        colch_tail_s10_q[k]   <= colch_flit[k].tail;
+        colch_poison_s10_q[k] <= colch_flit[k].poison;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (colch_valid[k]) begin
+        colch_data_s10_q[k] <= colch_flit[k].data;
+      end
+    end
+  end
+
+  // Column buffers
+  for (genvar k = 0; k < TILE_ROWS; k++) begin : g_buffer
+    assign write_meta[k] = '{
+            head: colch_head_s10_q[k],
+            tail: colch_tail_s10_q[k],
+            poison: colch_poison_s10_q[k]
+        };
+
+    klv_vc_buffer #(
+        .DEPTH     (CBUF_DEPTH),
+        .NUM_QUEUES(NUM_VCS),
+        .WIDTH     (FLIT_W),
+        .META_W    (META_W)
+    ) u_column_buffer (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .write_valid(colch_valid_s10_q[k]),
+        .write_queue(colch_vc_s10_q[k]),
+        .write_meta (write_meta[k]),
+        .write_data (colch_data_s10_q[k]),
+        .front_valid(front_valid[k]),
+        .front_meta (front_meta[k]),
+        .read_valid (read_valid[k]),
+        .read_queue (read_vc),
+        .read_data  (read_data[k]),
+        .read_meta  (read_meta[k]),
+        .occupancy  (occupancy[k])
+    );
+
+    assign read_head[k]   = read_meta[k].head;
+    assign read_tail[k]   = read_meta[k].tail;
+    assign read_poison[k] = read_meta[k].poison;
+
+    for (genvar w = 0; w < NUM_VCS; w++) begin : g_queue
+      assign front_head[k][w] = front_meta[k][w].head;
+      assign front_tail[k][w] = front_meta[k][w].tail;
+    end
+  end
+
+  // Credits back to the subswitches
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      colbuf_credit <= '0;
+    end else begin
+      for (int k = 0; k < TILE_ROWS; k++) begin
+        for (int w = 0; w < NUM_VCS; w++) begin
+          colbuf_credit[k][w] <= read_valid[k] && (read_vc == vc_t'(w));
+        end
+      end
+    end
+  end
+
+  klv_output_alloc u_output_alloc (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .link_up                     (link_up),
+      .buffer_alloc_front_valid    (front_valid),
+      .buffer_alloc_front_head     (front_head),
+      .buffer_alloc_front_tail     (front_tail),
+      .port_alloc_credit_ok        (credit_ok),
+      .alloc_buffer_read_valid     (read_valid),
+      .alloc_buffer_read_vc        (read_vc),
+      .alloc_port_grant_valid_s12  (grant_valid_s12),
+      .alloc_port_grant_row_s12    (grant_row_s12),
+      .alloc_port_grant_vc_s12     (grant_vc_s12),
+      .alloc_port_grant_discard_s12(grant_discard_s12),
+      .alloc_colbuf_blocked        (colbuf_blocked)
+  );
+
+  klv_output_port u_output_port (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .link_up                     (link_up),
+      .tx_credit                   (tx_credit),
+      .alloc_port_grant_valid_s12  (grant_valid_s12),
+      .alloc_port_grant_row_s12    (grant_row_s12),
+      .alloc_port_grant_vc_s12     (grant_vc_s12),
+      .alloc_port_grant_discard_s12(grant_discard_s12),
+      .buffer_port_read_data       (read_data),
+      .buffer_port_read_head       (read_head),
+      .buffer_port_read_tail       (read_tail),
+      .buffer_port_read_poison     (read_poison),
+      .port_alloc_credit_ok        (credit_ok),
+      .counter_select              (counter_select),
+      .counter_value               (counter_value),
+      .tx_valid                    (tx_valid),
+      .tx_head                     (tx_head),
+      .tx_tail                     (tx_tail),
+      .tx_poison                   (tx_poison),
+      .tx_vc                       (tx_vc),
+      .tx_data                     (tx_data)
+  );
+
+endmodule
