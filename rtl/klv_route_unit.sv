@@ -1,0 +1,380 @@
+// Route unit of one input
+//
+// We route every head that the input front accepts, one per cycle, with a
+// fixed latency of two cycles. In the request cycle the destination is split
+// by the programmed field widths, the group table of the active bank and the
+// in-group table are read, and the packet's position is found. In the next
+// cycle the output is picked among the group table candidates by the flow
+// hash and the live mask, the output role and level rule are checked, and the
+// result is registered.
+module klv_route_unit
+  import klv_pkg::*;
+(
+    input  logic         clk,
+    input  logic         rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // timeout and adaptive enable belong to other units
+    input  cfg_global_t  cfg_global,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  port_t        port_id,
+    input  table_write_t table_write,
+    input  logic         front_route_valid_s2,
+    input  header_t      front_route_header_s2,
+    input  vc_t          front_route_vc_s2,
+    output logic         route_front_valid_s4,
+    output port_t        route_front_port_s4,
+    output vc_t          route_front_vc_s4,
+    output logic         route_front_drop_s4,
+    output reason_e      route_front_reason_s4
+);
+
+  localparam int NUM_BANKS = 2;
+  localparam int SHIFT_W = 5;
+  localparam int HASH_W = 8;
+  localparam int COUNT_W = 6;
+  localparam int PRODUCT_W = HASH_W + COUNT_W;
+
+  typedef enum logic [1:0] {
+    HOP_GROUP_TABLE,
+    HOP_INGROUP,
+    HOP_TERMINAL
+  } hop_kind_e;
+
+  // Bit i set when any of bits 0 to i is set
+  function automatic logic [NUM_PORTS-1:0] prefix_or(input logic [NUM_PORTS-1:0] vector);
+    logic [NUM_PORTS-1:0] covered;
+    covered = vector;
+    for (int span = 1; span < NUM_PORTS; span = span * 2) begin
+      covered = covered | (covered << span);
+    end
+    return covered;
+  endfunction
+
+  function automatic logic [NUM_PORTS-1:0] lowest_one(input logic [NUM_PORTS-1:0] vector);
+    return vector & ~(prefix_or(vector) << 1);
+  endfunction
+
+  function automatic port_t one_hot_index(input logic [NUM_PORTS-1:0] one_hot);
+    port_t index;
+    index = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      index = index | (one_hot[i] ? port_t'(i) : '0);
+    end
+    return index;
+  endfunction
+
+  // Bit k of the result is bit (k + amount) mod NUM_PORTS of the ports
+  function automatic logic [NUM_PORTS-1:0] rotate_down(input logic [NUM_PORTS-1:0] ports,
+                                                       input port_t amount);
+    return NUM_PORTS'({ports, ports} >> amount);
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] field_mask(input logic [SHIFT_W-1:0] width);
+    return ~({ADDR_W{1'b1}} << width);
+  endfunction
+
+  // Stage 2: fields, position, table reads
+  /* verilator lint_off UNUSEDSIGNAL */  // length, service class and reserved bits do not route
+  header_t                     header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [   SHIFT_W-1:0] terminal_width;
+  logic       [   SHIFT_W-1:0] router_width;
+  logic       [   SHIFT_W-1:0] group_width;
+  logic       [    ADDR_W-1:0] terminal_field;
+  logic       [    ADDR_W-1:0] router_field;
+  logic       [    ADDR_W-1:0] group_field;
+  logic       [    ADDR_W-1:0] target_group;
+  logic                        in_destination_group;
+  logic                        in_intermediate_group;
+  logic                        at_own_router;
+  logic                        lookup_group_table;
+  logic       [GT_INDEX_W-1:0] group_index;
+  logic                        group_index_ok;
+  port_role_e                  arrival_role;
+  hop_kind_e                   hop_kind;
+
+  assign header = front_route_header_s2;
+  assign terminal_width = SHIFT_W'(cfg_global.terminal_width);
+  assign router_width = SHIFT_W'(cfg_global.router_width);
+  assign group_width = SHIFT_W'(cfg_global.group_width);
+
+  // Field extraction
+  assign terminal_field = header.dst & field_mask(terminal_width);
+  assign router_field = (header.dst >> terminal_width) & field_mask(router_width);
+  assign group_field = (header.dst >> (terminal_width + router_width)) & field_mask(group_width);
+
+  // Position of the packet
+  assign in_destination_group = (group_field == ADDR_W'(cfg_global.group_id));
+  assign in_intermediate_group = !in_destination_group && header.nonminimal &&
+      (header.inter_group == cfg_global.group_id);
+  assign at_own_router = (router_field == ADDR_W'(cfg_global.router_id));
+
+  // The target group differs from our own group exactly when we are not in
+  // the destination group, so that alone selects the group table.
+  assign target_group = (header.nonminimal && !in_intermediate_group && !in_destination_group) ?
+      ADDR_W'(header.inter_group) : group_field;
+  assign group_index = target_group[GT_INDEX_W-1:0];
+  assign group_index_ok = ((target_group >> GT_INDEX_W) == '0);
+  assign lookup_group_table = front_route_valid_s2 && !in_destination_group;
+
+  always_comb begin
+    if (!in_destination_group) begin
+      hop_kind = HOP_GROUP_TABLE;
+    end else if (!at_own_router) begin
+      hop_kind = HOP_INGROUP;
+    end else begin
+      hop_kind = HOP_TERMINAL;
+    end
+  end
+
+  assign arrival_role = port_role_e'(cfg_global.port_role[port_id]);
+
+  // Group table banks, the active one read and the other written
+  logic [NUM_BANKS-1:0][TABLE_ENTRY_W-1:0] group_read_data;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_group_bank
+    logic bank_active;
+    logic bank_write;
+    logic bank_read;
+    logic [GT_INDEX_W-1:0] bank_addr;
+
+    assign bank_active = (cfg_global.active_bank == 1'(bank));
+    assign bank_write  = table_write.valid && !table_write.ingroup && !bank_active;
+    assign bank_read   = lookup_group_table && bank_active;
+    assign bank_addr   = bank_write ? table_write.index : group_index;
+
+    klv_ram_1rw #(
+        .DEPTH(GROUP_TABLE_DEPTH),
+        .WIDTH(TABLE_ENTRY_W)
+    ) u_group_table (
+        .clk         (clk),
+        .enable      (bank_write || bank_read),
+        .write_enable(bank_write),
+        .addr        (bank_addr),
+        .write_data  (table_write.data),
+        .read_data   (group_read_data[bank])
+    );
+  end
+
+  // In-group table banks in flops, entries reset to not valid
+  ingroup_entry_t ingroup_table_q[NUM_BANKS][INGROUP_TABLE_DEPTH];
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_ingroup_bank
+    for (genvar entry = 0; entry < INGROUP_TABLE_DEPTH; entry++) begin : g_entry
+      logic entry_write;
+
+      assign entry_write = table_write.valid && table_write.ingroup &&
+          (cfg_global.active_bank != 1'(bank)) && (table_write.index == GT_INDEX_W'(entry));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ingroup_table_q[bank][entry] <= '0;
+        end else if (entry_write) begin
+          ingroup_table_q[bank][entry] <= ingroup_entry_t'(table_write.data[INGROUP_ENTRY_W-1:0]);
+        end
+      end
+    end
+  end
+
+  ingroup_entry_t ingroup_entry;
+  logic           ingroup_index_ok;
+  port_t          direct_port;
+  logic           direct_port_ok;
+
+  assign ingroup_entry = ingroup_table_q[cfg_global.active_bank][router_field[IG_INDEX_W-1:0]];
+  assign ingroup_index_ok = ((router_field >> IG_INDEX_W) == '0);
+
+  // Output named without the group table, checked in stage 3
+  always_comb begin
+    if (hop_kind == HOP_INGROUP) begin
+      direct_port = ingroup_entry.port[PORT_W-1:0];
+      direct_port_ok = ingroup_index_ok && ingroup_entry.valid &&
+          (int'(ingroup_entry.port) < NUM_PORTS);
+    end else begin
+      direct_port = terminal_field[PORT_W-1:0];
+      direct_port_ok = ((terminal_field >> PORT_W) == '0);
+    end
+  end
+
+  // Stage 2 to 3 register
+  logic                    valid_s3;
+  hop_kind_e               hop_kind_s3;
+  logic                    bank_s3;
+  logic                    group_index_ok_s3;
+  port_t                   direct_port_s3;
+  logic                    direct_port_ok_s3;
+  logic       [HASH_W-1:0] hash_s3;
+  logic                    intermediate_s3;
+  port_role_e              arrival_role_s3;
+  level_t                  arrival_level_s3;
+  logic                    mclass_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3 <= 1'b0;
+    end else begin
+      valid_s3 <= front_route_valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hop_kind_s3 <= HOP_GROUP_TABLE;
+      bank_s3 <= 1'b0;
+      group_index_ok_s3 <= 1'b0;
+      direct_port_s3 <= '0;
+      direct_port_ok_s3 <= 1'b0;
+      hash_s3 <= '0;
+      intermediate_s3 <= 1'b0;
+      arrival_role_s3 <= ROLE_DISABLED;
+      arrival_level_s3 <= '0;
+      mclass_s3 <= 1'b0;
+    end else if (front_route_valid_s2) begin
+      hop_kind_s3 <= hop_kind;
+      bank_s3 <= cfg_global.active_bank;
+      group_index_ok_s3 <= group_index_ok;
+      direct_port_s3 <= direct_port;
+      direct_port_ok_s3 <= direct_port_ok;
+      hash_s3 <= flow_hash(header.src, header.dst);
+      intermediate_s3 <= in_intermediate_group;
+      arrival_role_s3 <= arrival_role;
+      arrival_level_s3 <= vc_level(front_route_vc_s2);
+      mclass_s3 <= header.mclass;
+    end
+  end
+
+  // Stage 3: candidate pick, roles, level
+  logic [NUM_PORTS-1:0] port_is_local;
+  logic [NUM_PORTS-1:0] port_is_global;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_role
+    assign port_is_local[port]  = (port_role_e'(cfg_global.port_role[port]) == ROLE_LOCAL);
+    assign port_is_global[port] = (port_role_e'(cfg_global.port_role[port]) == ROLE_GLOBAL);
+  end
+
+  // Group table entry checks
+  /* verilator lint_off UNUSEDSIGNAL */  // reserved entry bits
+  group_entry_t               entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [COUNT_W-1:0] entry_count;
+  port_t                      entry_base;
+  logic                       entry_ok;
+
+  assign entry = group_entry_t'(group_read_data[bank_s3]);
+  assign entry_count = entry.count;
+  assign entry_base = entry.base[PORT_W-1:0];
+  assign entry_ok = group_index_ok_s3 && entry.valid && (entry_count != '0) &&
+      (int'(entry_count) <= NUM_PORTS) && (int'(entry.base) < NUM_PORTS);
+
+  // Flow hash scaled to the count
+  /* verilator lint_off UNUSEDSIGNAL */  // the low byte is the fraction that the shift drops
+  logic [PRODUCT_W-1:0] product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [  COUNT_W-1:0] start_offset;
+
+  assign product = PRODUCT_W'(hash_s3) * PRODUCT_W'(entry_count);
+  assign start_offset = product[PRODUCT_W-1:HASH_W];
+
+  // Next live candidate at or above the start offset, wrapping within count.
+  // Offsets are bit positions of the rotated mask, so the wrap is a second
+  // priority pick over the whole window.
+  logic  [NUM_PORTS-1:0] window;
+  logic  [NUM_PORTS-1:0] at_or_above_start;
+  logic  [NUM_PORTS-1:0] live;
+  logic  [NUM_PORTS-1:0] live_from_start;
+  logic  [NUM_PORTS-1:0] pick;
+  logic                  any_live;
+  port_t                 pick_offset;
+  port_t                 group_port;
+  logic                  pick_local;
+  logic                  pick_global;
+
+  assign window = (int'(entry_count) >= NUM_PORTS) ? '1 : ~({NUM_PORTS{1'b1}} << entry_count);
+  assign at_or_above_start = {NUM_PORTS{1'b1}} << start_offset;
+  assign live = rotate_down(cfg_global.port_valid, entry_base) & window;
+  assign live_from_start = live & at_or_above_start;
+  assign pick = (|live_from_start) ? lowest_one(live_from_start) : lowest_one(live);
+  assign any_live = |live;
+  assign pick_offset = one_hot_index(pick);
+  assign group_port = entry_base + pick_offset;
+  assign pick_local = |(pick & rotate_down(port_is_local, entry_base));
+  assign pick_global = |(pick & rotate_down(port_is_global, entry_base));
+
+  // In-group and terminal outputs
+  port_role_e direct_role;
+  logic       direct_live;
+
+  assign direct_role = port_role_e'(cfg_global.port_role[direct_port_s3]);
+  assign direct_live = cfg_global.port_valid[direct_port_s3];
+
+  // Roles and level
+  logic   unroutable;
+  logic   level_error;
+  level_t out_level;
+  port_t  out_port;
+
+  always_comb begin
+    unroutable = (arrival_role_s3 == ROLE_DISABLED);
+    level_error = 1'b0;
+    out_level = arrival_level_s3;
+    out_port = direct_port_s3;
+
+    case (hop_kind_s3)
+      HOP_GROUP_TABLE: begin
+        out_port = group_port;
+        if (!entry_ok || !any_live || !(pick_local || pick_global)) begin
+          unroutable = 1'b1;
+        end
+        if (intermediate_s3) begin
+          out_level = level_t'(2);
+        end else if (pick_global) begin
+          out_level = level_t'(1);
+        end else if (arrival_role_s3 == ROLE_TERMINAL) begin
+          out_level = level_t'(0);
+        end else begin
+          // A second local hop in the source group needs a progressive switch
+          level_error = 1'b1;
+        end
+      end
+      HOP_INGROUP: begin
+        if (!direct_port_ok_s3 || !direct_live || (direct_role != ROLE_LOCAL)) begin
+          unroutable = 1'b1;
+        end
+        out_level = (arrival_role_s3 == ROLE_TERMINAL) ? level_t'(0) : level_t'(3);
+      end
+      default: begin
+        if (!direct_port_ok_s3 || !direct_live || (direct_role != ROLE_TERMINAL)) begin
+          unroutable = 1'b1;
+        end
+      end
+    endcase
+
+    out_level = level_clamp(out_level);
+    if (out_level < arrival_level_s3) begin
+      level_error = 1'b1;
+    end
+  end
+
+  // Result register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      route_front_valid_s4 <= 1'b0;
+    end else begin
+      route_front_valid_s4 <= valid_s3;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      route_front_port_s4 <= '0;
+      route_front_vc_s4 <= '0;
+      route_front_drop_s4 <= 1'b0;
+      route_front_reason_s4 <= REASON_UNROUTABLE;
+    end else if (valid_s3) begin
+      route_front_port_s4 <= out_port;
+      route_front_vc_s4 <= vc_encode(mclass_s3, out_level);
+      route_front_drop_s4 <= unroutable || level_error;
+      route_front_reason_s4 <= unroutable ? REASON_UNROUTABLE : REASON_ROUTE_ERROR;
+    end
+  end
+
+endmodule
