@@ -1,0 +1,754 @@
+// Input front of one port
+//
+// We register the link, check framing and length per VC, and ask the route
+// unit for every head that passes its own checks. Each flit then waits in a
+// two-stage delay line so that it meets its head's route, and is written to
+// the input buffer or dropped. A packet that loses its end after its head was
+// written is closed with a truncation request to the buffer. Credits are
+// granted from a committed count per VC that covers credits outstanding, flits
+// on their way through the front and flits held in the buffer.
+module klv_input_front
+  import klv_pkg::*;
+(
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  port_t                         port_id,
+    input  logic                          link_up,
+    input  logic                          rx_valid,
+    input  logic                          rx_head,
+    input  logic                          rx_tail,
+    input  logic                          rx_poison,
+    input  vc_t                           rx_vc,
+    input  logic        [     FLIT_W-1:0] rx_data,
+    output logic        [    NUM_VCS-1:0] rx_credit,
+    /* verilator lint_off UNUSEDSIGNAL */  // routing fields belong to the route unit
+    input  cfg_global_t                   cfg_global,
+    input  cfg_port_t                     cfg_port,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                          front_route_valid_s2,
+    output header_t                       front_route_header_s2,
+    output vc_t                           front_route_vc_s2,
+    input  logic                          route_front_valid_s4,
+    input  port_t                         route_front_port_s4,
+    input  vc_t                           route_front_vc_s4,
+    input  logic                          route_front_drop_s4,
+    input  reason_e                       route_front_reason_s4,
+    output logic                          front_buffer_valid,
+    output int_flit_t                     front_buffer_flit,
+    output logic                          front_buffer_trunc_valid,
+    output vc_t                           front_buffer_trunc_vc,
+    input  logic        [    NUM_VCS-1:0] buffer_front_release,
+    input  logic        [  CNT_SEL_W-1:0] counter_select,
+    output logic        [  COUNTER_W-1:0] counter_value,
+    output logic        [NUM_REASONS-1:0] reason_event
+);
+
+  localparam int SUM_W = ALLOT_W + VC_W;
+  localparam int DELTA_W = VC_W + 3;
+  localparam int NUM_PAIRS = NUM_VCS / 2;
+  localparam int FREED_W = 2;
+  localparam int EXCESS_W = 2;
+  localparam int NUM_COUNTERS = NUM_REASONS + 2;
+
+  typedef enum logic [1:0] {
+    PACKET_IDLE,
+    PACKET_OPEN,
+    PACKET_DISCARD
+  } packet_state_e;
+
+  // A flit, a truncation or both, on the way from stage 2 to the buffer write
+  typedef struct packed {
+    logic    forward;
+    logic    truncate;
+    logic    head_in_packet;
+    logic    head;
+    logic    tail;
+    logic    poison;
+    vc_t     vc;
+    sclass_t sclass;
+    logic    short_packet;
+    logic    long_packet;
+    logic    poison_in;
+  } slot_t;
+
+  // Buffer write fields other than the data
+  typedef struct packed {
+    logic    head;
+    logic    tail;
+    logic    poison;
+    vc_t     vc;
+    vc_t     out_vc;
+    port_t   out_port;
+    sclass_t sclass;
+  } flit_control_t;
+
+  // Link input register
+  logic              link_take;
+  logic              link_up_s2;
+  logic              link_valid_s2;
+  logic              link_head_s2;
+  logic              link_tail_s2;
+  logic              link_poison_s2;
+  vc_t               link_vc_s2;
+  logic [FLIT_W-1:0] link_data_s2;
+
+  assign link_take = rx_valid && link_up;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_up_s2 <= 1'b0;
+      link_valid_s2 <= 1'b0;
+    end else begin
+      link_up_s2 <= link_up;
+      link_valid_s2 <= link_take;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_head_s2 <= 1'b0;
+      link_tail_s2 <= 1'b0;
+      link_poison_s2 <= 1'b0;
+      link_vc_s2 <= '0;
+    end else if (link_take) begin
+      link_head_s2 <= rx_head;
+      link_tail_s2 <= rx_tail;
+      link_poison_s2 <= rx_poison;
+      link_vc_s2 <= rx_vc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (link_take) begin
+      link_data_s2 <= rx_data;
+    end
+  end
+
+  // Packet state of the flit's VC
+  packet_state_e [NUM_VCS-1:0]              packet_state_q;
+  logic          [NUM_VCS-1:0][  LEN_W-1:0] flit_count_q;
+  logic          [NUM_VCS-1:0][  LEN_W-1:0] length_q;
+  logic          [NUM_VCS-1:0][ALLOT_W-1:0] outstanding_q;
+
+  header_t                                  link_header;
+  packet_state_e                            vc_state;
+  logic          [  LEN_W-1:0]              vc_count;
+  logic          [  LEN_W-1:0]              vc_length;
+  logic                                     has_credit;
+
+  assign link_header = flit_header(link_data_s2);
+  assign vc_state = packet_state_q[link_vc_s2];
+  assign vc_count = flit_count_q[link_vc_s2];
+  assign vc_length = length_q[link_vc_s2];
+  assign has_credit = (outstanding_q[link_vc_s2] != '0);
+
+  // Head checks
+  port_role_e arrival_role;
+  level_t     arrival_level;
+  logic       length_bad;
+  logic       vc_bad;
+  logic       class_bad;
+
+  assign arrival_role = port_role_e'(cfg_global.port_role[port_id]);
+  assign arrival_level = vc_level(link_vc_s2);
+  assign length_bad = (link_header.length == '0) || (int'(link_header.length) > MAX_PKT_LEN);
+  assign class_bad = (link_header.mclass != vc_mclass(link_vc_s2));
+
+  // A disabled arrival port is the route unit's to reject, as unroutable
+  always_comb begin
+    case (arrival_role)
+      ROLE_TERMINAL: vc_bad = (arrival_level != '0);
+      ROLE_GLOBAL:
+      vc_bad = (arrival_level != level_clamp(level_t'(1))) &&
+          (arrival_level != level_clamp(level_t'(2)));
+      default: vc_bad = 1'b0;
+    endcase
+  end
+
+  // Flit classification, in the order of the reason table
+  logic                      no_credit;
+  logic                      taken;
+  logic                      head_taken;
+  logic                      body_taken;
+  logic                      head_in_packet;
+  logic                      orphan;
+  logic                      open_body;
+  logic                      head_bad;
+  logic                      head_good;
+  logic                      forward;
+  logic                      drop_taken;
+  logic                      truncate;
+  logic          [LEN_W-1:0] count_next;
+  logic          [LEN_W-1:0] length_next;
+  logic                      short_packet;
+  logic                      long_packet;
+  logic                      poison_in;
+  packet_state_e             state_next;
+
+  assign no_credit = link_valid_s2 && !has_credit;
+  assign taken = link_valid_s2 && has_credit;
+  assign head_taken = taken && link_head_s2;
+  assign body_taken = taken && !link_head_s2;
+  assign head_in_packet = head_taken && (vc_state == PACKET_OPEN);
+  assign orphan = body_taken && (vc_state == PACKET_IDLE);
+  assign open_body = body_taken && (vc_state == PACKET_OPEN);
+  assign head_bad = head_taken && (length_bad || vc_bad || class_bad);
+  assign head_good = head_taken && !head_bad;
+  assign forward = head_good || open_body;
+  assign drop_taken = taken && !forward;
+  assign truncate = (no_credit && (vc_state == PACKET_OPEN)) || head_in_packet;
+
+  // Length against the header
+  assign count_next = head_good ? LEN_W'(1) : vc_count + LEN_W'(1);
+  assign length_next = head_good ? link_header.length : vc_length;
+  assign short_packet = forward && link_tail_s2 && (count_next < length_next);
+  assign long_packet = forward && !link_tail_s2 && (count_next == length_next);
+  assign poison_in = forward && link_tail_s2 && link_poison_s2 && !short_packet;
+
+  // A flit without credit still ends its packet's framing, so a tail leaves
+  // the VC idle and anything else starts a discard.
+  always_comb begin
+    state_next = vc_state;
+    if (no_credit) begin
+      if (link_tail_s2) begin
+        state_next = PACKET_IDLE;
+      end else if (link_head_s2 || (vc_state != PACKET_IDLE)) begin
+        state_next = PACKET_DISCARD;
+      end
+    end else if (link_tail_s2) begin
+      state_next = PACKET_IDLE;
+    end else if (head_bad || long_packet) begin
+      state_next = PACKET_DISCARD;
+    end else if (head_good) begin
+      state_next = PACKET_OPEN;
+    end
+  end
+
+  // Input timeout
+  logic [NUM_VCS-1:0][TIMEOUT_W-1:0] idle_cycles_q;
+  logic [NUM_VCS-1:0]                flit_on_vc;
+  logic [NUM_VCS-1:0]                timer_run;
+  logic [NUM_VCS-1:0]                timer_fire;
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_timer
+    assign flit_on_vc[v] = link_valid_s2 && (link_vc_s2 == vc_t'(v));
+    assign timer_run[v] = link_up_s2 && (packet_state_q[v] == PACKET_OPEN) &&
+        (outstanding_q[v] != '0) && !flit_on_vc[v] && (cfg_global.input_timeout != '0);
+    assign timer_fire[v] = timer_run[v] &&
+        ((idle_cycles_q[v] + TIMEOUT_W'(1)) == cfg_global.input_timeout);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        idle_cycles_q[v] <= '0;
+      end else if (timer_run[v] && !timer_fire[v]) begin
+        idle_cycles_q[v] <= idle_cycles_q[v] + TIMEOUT_W'(1);
+      end else if (idle_cycles_q[v] != '0) begin
+        idle_cycles_q[v] <= '0;
+      end
+    end
+  end
+
+  // Per-VC packet state
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_packet
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        packet_state_q[v] <= PACKET_IDLE;
+      end else if (!link_up_s2) begin
+        packet_state_q[v] <= PACKET_IDLE;
+      end else if (flit_on_vc[v]) begin
+        packet_state_q[v] <= state_next;
+      end else if (timer_fire[v]) begin
+        packet_state_q[v] <= PACKET_DISCARD;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        flit_count_q[v] <= '0;
+        length_q[v] <= '0;
+      end else if (forward && flit_on_vc[v]) begin
+        flit_count_q[v] <= count_next;
+        length_q[v] <= length_next;
+      end
+    end
+  end
+
+  // Truncations that no flit carries, from a timeout or the link going down.
+  // They travel the delay line so that they reach stage 4 behind the flits
+  // that came before them.
+  logic [NUM_VCS-1:0] async_request_s2;
+  logic [NUM_VCS-1:0] async_request_s3;
+  logic [NUM_VCS-1:0] async_request_s4;
+  logic               async_down_s3;
+  logic               async_down_s4;
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_async
+    assign async_request_s2[v] = timer_fire[v] ||
+        (!link_up_s2 && (packet_state_q[v] == PACKET_OPEN));
+  end
+
+  // Route request
+  assign front_route_valid_s2 = head_good;
+  assign front_route_header_s2 = link_header;
+  assign front_route_vc_s2 = link_vc_s2;
+
+  // Delay line
+  slot_t              slot_s2;
+  slot_t              slot_s3;
+  slot_t              slot_s4;
+  logic  [FLIT_W-1:0] data_s3;
+  logic  [FLIT_W-1:0] data_s4;
+
+  always_comb begin
+    slot_s2.forward = forward;
+    slot_s2.truncate = truncate;
+    slot_s2.head_in_packet = head_in_packet;
+    slot_s2.head = link_head_s2;
+    slot_s2.tail = link_tail_s2 || long_packet;
+    slot_s2.poison = link_poison_s2 || short_packet || long_packet;
+    slot_s2.vc = link_vc_s2;
+    slot_s2.sclass = link_header.sclass;
+    slot_s2.short_packet = short_packet;
+    slot_s2.long_packet = long_packet;
+    slot_s2.poison_in = poison_in;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_s3 <= '0;
+      slot_s4 <= '0;
+      async_request_s3 <= '0;
+      async_request_s4 <= '0;
+      async_down_s3 <= 1'b0;
+      async_down_s4 <= 1'b0;
+    end else begin
+      slot_s3 <= slot_s2;
+      slot_s4 <= slot_s3;
+      async_request_s3 <= async_request_s2;
+      async_request_s4 <= async_request_s3;
+      async_down_s3 <= !link_up_s2;
+      async_down_s4 <= async_down_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_s2.forward) begin
+      data_s3 <= link_data_s2;
+    end
+    if (slot_s3.forward) begin
+      data_s4 <= data_s3;
+    end
+  end
+
+  // Stage 4 state: packets whose head was written, queued truncations
+  logic    [NUM_VCS-1:0] written_open_q;
+  logic    [NUM_VCS-1:0] pending_q;
+  logic    [NUM_VCS-1:0] pending_down_q;
+  port_t   [NUM_VCS-1:0] route_port_q;
+  vc_t     [NUM_VCS-1:0] route_vc_q;
+  sclass_t [NUM_VCS-1:0] route_sclass_q;
+
+  vc_t                   slot_vc;
+  logic    [NUM_VCS-1:0] pending_now;
+  logic    [NUM_VCS-1:0] pending_down_now;
+  logic                  slot_truncates;
+  vc_t                   pending_first;
+  logic                  truncate_request;
+  vc_t                   truncate_vc;
+  logic                  truncate_issue;
+  logic                  truncate_pending;
+  logic                  truncate_slot_vc;
+
+  assign slot_vc = slot_s4.vc;
+  assign pending_now = pending_q | async_request_s4;
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_pending_down
+    assign pending_down_now[v] = async_request_s4[v] ? async_down_s4 : pending_down_q[v];
+  end
+
+  always_comb begin
+    pending_first = '0;
+    for (int v = NUM_VCS - 1; v >= 0; v--) begin
+      if (pending_now[v]) begin
+        pending_first = vc_t'(v);
+      end
+    end
+  end
+
+  // Truncation port, the slot's own VC first because its flit may follow
+  assign slot_truncates = (slot_s4.forward || slot_s4.truncate) &&
+      (slot_s4.truncate || pending_now[slot_vc]);
+  assign truncate_request = slot_truncates || (|pending_now);
+  assign truncate_vc = slot_truncates ? slot_vc : pending_first;
+  assign truncate_issue = truncate_request && written_open_q[truncate_vc];
+  assign truncate_pending = truncate_request && pending_now[truncate_vc];
+  assign truncate_slot_vc = truncate_request && (truncate_vc == slot_vc);
+
+  // Route joined to the head, write or drop
+  logic          open_after_truncate;
+  logic          flit_drop;
+  logic          write;
+  logic          route_drop;
+  flit_control_t write_control;
+
+  assign open_after_truncate = written_open_q[slot_vc] && !truncate_slot_vc;
+  assign route_drop = slot_s4.forward && slot_s4.head && route_front_valid_s4 &&
+      route_front_drop_s4;
+
+  // Body flits of a packet whose head was dropped find no open packet
+  assign flit_drop = slot_s4.head ? !(route_front_valid_s4 && !route_front_drop_s4) :
+      !open_after_truncate;
+  assign write = slot_s4.forward && !flit_drop;
+
+  always_comb begin
+    write_control.head = slot_s4.head;
+    write_control.tail = slot_s4.tail;
+    write_control.poison = slot_s4.poison;
+    write_control.vc = slot_vc;
+    if (slot_s4.head) begin
+      write_control.out_port = route_front_port_s4;
+      write_control.out_vc   = route_front_vc_s4;
+      write_control.sclass   = slot_s4.sclass;
+    end else begin
+      write_control.out_port = route_port_q[slot_vc];
+      write_control.out_vc   = route_vc_q[slot_vc];
+      write_control.sclass   = route_sclass_q[slot_vc];
+    end
+  end
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_written
+    logic truncate_here;
+    logic flit_here;
+
+    assign truncate_here = truncate_request && (truncate_vc == vc_t'(v));
+    assign flit_here = slot_s4.forward && (slot_vc == vc_t'(v));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        written_open_q[v] <= 1'b0;
+      end else if (flit_here) begin
+        written_open_q[v] <= write && !slot_s4.tail;
+      end else if (truncate_here) begin
+        written_open_q[v] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending_q[v] <= 1'b0;
+        pending_down_q[v] <= 1'b0;
+      end else begin
+        pending_q[v] <= pending_now[v] && !truncate_here;
+        pending_down_q[v] <= pending_down_now[v];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        route_port_q[v] <= '0;
+        route_vc_q[v] <= '0;
+        route_sclass_q[v] <= '0;
+      end else if (flit_here && write && slot_s4.head) begin
+        route_port_q[v] <= route_front_port_s4;
+        route_vc_q[v] <= route_front_vc_s4;
+        route_sclass_q[v] <= slot_s4.sclass;
+      end
+    end
+  end
+
+  // Buffer write and truncation registers
+  flit_control_t              write_control_q;
+  logic          [FLIT_W-1:0] write_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_buffer_valid <= 1'b0;
+      front_buffer_trunc_valid <= 1'b0;
+      front_buffer_trunc_vc <= '0;
+    end else begin
+      front_buffer_valid <= write;
+      front_buffer_trunc_valid <= truncate_issue;
+      front_buffer_trunc_vc <= truncate_vc;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_control_q <= '0;
+    end else if (write) begin
+      write_control_q <= write_control;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write) begin
+      write_data_q <= data_s4;
+    end
+  end
+
+  always_comb begin
+    front_buffer_flit.head = write_control_q.head;
+    front_buffer_flit.tail = write_control_q.tail;
+    front_buffer_flit.poison = write_control_q.poison;
+    front_buffer_flit.vc = write_control_q.vc;
+    front_buffer_flit.out_vc = write_control_q.out_vc;
+    front_buffer_flit.out_port = write_control_q.out_port;
+    front_buffer_flit.sclass = write_control_q.sclass;
+    front_buffer_flit.data = write_data_q;
+  end
+
+  // Events and counters
+  logic [NUM_REASONS-1:0] event_now;
+  logic                   flit_event_q;
+  logic                   packet_event_q;
+
+  always_comb begin
+    event_now = '0;
+    event_now[REASON_NO_CREDIT] = no_credit;
+    event_now[REASON_ORPHAN_FLIT] = orphan;
+    event_now[REASON_BAD_LENGTH] = head_taken && length_bad;
+    event_now[REASON_BAD_VC] = head_taken && !length_bad && vc_bad;
+    event_now[REASON_CLASS_MISMATCH] = head_taken && !length_bad && !vc_bad && class_bad;
+    event_now[REASON_HEAD_IN_PACKET] = slot_s4.head_in_packet && truncate_issue;
+    event_now[REASON_UNROUTABLE] = route_drop && (route_front_reason_s4 == REASON_UNROUTABLE);
+    event_now[REASON_ROUTE_ERROR] = route_drop && (route_front_reason_s4 == REASON_ROUTE_ERROR);
+    event_now[REASON_SHORT_PACKET] = write && slot_s4.short_packet;
+    event_now[REASON_LONG_PACKET] = write && slot_s4.long_packet;
+    event_now[REASON_POISON_IN] = write && slot_s4.poison_in;
+    event_now[REASON_INPUT_TIMEOUT] = truncate_issue && truncate_pending &&
+        !pending_down_now[truncate_vc];
+    event_now[REASON_LINK_DOWN] = truncate_issue && truncate_pending &&
+        pending_down_now[truncate_vc];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reason_event   <= '0;
+      flit_event_q   <= 1'b0;
+      packet_event_q <= 1'b0;
+    end else begin
+      reason_event   <= event_now;
+      flit_event_q   <= link_valid_s2;
+      packet_event_q <= write && slot_s4.head;
+    end
+  end
+
+  logic [NUM_COUNTERS-1:0]                count_event;
+  logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] counter_q;
+
+  assign count_event = {packet_event_q, flit_event_q, reason_event};
+
+  for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_counter
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        counter_q[i] <= '0;
+      end else if (count_event[i]) begin
+        counter_q[i] <= counter_q[i] + COUNTER_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_value <= '0;
+    end else if (int'(counter_select) < NUM_COUNTERS) begin
+      counter_value <= counter_q[counter_select];
+    end else begin
+      counter_value <= '0;
+    end
+  end
+
+  // Credit returns per VC
+  logic [NUM_VCS-1:0]              arrival;
+  logic [NUM_VCS-1:0]              drop_here;
+  logic [NUM_VCS-1:0]              drop_late;
+  logic [NUM_VCS-1:0][FREED_W-1:0] freed;
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_freed
+    assign arrival[v] = taken && flit_on_vc[v];
+    assign drop_here[v] = drop_taken && flit_on_vc[v];
+    assign drop_late[v] = slot_s4.forward && flit_drop && (slot_vc == vc_t'(v));
+    assign freed[v] = FREED_W'(drop_here[v]) + FREED_W'(drop_late[v]) +
+        FREED_W'(buffer_front_release[v]);
+  end
+
+  // Totals for the grant rule. The claimed count is the sum over VCs of
+  // max(committed, reservation), which is below IBUF_DEPTH exactly when the
+  // shared pool has room. We rebuild both sums from the per-VC counts every
+  // cycle, which takes two cycles, and add the changes made since on top, so
+  // no wide add sits behind the grant. A reservation write or the link going
+  // down moves the counts without such a change, so grants pause for two
+  // cycles until the rebuilt sums catch up.
+  logic        [  NUM_VCS-1:0][ALLOT_W-1:0] committed_q;
+  logic        [  NUM_VCS-1:0][ALLOT_W-1:0] reservation_q;
+  logic        [NUM_PAIRS-1:0][  SUM_W-1:0] pair_total_q;
+  logic        [NUM_PAIRS-1:0][  SUM_W-1:0] pair_claim_q;
+  logic        [    SUM_W-1:0]              base_total_q;
+  logic        [    SUM_W-1:0]              base_claim_q;
+  logic signed [  DELTA_W-1:0]              delta_total_q;
+  logic signed [  DELTA_W-1:0]              delta_claim_q;
+  logic        [    SUM_W-1:0]              total_now;
+  logic        [    SUM_W-1:0]              claim_now;
+  logic        [    SUM_W-1:0]              base_total_next;
+  logic        [    SUM_W-1:0]              base_claim_next;
+
+  function automatic logic [SUM_W-1:0] claim_of(input logic [ALLOT_W-1:0] committed,
+                                                input logic [ALLOT_W-1:0] reservation);
+    return SUM_W'((committed > reservation) ? committed : reservation);
+  endfunction
+
+  function automatic logic [SUM_W-1:0] widen(input logic signed [DELTA_W-1:0] delta);
+    return SUM_W'(delta);
+  endfunction
+
+  assign total_now = base_total_q + widen(delta_total_q);
+  assign claim_now = base_claim_q + widen(delta_claim_q);
+
+  always_comb begin
+    base_total_next = widen(delta_total_q);
+    base_claim_next = widen(delta_claim_q);
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      base_total_next = base_total_next + pair_total_q[pair];
+      base_claim_next = base_claim_next + pair_claim_q[pair];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_total_q <= '0;
+      pair_claim_q <= '0;
+      base_total_q <= '0;
+      base_claim_q <= '0;
+    end else begin
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        pair_total_q[pair] <= SUM_W'(committed_q[2*pair]) + SUM_W'(committed_q[2*pair+1]);
+        pair_claim_q[pair] <= claim_of(
+            committed_q[2*pair], reservation_q[2*pair]
+        ) + claim_of(
+            committed_q[2*pair+1], reservation_q[2*pair+1]
+        );
+      end
+      base_total_q <= base_total_next;
+      base_claim_q <= base_claim_next;
+    end
+  end
+
+  // Grant decision
+  logic               reservation_change;
+  logic [        1:0] settle_q;
+  logic               grant_enable;
+  logic               room_total;
+  logic               room_shared;
+  logic               wide_open;
+  logic [NUM_VCS-1:0] eligible;
+  logic [NUM_VCS-1:0] grant;
+  logic [NUM_VCS-1:0] single_grant;
+  logic               single_grant_valid;
+  logic [NUM_VCS-1:0] grant_q;
+
+  assign reservation_change = (cfg_port.reservation != reservation_q);
+  assign grant_enable = link_up && link_up_s2 && (settle_q == '0);
+  assign room_total = (total_now < SUM_W'(IBUF_DEPTH));
+  assign room_shared = (claim_now < SUM_W'(IBUF_DEPTH));
+  assign wide_open = (total_now <= SUM_W'(IBUF_DEPTH - NUM_VCS)) &&
+      (claim_now <= SUM_W'(IBUF_DEPTH - NUM_VCS));
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_eligible
+    assign eligible[v] = grant_enable && room_total &&
+        (committed_q[v] < cfg_port.allotment[v]) &&
+        ((committed_q[v] < reservation_q[v]) || room_shared);
+  end
+
+  // Near the limits one VC at a time, so that the totals cannot overshoot
+  klv_rr_arbiter #(
+      .N(NUM_VCS)
+  ) u_grant_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (eligible),
+      .advance    (!wide_open && single_grant_valid),
+      .grant      (single_grant),
+      .grant_valid(single_grant_valid),
+      /* verilator lint_off PINCONNECTEMPTY */  // the grant is used one-hot
+      .grant_index()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign grant = wide_open ? eligible : single_grant;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reservation_q <= '0;
+      settle_q <= '1;
+      grant_q <= '0;
+    end else begin
+      if (reservation_change) begin
+        reservation_q <= cfg_port.reservation;
+      end
+      settle_q <= {settle_q[0], reservation_change || !link_up_s2};
+      grant_q  <= grant;
+    end
+  end
+
+  assign rx_credit = grant_q & {NUM_VCS{link_up}};
+
+  // Committed and outstanding counts, and the change of the totals
+  logic        [NUM_VCS-1:0]               claim_at_or_above;
+  logic        [NUM_VCS-1:0][EXCESS_W-1:0] excess;
+  logic signed [DELTA_W-1:0]               delta_total_next;
+  logic signed [DELTA_W-1:0]               delta_claim_next;
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_committed
+    logic [ALLOT_W-1:0] above_reservation;
+
+    assign claim_at_or_above[v] = (committed_q[v] >= reservation_q[v]);
+    assign above_reservation = committed_q[v] - reservation_q[v];
+    assign excess[v] = (above_reservation > ALLOT_W'(3)) ? EXCESS_W'(3) :
+        above_reservation[EXCESS_W-1:0];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        committed_q[v]   <= '0;
+        outstanding_q[v] <= '0;
+      end else if (!link_up_s2) begin
+        committed_q[v]   <= committed_q[v] - outstanding_q[v] - ALLOT_W'(freed[v]);
+        outstanding_q[v] <= '0;
+      end else begin
+        committed_q[v]   <= committed_q[v] + ALLOT_W'(grant[v]) - ALLOT_W'(freed[v]);
+        outstanding_q[v] <= outstanding_q[v] + ALLOT_W'(grant[v]) - ALLOT_W'(arrival[v]);
+      end
+    end
+  end
+
+  // Above its reservation a VC's claim moves with its committed count, and a
+  // fall stops at the reservation.
+  always_comb begin
+    int total_change;
+    int claim_change;
+    total_change = 0;
+    claim_change = 0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      int net;
+      int floor;
+      net = int'(grant[v]) - int'(freed[v]);
+      floor = -int'(excess[v]);
+      total_change = total_change + net;
+      if (claim_at_or_above[v]) begin
+        claim_change = claim_change + ((net > floor) ? net : floor);
+      end
+    end
+    delta_total_next = DELTA_W'(total_change);
+    delta_claim_next = DELTA_W'(claim_change);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delta_total_q <= '0;
+      delta_claim_q <= '0;
+    end else begin
+      delta_total_q <= delta_total_next;
+      delta_claim_q <= delta_claim_next;
+    end
+  end
+
+endmodule

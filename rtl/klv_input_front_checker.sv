@@ -1,0 +1,209 @@
+// Input front credit, write and route timing checks
+module klv_input_front_checker
+  import klv_pkg::*;
+(
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      link_up,
+    input logic                                      rx_valid,
+    input vc_t                                       rx_vc,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the allotments are checked
+    input cfg_port_t                                 cfg_port,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [     NUM_VCS-1:0]              grant,
+    input logic      [     NUM_VCS-1:0][ALLOT_W-1:0] committed_q,
+    input logic      [     NUM_VCS-1:0][ALLOT_W-1:0] reservation_q,
+    input logic      [ALLOT_W+VC_W-1:0]              total_now,
+    input logic      [ALLOT_W+VC_W-1:0]              claim_now,
+    input logic      [             1:0]              settle_q,
+    input logic      [     NUM_VCS-1:0][ALLOT_W-1:0] outstanding_q,
+    input logic                                      link_up_s2,
+    input logic      [     NUM_VCS-1:0][        1:0] freed,
+    input logic                                      slot_forward_s4,
+    input logic                                      slot_head_s4,
+    input logic                                      route_front_valid_s4,
+    input logic                                      front_buffer_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // the checks need the framing bits and VC only
+    input int_flit_t                                 front_buffer_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                      front_buffer_trunc_valid,
+    input vc_t                                       front_buffer_trunc_vc,
+    input logic      [     NUM_VCS-1:0]              buffer_front_release
+);
+
+  localparam int HELD_W = IBUF_CNT_W + 1;
+
+  // A separate net keeps Verilator from flagging rst_n as both a synchronous
+  // and an asynchronous reset of the unit.
+  logic in_reset;
+
+  assign in_reset = !rst_n;
+
+  // Grants
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_grant
+    grant_within_allotment :
+    assert property (@(posedge clk) disable iff (in_reset)
+        grant[v] |-> committed_q[v] < cfg_port.allotment[v])
+    else
+      $error(
+          "VC %0d granted with %0d committed, allotment %0d",
+          v,
+          committed_q[v],
+          cfg_port.allotment[v]
+      );
+
+    committed_covers_outstanding :
+    assert property (@(posedge clk) disable iff (in_reset) committed_q[v] >= outstanding_q[v])
+    else $error("VC %0d committed %0d below outstanding %0d", v, committed_q[v], outstanding_q[v]);
+
+    committed_never_negative :
+    assert property (@(posedge clk) disable iff (in_reset)
+        int'(committed_q[v]) + int'(grant[v]) >=
+        int'(freed[v]) + (link_up_s2 ? 0 : int'(outstanding_q[v])))
+    else $error("VC %0d committed count would go below zero", v);
+  end
+
+  // The grant rule against sums taken straight from the per-VC counts
+  localparam int SUM_W = ALLOT_W + VC_W + 1;
+
+  logic [SUM_W-1:0] true_total;
+  logic [SUM_W-1:0] true_claim;
+  logic [SUM_W-1:0] grant_count;
+  logic [SUM_W-1:0] shared_grant_count;
+
+  always_comb begin
+    true_total = '0;
+    true_claim = '0;
+    grant_count = '0;
+    shared_grant_count = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      true_total = true_total + SUM_W'(committed_q[v]);
+      true_claim = true_claim + SUM_W'((committed_q[v] > reservation_q[v]) ? committed_q[v] :
+                                       reservation_q[v]);
+      grant_count = grant_count + SUM_W'(grant[v]);
+      shared_grant_count = shared_grant_count +
+          SUM_W'(grant[v] && (committed_q[v] >= reservation_q[v]));
+    end
+  end
+
+  sums_track_counts :
+  assert property (@(posedge clk) disable iff (in_reset)
+      link_up_s2 && (settle_q == '0) |->
+      (SUM_W'(total_now) == true_total) && (SUM_W'(claim_now) == true_claim))
+  else
+    $error(
+        "running sums %0d and %0d, counts give %0d and %0d",
+        total_now,
+        claim_now,
+        true_total,
+        true_claim
+    );
+
+  grants_fit_buffer :
+  assert property (@(posedge clk) disable iff (in_reset)
+      (|grant) |-> int'(true_total) + int'(grant_count) <= IBUF_DEPTH)
+  else $error("%0d credits granted with %0d committed", grant_count, true_total);
+
+  grants_fit_shared_pool :
+  assert property (@(posedge clk) disable iff (in_reset)
+      (shared_grant_count != '0) |-> int'(true_claim) + int'(shared_grant_count) <= IBUF_DEPTH)
+  else $error("%0d shared credits granted with %0d claimed", shared_grant_count, true_claim);
+
+  // Buffer contents as the buffer sees them, and the packets open in it
+  logic [    NUM_VCS-1:0][HELD_W-1:0] held_q;
+  logic [    NUM_VCS-1:0]             open_q;
+  logic [    NUM_VCS-1:0]             write_vc;
+  logic [    NUM_VCS-1:0]             truncate_vc;
+  logic [HELD_W+VC_W-1:0]             held_total;
+
+  always_comb begin
+    held_total = '0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      write_vc[v] = front_buffer_valid && (front_buffer_flit.vc == vc_t'(v));
+      truncate_vc[v] = front_buffer_trunc_valid && (front_buffer_trunc_vc == vc_t'(v));
+      held_total = held_total + (HELD_W + VC_W)'(held_q[v]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+      open_q <= '0;
+    end else begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        held_q[v] <= held_q[v] + HELD_W'(write_vc[v]) - HELD_W'(buffer_front_release[v]);
+        if (write_vc[v]) begin
+          open_q[v] <= !front_buffer_flit.tail;
+        end else if (truncate_vc[v]) begin
+          open_q[v] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_buffer
+    held_never_negative :
+    assert property (@(posedge clk) disable iff (in_reset)
+        buffer_front_release[v] |-> (held_q[v] != '0) || write_vc[v])
+    else $error("VC %0d released a slot that it does not hold", v);
+
+    truncate_only_open :
+    assert property (@(posedge clk) disable iff (in_reset) truncate_vc[v] |-> open_q[v])
+    else $error("truncation of VC %0d with no packet open", v);
+
+    body_only_in_open_packet :
+    assert property (@(posedge clk) disable iff (in_reset)
+        write_vc[v] && !front_buffer_flit.head |-> open_q[v] && !truncate_vc[v])
+    else $error("body flit written on VC %0d with no packet open", v);
+
+    head_only_between_packets :
+    assert property (@(posedge clk) disable iff (in_reset)
+        write_vc[v] && front_buffer_flit.head |-> !open_q[v] || truncate_vc[v])
+    else $error("head written on VC %0d inside an open packet", v);
+  end
+
+  buffer_never_overfull :
+  assert property (@(posedge clk) disable iff (in_reset) int'(held_total) <= IBUF_DEPTH)
+  else $error("input buffer holds %0d flits", held_total);
+
+  // Fixed latency, so also one write per arriving flit at most
+  write_four_cycles_after_arrival :
+  assert property (@(posedge clk) disable iff (in_reset) front_buffer_valid |-> $past(
+      rx_valid && link_up, 4
+  ) && (front_buffer_flit.vc == $past(
+      rx_vc, 4
+  )))
+  else $error("buffer write without the matching arrival four cycles before");
+
+  route_result_meets_head :
+  assert property (@(posedge clk) disable iff (in_reset)
+      route_front_valid_s4 == (slot_forward_s4 && slot_head_s4))
+  else $error("route result valid %b does not meet a head in stage 4", route_front_valid_s4);
+
+endmodule
+
+bind klv_input_front klv_input_front_checker u_input_front_checker (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .link_up                 (link_up),
+    .rx_valid                (rx_valid),
+    .rx_vc                   (rx_vc),
+    .cfg_port                (cfg_port),
+    .grant                   (grant),
+    .committed_q             (committed_q),
+    .reservation_q           (reservation_q),
+    .total_now               (total_now),
+    .claim_now               (claim_now),
+    .settle_q                (settle_q),
+    .outstanding_q           (outstanding_q),
+    .link_up_s2              (link_up_s2),
+    .freed                   (freed),
+    .slot_forward_s4         (slot_s4.forward),
+    .slot_head_s4            (slot_s4.head),
+    .route_front_valid_s4    (route_front_valid_s4),
+    .front_buffer_valid      (front_buffer_valid),
+    .front_buffer_flit       (front_buffer_flit),
+    .front_buffer_trunc_valid(front_buffer_trunc_valid),
+    .front_buffer_trunc_vc   (front_buffer_trunc_vc),
+    .buffer_front_release    (buffer_front_release)
+);
