@@ -506,6 +506,23 @@ set. A tail that is both short and poisoned counts as short packet. A poison
 bit on a flit that is not a tail is ignored and carried unchanged. The
 input timeout is off when ``INPUT_TIMEOUT`` is 0.
 
+A flit without credit also ends the framing of its VC. A tail closes it, and
+a head, or a body flit while a packet is open or discarded, starts a discard
+up to the next tail or head. Inside a packet that the route checks dropped,
+a head is not counted as head in packet, and no other event on its flits is
+counted. The input timeout counts consecutive cycles with no flit on the VC
+while the partner holds a credit for it, and restarts whenever the partner
+holds none. ``IN_COUNTER`` select 16 counts every flit taken while the link
+is up, including flits without credit, and select 17 counts heads written to
+the buffer. A counted event reaches its counter and ``INT_STATUS`` within
+two cycles.
+
+Grants are conservative near the limits. ``committed`` also counts the flits
+in the input pipeline (up to three cycles), only one VC is granted per cycle
+while the total or the shared count is within ``NUM_VCS`` of
+``IBUF_DEPTH``, and grants pause for two cycles after a reservation change or
+a link-down.
+
 Outputs send what the inputs forward. An output never drops a flit while its
 link is up. When its link goes down with a packet open on an output VC, the
 output discards that packet's remaining flits as they arrive, counted in
