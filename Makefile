@@ -1,0 +1,69 @@
+# Kelvin-RTR build, lint and test entry points
+
+SHELL        := /bin/bash
+BUILD        ?= build
+JOBS         ?= $(shell nproc)
+VERILATOR    ?= verilator
+SLANG        ?= slang
+YOSYS        ?= yosys
+export TMPDIR := /tmp
+
+RTL_F        := rtl/klv_router.f
+TB_F         := dv/tb/tb.f
+TOP          := klv_router
+TB_TOP       := klv_tb_top
+LINT_WAIVERS := rtl/lint_waivers.vlt
+
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS)
+TB_BIN       := $(BUILD)/tb/V$(TB_TOP)
+# UNOPTFLAT is off because the hierarchical tile hides its output registers, so the
+# row-bus and column-channel feedback between tiles looks combinational to Verilator
+TB_FLAGS     := --binary --timing --assert --hierarchical --x-assign unique --x-initial unique \
+                -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT --top-module $(TB_TOP) \
+                -CFLAGS -O1 -j $(JOBS) dv/tb/sim.vlt
+
+.PHONY: all lint lint-full lint-small elab elab-full elab-small test tb unit mutants-list clean
+
+all: lint elab test
+
+lint: lint-full lint-small
+
+# Verilator flattens all 64 tiles and takes over ten minutes on the full top, so the
+# full build is linted by Verilator at tile level and by slang whole; the top's wiring
+# gets Verilator -Wall in the reduced build, which has the same generate structure
+lint-full:
+	$(VERILATOR) --lint-only -Wall --top-module klv_tile $(LINT_WAIVERS) -f $(RTL_F)
+	$(SLANG) --top $(TOP) -f $(RTL_F) --quiet
+
+lint-small:
+	$(VERILATOR_LINT) +define+KLV_SMALL -f $(RTL_F)
+	$(SLANG) --top $(TOP) -D KLV_SMALL -f $(RTL_F) --quiet
+
+elab: elab-small elab-full
+
+elab-full:
+	mkdir -p $(BUILD)/elab
+	KLV_BUILD=full $(YOSYS) -q -l $(BUILD)/elab/full.log -c syn/elab.tcl
+	scripts/check_elab.sh $(BUILD)/elab/full.log
+
+elab-small:
+	mkdir -p $(BUILD)/elab
+	KLV_BUILD=small $(YOSYS) -q -l $(BUILD)/elab/small.log -c syn/elab.tcl
+	scripts/check_elab.sh $(BUILD)/elab/small.log
+
+tb: $(TB_BIN)
+
+$(TB_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh)
+	mkdir -p $(BUILD)/tb
+	$(VERILATOR) $(TB_FLAGS) -Mdir $(BUILD)/tb -f $(RTL_F) -f $(TB_F) > $(BUILD)/tb/build.log 2>&1 || \
+	  { tail -50 $(BUILD)/tb/build.log; exit 1; }
+
+unit:
+	rm -rf $(BUILD)/tests
+	scripts/run_unit.sh $(BUILD)/tests $(JOBS)
+
+test: tb unit
+	scripts/run_tests.sh $(TB_BIN) dv/tests/cases/regression.list dv/tests/cases/known_failures.list $(BUILD)/tests $(JOBS)
+
+clean:
+	rm -rf $(BUILD)

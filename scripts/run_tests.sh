@@ -1,0 +1,73 @@
+#!/usr/bin/env bash
+# Runs every line of a regression list in parallel and prints the closing tally
+set -u
+bin="$1"
+list="$2"
+known="$3"
+out="$4"
+jobs="${5:-2}"
+
+if [[ ! -x "$bin" ]]; then
+  echo "run_tests: no testbench binary at $bin" >&2
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+if [[ ! -s "$list" ]]; then
+  echo "run_tests: empty or missing list $list" >&2
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+mkdir -p "$out"
+
+run_one() {
+  local bin="$1" out="$2" test="$3" seed="$4" limit="$5"
+  local log="$out/${test}__${seed}.log"
+  timeout "$limit" stdbuf -oL "$bin" "+TEST=$test" "+SEED=$seed" +verilator+rand+reset+2 "+verilator+seed+$(printf '%s' "$seed" | cksum | cut -d' ' -f1 | cut -c1-9)" > "$log" 2>&1
+  local rc=$?
+  local verdict=FAIL
+  if [[ $rc -eq 0 ]] && grep -q "^TEST $test SEED $seed PASS" "$log"; then
+    verdict=PASS
+  elif [[ $rc -eq 124 ]]; then
+    echo "wall-clock time-out after $limit s" >> "$log"
+  fi
+  echo "$test $seed $verdict" > "$out/${test}__${seed}.result"
+  grep -h "^FIGURE" "$log" | sed "s/^/$test $seed /" >> "$out/${test}__${seed}.result"
+}
+export -f run_one
+
+grep -v '^\s*#' "$list" | awk 'NF >= 2 {print $1, $2, (NF >= 3 ? $3 : 900)}' |
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4"' "$bin" "$out"
+
+passed=0
+failed=0
+known_failed=0
+for result in "$out"/*.result; do
+  read -r test seed verdict < <(head -1 "$result")
+  is_known=0
+  if [[ -f "$known" ]] && grep -qE "^$test( |$)" "$known"; then
+    is_known=1
+  fi
+  log="${result%.result}.log"
+  if [[ "$verdict" == PASS ]]; then
+    passed=$((passed + 1))
+    echo "PASS  $test $seed"
+    [[ $is_known -eq 1 ]] && echo "      (listed as a known failure but passed)"
+  elif [[ $is_known -eq 1 ]]; then
+    known_failed=$((known_failed + 1))
+    echo "KNOWN $test $seed (known issue, see README)"
+    grep -m3 -E "FAIL|Error|Assertion|time-out" "$log" | sed 's/^/      /'
+  else
+    failed=$((failed + 1))
+    echo "FAIL  $test $seed"
+    grep -m5 -E "FAIL|Error|Assertion|time-out" "$log" | sed 's/^/      /'
+  fi
+done
+
+echo
+echo "Figures:"
+cat "$out"/*.result 2>/dev/null | grep "FIGURE" | sed 's/^/  /'
+echo
+echo "Known failures run: $known_failed"
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 ]]
