@@ -154,7 +154,16 @@ packet whose head it wrote. The buffer ends the packet by marking the last
 flit written for that VC with ``tail`` and ``poison`` if it has not been
 read yet, and otherwise by sending a synthesized error tail with zero data
 that takes no buffer slot. The front counts ``held(v)`` up on each write and
-down on each release.
+down on each release. ``buffer_front_release`` is registered, one cycle after
+the pick, and also pulses for a flit that went straight to the row bus
+without taking a slot. A truncation in the same cycle as the read of the last
+flit counts as read.
+
+Inside the input port the buffer keeps the first two entries of each of its
+32 queues in flops, so the arbiter sees every front without a RAM read. The
+arbiter picks one queue per cycle (``arbiter_buffer_pop``), or the flit being
+written into an empty queue (``arbiter_buffer_bypass``), which then reaches
+the row bus one edge after its write.
 
 Input port to the row
 ~~~~~~~~~~~~~~~~~~~~~

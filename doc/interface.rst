@@ -405,8 +405,10 @@ level`` with the header's ``mclass``.
 Ordering
 ~~~~~~~~
 
-Packets that arrive on one input and VC and leave on one output and VC leave
-in arrival order. While tables and ``PORT_VALID`` do not change, every packet
+Packets that arrive on one input, VC and service class and leave on one
+output and VC leave in arrival order. Packets of different service classes on
+one input VC may pass each other, because each class has its own queue at the
+input. While tables and ``PORT_VALID`` do not change, every packet
 of a flow (one ``src``, ``dst``, ``mclass`` and ``sclass``) takes one output.
 A bank swap or a change of ``PORT_VALID`` may move a flow, and packets queued
 on the old path can then arrive after newer ones, so software must quiesce

@@ -1,0 +1,153 @@
+// Input port: input front, route unit, input buffer and row-bus arbiter
+module klv_input_port
+  import klv_pkg::*;
+(
+    input logic  clk,
+    input logic  rst_n,
+    input port_t port_id,
+    input logic  link_up,
+
+    // Link input
+    input  logic               rx_valid,
+    input  logic               rx_head,
+    input  logic               rx_tail,
+    input  logic               rx_poison,
+    input  vc_t                rx_vc,
+    input  logic [ FLIT_W-1:0] rx_data,
+    output logic [NUM_VCS-1:0] rx_credit,
+
+    // Configuration and counters
+    input  cfg_global_t                    cfg_global,
+    input  cfg_port_t                      cfg_port,
+    input  table_write_t                   table_write,
+    input  logic         [  CNT_SEL_W-1:0] counter_select,
+    output logic         [  COUNTER_W-1:0] counter_value,
+    output logic         [NUM_REASONS-1:0] reason_event,
+
+    // Row bus
+    output logic                                   input_rowbus_valid,
+    output int_flit_t                              input_rowbus_flit,
+    input  logic      [TILE_COLS-1:0][NUM_VCS-1:0] rowbuf_input_credit,
+    input  logic      [TILE_COLS-1:0][NUM_VCS-1:0] rowbuf_input_blocked
+);
+
+  // Route lookup
+  logic                                  front_route_valid_s2;
+  header_t                               front_route_header_s2;
+  vc_t                                   front_route_vc_s2;
+  logic                                  route_front_valid_s4;
+  port_t                                 route_front_port_s4;
+  vc_t                                   route_front_vc_s4;
+  logic                                  route_front_drop_s4;
+  reason_e                               route_front_reason_s4;
+
+  // Front to buffer
+  logic                                  front_buffer_valid;
+  int_flit_t                             front_buffer_flit;
+  logic                                  front_buffer_trunc_valid;
+  vc_t                                   front_buffer_trunc_vc;
+  logic      [   NUM_VCS-1:0]            buffer_front_release;
+
+  // Buffer and arbiter
+  logic      [NUM_QUEUES-1:0]            buffer_arbiter_front_valid;
+  logic      [NUM_QUEUES-1:0]            buffer_arbiter_front_head;
+  logic      [NUM_QUEUES-1:0]            buffer_arbiter_front_tail;
+  logic      [NUM_QUEUES-1:0][COL_W-1:0] buffer_arbiter_front_column;
+  logic                                  buffer_arbiter_bypass_valid;
+  int_flit_t                             buffer_arbiter_bypass_flit;
+  logic      [   NUM_VCS-1:0]            buffer_arbiter_error_tail;
+  logic                                  buffer_arbiter_read_valid;
+  int_flit_t                             buffer_arbiter_read_flit;
+  logic      [NUM_QUEUES-1:0]            arbiter_buffer_pop;
+  logic                                  arbiter_buffer_bypass;
+
+  klv_input_front u_input_front (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .port_id                 (port_id),
+      .link_up                 (link_up),
+      .rx_valid                (rx_valid),
+      .rx_head                 (rx_head),
+      .rx_tail                 (rx_tail),
+      .rx_poison               (rx_poison),
+      .rx_vc                   (rx_vc),
+      .rx_data                 (rx_data),
+      .rx_credit               (rx_credit),
+      .cfg_global              (cfg_global),
+      .cfg_port                (cfg_port),
+      .counter_select          (counter_select),
+      .counter_value           (counter_value),
+      .reason_event            (reason_event),
+      .front_route_valid_s2    (front_route_valid_s2),
+      .front_route_header_s2   (front_route_header_s2),
+      .front_route_vc_s2       (front_route_vc_s2),
+      .route_front_valid_s4    (route_front_valid_s4),
+      .route_front_port_s4     (route_front_port_s4),
+      .route_front_vc_s4       (route_front_vc_s4),
+      .route_front_drop_s4     (route_front_drop_s4),
+      .route_front_reason_s4   (route_front_reason_s4),
+      .front_buffer_valid      (front_buffer_valid),
+      .front_buffer_flit       (front_buffer_flit),
+      .front_buffer_trunc_valid(front_buffer_trunc_valid),
+      .front_buffer_trunc_vc   (front_buffer_trunc_vc),
+      .buffer_front_release    (buffer_front_release)
+  );
+
+  klv_route_unit u_route_unit (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg_global           (cfg_global),
+      .port_id              (port_id),
+      .table_write          (table_write),
+      .front_route_valid_s2 (front_route_valid_s2),
+      .front_route_header_s2(front_route_header_s2),
+      .front_route_vc_s2    (front_route_vc_s2),
+      .route_front_valid_s4 (route_front_valid_s4),
+      .route_front_port_s4  (route_front_port_s4),
+      .route_front_vc_s4    (route_front_vc_s4),
+      .route_front_drop_s4  (route_front_drop_s4),
+      .route_front_reason_s4(route_front_reason_s4)
+  );
+
+  klv_input_buffer u_input_buffer (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .front_buffer_valid         (front_buffer_valid),
+      .front_buffer_flit          (front_buffer_flit),
+      .front_buffer_trunc_valid   (front_buffer_trunc_valid),
+      .front_buffer_trunc_vc      (front_buffer_trunc_vc),
+      .buffer_front_release       (buffer_front_release),
+      .buffer_arbiter_front_valid (buffer_arbiter_front_valid),
+      .buffer_arbiter_front_head  (buffer_arbiter_front_head),
+      .buffer_arbiter_front_tail  (buffer_arbiter_front_tail),
+      .buffer_arbiter_front_column(buffer_arbiter_front_column),
+      .buffer_arbiter_bypass_valid(buffer_arbiter_bypass_valid),
+      .buffer_arbiter_bypass_flit (buffer_arbiter_bypass_flit),
+      .buffer_arbiter_error_tail  (buffer_arbiter_error_tail),
+      .buffer_arbiter_read_valid  (buffer_arbiter_read_valid),
+      .buffer_arbiter_read_flit   (buffer_arbiter_read_flit),
+      .arbiter_buffer_pop         (arbiter_buffer_pop),
+      .arbiter_buffer_bypass      (arbiter_buffer_bypass)
+  );
+
+  klv_rowbus_arbiter u_rowbus_arbiter (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .buffer_arbiter_front_valid (buffer_arbiter_front_valid),
+      .buffer_arbiter_front_head  (buffer_arbiter_front_head),
+      .buffer_arbiter_front_tail  (buffer_arbiter_front_tail),
+      .buffer_arbiter_front_column(buffer_arbiter_front_column),
+      .buffer_arbiter_bypass_valid(buffer_arbiter_bypass_valid),
+      .buffer_arbiter_bypass_flit (buffer_arbiter_bypass_flit),
+      .buffer_arbiter_error_tail  (buffer_arbiter_error_tail),
+      .buffer_arbiter_read_valid  (buffer_arbiter_read_valid),
+      .buffer_arbiter_read_flit   (buffer_arbiter_read_flit),
+      .arbiter_buffer_pop         (arbiter_buffer_pop),
+      .arbiter_buffer_bypass      (arbiter_buffer_bypass),
+      .rowbuf_input_credit        (rowbuf_input_credit),
+      .rowbuf_input_blocked       (rowbuf_input_blocked),
+      .input_rowbus_valid         (input_rowbus_valid),
+      .input_rowbus_flit          (input_rowbus_flit)
+  );
+
+endmodule

@@ -1,0 +1,185 @@
+// Row-bus arbiter credit, lock and row-bus checks
+module klv_rowbus_arbiter_checker
+  import klv_pkg::*;
+(
+    input logic                                                      clk,
+    input logic                                                      rst_n,
+    input logic      [TILE_COLS-1:0][   NUM_VCS-1:0][RBUF_CNT_W-1:0] occupancy,
+    input logic      [TILE_COLS-1:0][RBUF_CNT_W-1:0]                 shared,
+    input logic      [TILE_COLS-1:0][   NUM_VCS-1:0]                 credit,
+    input logic      [TILE_COLS-1:0][   NUM_VCS-1:0]                 blocked,
+    input logic      [TILE_COLS-1:0][   NUM_VCS-1:0]                 send,
+    input logic                                                      grant_valid,
+    input logic                                                      pick_ram,
+    input logic                                                      pick_bypass,
+    input logic                                                      pick_error_tail,
+    input logic      [  NUM_VCS-1:0]                                 vc_pick,
+    input logic      [  NUM_VCS-1:0]                                 vc_head,
+    input logic      [  NUM_VCS-1:0]                                 vc_tail,
+    input sclass_t   [  NUM_VCS-1:0]                                 vc_class,
+    input logic      [  NUM_VCS-1:0]                                 lock_valid,
+    input sclass_t   [  NUM_VCS-1:0]                                 lock_class,
+    input logic      [  NUM_VCS-1:0]                                 error_tail_pending,
+    input logic      [  NUM_VCS-1:0]                                 error_tail_request,
+    input logic                                                      staged_valid,
+    input logic                                                      read_valid,
+    input logic                                                      rowbus_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // only framing, VC and port are checked
+    input int_flit_t                                                 rowbus_flit
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int SHARED_SLOTS = RBUF_DEPTH - NUM_VCS;
+
+  // A net of its own keeps Verilator from seeing rst_n as both a synchronous
+  // and an asynchronous reset
+  logic in_reset;
+
+  assign in_reset = !rst_n;
+
+  // Row buffer occupancy and the sharing rule
+  for (genvar column = 0; column < TILE_COLS; column++) begin : g_column
+    int total;
+    int shared_sum;
+
+    always_comb begin
+      total = 0;
+      shared_sum = 0;
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        total += int'(occupancy[column][vc]);
+        if (occupancy[column][vc] != '0) begin
+          shared_sum += int'(occupancy[column][vc]) - 1;
+        end
+      end
+    end
+
+    occupancy_within_depth :
+    assert property (@(posedge clk) disable iff (in_reset) total <= RBUF_DEPTH)
+    else $error("row buffer %0d holds %0d flits", column, total);
+
+    shared_count_matches :
+    assert property (@(posedge clk) disable iff (in_reset) int'(shared[column]) == shared_sum)
+    else
+      $error(
+          "row buffer %0d shared count %0d, occupancy says %0d", column, shared[column], shared_sum
+      );
+
+    shared_within_pool :
+    assert property (@(posedge clk) disable iff (in_reset) shared_sum <= SHARED_SLOTS)
+    else $error("row buffer %0d uses %0d shared slots", column, shared_sum);
+
+    for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
+      no_credit_underflow :
+      assert property (@(posedge clk) disable iff (in_reset)
+          credit[column][vc] |-> occupancy[column][vc] != '0)
+      else $error("row buffer %0d VC %0d credit with nothing sent", column, vc);
+
+      blocked_vc_takes_no_shared_slot :
+      assert property (@(posedge clk) disable iff (in_reset)
+          send[column][vc] && (occupancy[column][vc] != '0) |-> !blocked[column][vc])
+      else $error("row buffer %0d VC %0d is blocked and took a shared slot", column, vc);
+    end
+  end
+
+  // VC locks
+  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_lock
+    logic  open_q;
+    port_t port_q;
+
+    lock_keeps_owner :
+    assert property (@(posedge clk) disable iff (in_reset)
+        vc_pick[vc] && lock_valid[vc] |-> !vc_head[vc] && (vc_class[vc] == lock_class[vc]))
+    else
+      $error(
+          "VC %0d picked from class %0d while class %0d holds it", vc, vc_class[vc], lock_class[vc]
+      );
+
+    error_tail_only_for_open_packet :
+    assert property (@(posedge clk) disable iff (in_reset)
+        error_tail_request[vc] |-> !error_tail_pending[vc]
+            && (lock_valid[vc] || (vc_pick[vc] && vc_head[vc] && !vc_tail[vc])))
+    else $error("error tail request on VC %0d with no open packet", vc);
+
+    // Packets on the row bus, head to tail per VC
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        open_q <= 1'b0;
+        port_q <= '0;
+      end else if (rowbus_valid && (rowbus_flit.vc == vc_t'(vc))) begin
+        open_q <= !rowbus_flit.tail;
+        if (rowbus_flit.head) begin
+          port_q <= rowbus_flit.out_port;
+        end
+      end
+    end
+
+    rowbus_head_on_closed_vc :
+    assert property (@(posedge clk) disable iff (in_reset)
+        rowbus_valid && (rowbus_flit.vc == vc_t'(vc)) |-> rowbus_flit.head != open_q)
+    else $error("row bus VC %0d: head %b while a packet open is %b", vc, rowbus_flit.head, open_q);
+
+    rowbus_packet_keeps_port :
+    assert property (@(posedge clk) disable iff (in_reset)
+        rowbus_valid && (rowbus_flit.vc == vc_t'(vc)) && !rowbus_flit.head
+        |-> rowbus_flit.out_port == port_q)
+    else
+      $error(
+          "row bus VC %0d: flit to port %0d inside a packet to port %0d",
+          vc,
+          rowbus_flit.out_port,
+          port_q
+      );
+  end
+
+  // One flit per cycle
+  one_pick_kind :
+  assert property (@(posedge clk) disable iff (in_reset) $onehot0(
+      {pick_ram, pick_bypass, pick_error_tail}
+  ) && (grant_valid == (pick_ram || pick_bypass || pick_error_tail)))
+  else $error("row-bus pick kinds %b%b%b", pick_ram, pick_bypass, pick_error_tail);
+
+  one_row_buffer_per_pick :
+  assert property (@(posedge clk) disable iff (in_reset) $onehot0(
+      send
+  ) && ((send != '0) == grant_valid))
+  else $error("row-bus pick sends to %b", send);
+
+  one_flit_per_edge :
+  assert property (@(posedge clk) disable iff (in_reset) !(pick_bypass && staged_valid))
+  else $error("row-bus bypass collides with a staged pick");
+
+  read_follows_pick :
+  assert property (@(posedge clk) disable iff (in_reset) ##1 read_valid == $past(pick_ram))
+  else $error("input buffer read data %b without a RAM pick", read_valid);
+
+  staged_covers_read :
+  assert property (@(posedge clk) disable iff (in_reset) read_valid |-> staged_valid)
+  else $error("input buffer read data outside a staged pick");
+
+endmodule
+
+bind klv_rowbus_arbiter klv_rowbus_arbiter_checker u_rowbus_arbiter_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .occupancy         (occupancy_q),
+    .shared            (shared_q),
+    .credit            (rowbuf_input_credit),
+    .blocked           (rowbuf_input_blocked),
+    .send              (send),
+    .grant_valid       (grant_valid),
+    .pick_ram          (pick_ram),
+    .pick_bypass       (pick_bypass),
+    .pick_error_tail   (pick_error_tail),
+    .vc_pick           (vc_pick),
+    .vc_head           (vc_head),
+    .vc_tail           (vc_tail),
+    .vc_class          (vc_class),
+    .lock_valid        (lock_valid_q),
+    .lock_class        (lock_class_q),
+    .error_tail_pending(error_tail_q),
+    .error_tail_request(buffer_arbiter_error_tail),
+    .staged_valid      (staged_valid_q),
+    .read_valid        (buffer_arbiter_read_valid),
+    .rowbus_valid      (rowbus_valid_q),
+    .rowbus_flit       (rowbus_flit_q)
+);
