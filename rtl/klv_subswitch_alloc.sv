@@ -1,0 +1,399 @@
+// Column VC and switch allocation of one subswitch
+//
+// A head takes a free column VC in the cycle it wins switch allocation, so at
+// zero load it needs no separate allocation step. While a column VC carries a
+// packet, VC allocation picks its next owner from the waiting heads and
+// reserves the VC for it, and that head goes in the cycle after the tail. Both
+// allocators are input-first and separable, with ownership and column-buffer
+// credit folded into their requests, and the credit rule is one reserved slot
+// per VC with the rest shared by VCs that are not blocked downstream.
+module klv_subswitch_alloc
+  import klv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Row buffer fronts
+    input logic [TILE_COLS-1:0][NUM_VCS-1:0]            front_valid,
+    input logic [TILE_COLS-1:0][NUM_VCS-1:0]            front_stored,
+    input logic [TILE_COLS-1:0][NUM_VCS-1:0]            front_head,
+    input logic [TILE_COLS-1:0][NUM_VCS-1:0]            front_tail,
+    input logic [TILE_COLS-1:0][NUM_VCS-1:0][ROW_W-1:0] front_row,
+    input vc_t  [TILE_COLS-1:0][NUM_VCS-1:0]            front_out_vc,
+
+    // Column buffer credits
+    input logic [TILE_ROWS-1:0][NUM_VCS-1:0] colbuf_credit,
+    input logic [TILE_ROWS-1:0][NUM_VCS-1:0] colbuf_blocked,
+
+    // Switch grants
+    output logic [TILE_COLS-1:0]            read_valid,
+    output vc_t  [TILE_COLS-1:0]            read_vc,
+    output logic [TILE_ROWS-1:0]            column_valid,
+    output logic [TILE_ROWS-1:0][COL_W-1:0] column_source,
+
+    // Waiting state, registered by the caller
+    output logic [TILE_COLS-1:0][NUM_VCS-1:0]                 queue_blocked,
+    output logic [TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] column_reqcount
+);
+
+  localparam int SHARED_SLOTS = CBUF_DEPTH - NUM_VCS;
+  localparam logic [CBUF_CNT_W-1:0] CREDIT_ONE = CBUF_CNT_W'(1);
+  localparam logic [CBUF_CNT_W-1:0] SHARED_LIMIT = CBUF_CNT_W'(SHARED_SLOTS);
+
+  // Column VC state
+  logic [TILE_ROWS-1:0][   NUM_VCS-1:0]                 busy_q;
+  logic [TILE_ROWS-1:0][   NUM_VCS-1:0][     COL_W-1:0] holder_col_q;
+  logic [TILE_ROWS-1:0][   NUM_VCS-1:0]                 reserved_q;
+  logic [TILE_ROWS-1:0][   NUM_VCS-1:0][     COL_W-1:0] reserved_col_q;
+  vc_t  [TILE_ROWS-1:0][   NUM_VCS-1:0]                 reserved_vc_q;
+  logic [TILE_ROWS-1:0][   NUM_VCS-1:0][CBUF_CNT_W-1:0] occupancy_q;
+  logic [TILE_ROWS-1:0][CBUF_CNT_W-1:0]                 shared_q;
+  logic [TILE_ROWS-1:0][   NUM_VCS-1:0]                 credit_ok;
+
+  // Per-queue view of the column VC its front wants
+  logic [TILE_COLS-1:0][   NUM_VCS-1:0]                 target_busy;
+  logic [TILE_COLS-1:0][   NUM_VCS-1:0]                 target_reserved;
+  logic [TILE_COLS-1:0][   NUM_VCS-1:0]                 target_mine;
+  logic [TILE_COLS-1:0][   NUM_VCS-1:0]                 target_credit;
+  logic [TILE_COLS-1:0][   NUM_VCS-1:0]                 switch_eligible;
+  logic [TILE_COLS-1:0][   NUM_VCS-1:0]                 vc_waiting;
+
+  // Switch allocation, input stage
+  logic [TILE_COLS-1:0]                                 switch_pick_valid;
+  vc_t  [TILE_COLS-1:0]                                 switch_pick_vc;
+  logic [TILE_COLS-1:0][     ROW_W-1:0]                 switch_pick_row;
+  logic [TILE_COLS-1:0]                                 switch_pick_head;
+  logic [TILE_COLS-1:0]                                 switch_pick_tail;
+  vc_t  [TILE_COLS-1:0]                                 switch_pick_out_vc;
+
+  // Switch allocation, output stage
+  logic [TILE_ROWS-1:0][ TILE_COLS-1:0]                 switch_request;
+  logic [TILE_ROWS-1:0][ TILE_COLS-1:0]                 switch_grant;
+  logic [TILE_ROWS-1:0]                                 send_head;
+  logic [TILE_ROWS-1:0]                                 send_tail;
+  vc_t  [TILE_ROWS-1:0]                                 send_out_vc;
+  logic [TILE_ROWS-1:0][   NUM_VCS-1:0]                 sent;
+
+  // VC allocation
+  logic [TILE_COLS-1:0]                                 vc_pick_valid;
+  vc_t  [TILE_COLS-1:0]                                 vc_pick_vc;
+  logic [TILE_COLS-1:0][     ROW_W-1:0]                 vc_pick_row;
+  vc_t  [TILE_COLS-1:0]                                 vc_pick_out_vc;
+  logic [TILE_COLS-1:0]                                 vc_pick_won;
+  logic [TILE_ROWS-1:0][   NUM_VCS-1:0][ TILE_COLS-1:0] vc_request;
+  logic [TILE_ROWS-1:0][   NUM_VCS-1:0][ TILE_COLS-1:0] vc_grant;
+  logic [TILE_ROWS-1:0][   NUM_VCS-1:0]                 vc_win;
+  logic [TILE_ROWS-1:0][   NUM_VCS-1:0][     COL_W-1:0] vc_win_col;
+
+  // Row index is the port number above the column bits
+  if ((1 << COL_W) != TILE_COLS || (1 << ROW_W) != TILE_ROWS) begin : g_size_check
+    $error("klv_subswitch_alloc needs power-of-two tile rows and columns");
+  end
+
+  // Column buffer credit rule
+  for (genvar row = 0; row < TILE_ROWS; row++) begin : g_credit_ok
+    for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
+      assign credit_ok[row][vc] = (occupancy_q[row][vc] == '0)
+          || ((shared_q[row] < SHARED_LIMIT) && !colbuf_blocked[row][vc]);
+    end
+  end
+
+  // Front lookups
+  for (genvar col = 0; col < TILE_COLS; col++) begin : g_front
+    for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
+      logic [ROW_W-1:0] row;
+      vc_t              out_vc;
+      logic             may_take;
+
+      assign row = front_row[col][vc];
+      assign out_vc = front_out_vc[col][vc];
+      assign target_busy[col][vc] = busy_q[row][out_vc];
+      assign target_reserved[col][vc] = reserved_q[row][out_vc];
+      assign target_mine[col][vc] = reserved_q[row][out_vc]
+          && (reserved_col_q[row][out_vc] == COL_W'(col))
+          && (reserved_vc_q[row][out_vc] == VC_W'(vc));
+      assign target_credit[col][vc] = credit_ok[row][out_vc];
+
+      // A head may take a column VC that is idle and reserved for no other head
+      assign may_take = !target_busy[col][vc]
+          && (!target_reserved[col][vc] || target_mine[col][vc]);
+
+      // Only a flit already written can be read, so the head written in the
+      // cycle after the row bus register is allocated in the next cycle.
+      assign switch_eligible[col][vc] = front_stored[col][vc] && target_credit[col][vc]
+          && (!front_head[col][vc] || may_take);
+
+      assign vc_waiting[col][vc] = front_valid[col][vc] && front_head[col][vc]
+          && target_busy[col][vc] && !target_reserved[col][vc];
+
+      assign queue_blocked[col][vc] = front_valid[col][vc] && front_head[col][vc] && !may_take;
+    end
+  end
+
+  // Switch allocation, one VC per row input. The one-hot grants drive the
+  // selects, which keeps the index encoders off the path to the state flops.
+  for (genvar col = 0; col < TILE_COLS; col++) begin : g_switch_input
+    logic [NUM_VCS-1:0] pick_grant;
+    logic [  ROW_W-1:0] pick_row;
+    logic               pick_head;
+    logic               pick_tail;
+    vc_t                pick_out_vc;
+
+    klv_rr_arbiter #(
+        .N(NUM_VCS)
+    ) u_input_arbiter (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (switch_eligible[col]),
+        .advance    (read_valid[col]),
+        .grant      (pick_grant),
+        .grant_valid(switch_pick_valid[col]),
+        .grant_index(switch_pick_vc[col])
+    );
+
+    always_comb begin
+      pick_row    = '0;
+      pick_head   = 1'b0;
+      pick_tail   = 1'b0;
+      pick_out_vc = '0;
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        pick_row    = pick_row | (front_row[col][vc] & {ROW_W{pick_grant[vc]}});
+        pick_head   = pick_head | (front_head[col][vc] & pick_grant[vc]);
+        pick_tail   = pick_tail | (front_tail[col][vc] & pick_grant[vc]);
+        pick_out_vc = pick_out_vc | (front_out_vc[col][vc] & {VC_W{pick_grant[vc]}});
+      end
+    end
+
+    assign switch_pick_row[col] = pick_row;
+    assign switch_pick_head[col] = pick_head;
+    assign switch_pick_tail[col] = pick_tail;
+    assign switch_pick_out_vc[col] = pick_out_vc;
+    assign read_vc[col] = switch_pick_vc[col];
+  end
+
+  // Switch allocation, one row input per column output
+  for (genvar row = 0; row < TILE_ROWS; row++) begin : g_switch_output
+    for (genvar col = 0; col < TILE_COLS; col++) begin : g_request
+      assign switch_request[row][col] = switch_pick_valid[col]
+          && (switch_pick_row[col] == ROW_W'(row));
+    end
+
+    klv_rr_arbiter #(
+        .N(TILE_COLS)
+    ) u_output_arbiter (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (switch_request[row]),
+        .advance    (1'b1),
+        .grant      (switch_grant[row]),
+        .grant_valid(column_valid[row]),
+        .grant_index(column_source[row])
+    );
+
+    always_comb begin
+      send_head[row]   = 1'b0;
+      send_tail[row]   = 1'b0;
+      send_out_vc[row] = '0;
+      for (int col = 0; col < TILE_COLS; col++) begin
+        send_head[row] = send_head[row] | (switch_pick_head[col] & switch_grant[row][col]);
+        send_tail[row] = send_tail[row] | (switch_pick_tail[col] & switch_grant[row][col]);
+        send_out_vc[row] = send_out_vc[row]
+            | (switch_pick_out_vc[col] & {VC_W{switch_grant[row][col]}});
+      end
+    end
+
+    for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_sent
+      assign sent[row][vc] = column_valid[row] && (send_out_vc[row] == VC_W'(vc));
+    end
+  end
+
+  always_comb begin
+    read_valid = '0;
+    for (int row = 0; row < TILE_ROWS; row++) begin
+      read_valid = read_valid | switch_grant[row];
+    end
+  end
+
+  // VC allocation, one waiting head per row input
+  for (genvar col = 0; col < TILE_COLS; col++) begin : g_vc_input
+    logic [NUM_VCS-1:0] pick_grant;
+    logic [  ROW_W-1:0] pick_row;
+    vc_t                pick_out_vc;
+    logic               pick_won;
+
+    klv_rr_arbiter #(
+        .N(NUM_VCS)
+    ) u_input_arbiter (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (vc_waiting[col]),
+        .advance    (vc_pick_won[col]),
+        .grant      (pick_grant),
+        .grant_valid(vc_pick_valid[col]),
+        .grant_index(vc_pick_vc[col])
+    );
+
+    // A row input asks for one column VC, so any grant to it is a win
+    always_comb begin
+      pick_row    = '0;
+      pick_out_vc = '0;
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        pick_row    = pick_row | (front_row[col][vc] & {ROW_W{pick_grant[vc]}});
+        pick_out_vc = pick_out_vc | (front_out_vc[col][vc] & {VC_W{pick_grant[vc]}});
+      end
+      pick_won = 1'b0;
+      for (int row = 0; row < TILE_ROWS; row++) begin
+        for (int vc = 0; vc < NUM_VCS; vc++) begin
+          pick_won = pick_won | vc_grant[row][vc][col];
+        end
+      end
+    end
+
+    assign vc_pick_row[col] = pick_row;
+    assign vc_pick_out_vc[col] = pick_out_vc;
+    assign vc_pick_won[col] = pick_won;
+  end
+
+  // VC allocation, one row input per column VC
+  for (genvar row = 0; row < TILE_ROWS; row++) begin : g_vc_output
+    for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
+      for (genvar col = 0; col < TILE_COLS; col++) begin : g_request
+        assign vc_request[row][vc][col] = vc_pick_valid[col]
+            && (vc_pick_row[col] == ROW_W'(row)) && (vc_pick_out_vc[col] == VC_W'(vc));
+      end
+
+      klv_rr_arbiter #(
+          .N(TILE_COLS)
+      ) u_output_arbiter (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .req        (vc_request[row][vc]),
+          .advance    (1'b1),
+          .grant      (vc_grant[row][vc]),
+          .grant_valid(vc_win[row][vc]),
+          .grant_index(vc_win_col[row][vc])
+      );
+    end
+  end
+
+  // Column VC ownership and reservations
+  for (genvar row = 0; row < TILE_ROWS; row++) begin : g_column_vc
+    for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
+      logic head_sent;
+      logic open_packet;
+
+      assign head_sent   = sent[row][vc] && send_head[row];
+      assign open_packet = head_sent && !send_tail[row];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          busy_q[row][vc] <= 1'b0;
+        end else if (sent[row][vc] && (send_head[row] || send_tail[row])) begin
+          busy_q[row][vc] <= open_packet;
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          holder_col_q[row][vc] <= '0;
+        end else if (open_packet) begin
+          holder_col_q[row][vc] <= column_source[row];
+        end
+      end
+
+      // A reservation is made only while the VC is busy and used only once
+      // it is idle, so the set and the clear never meet in one cycle.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          reserved_q[row][vc]     <= 1'b0;
+          reserved_col_q[row][vc] <= '0;
+          reserved_vc_q[row][vc]  <= '0;
+        end else if (vc_win[row][vc]) begin
+          reserved_q[row][vc]     <= 1'b1;
+          reserved_col_q[row][vc] <= vc_win_col[row][vc];
+          reserved_vc_q[row][vc]  <= vc_pick_vc[vc_win_col[row][vc]];
+        end else if (head_sent) begin
+          reserved_q[row][vc] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Column buffer occupancy
+  //
+  // The grant arrives late in the cycle, so the shared-slot count is formed
+  // from the credits alone and the grant only picks between it and one more.
+  // A credit frees a shared slot when its VC holds two or more, and a flit
+  // takes one when its VC already holds one, counted after that VC's credit.
+  for (genvar row = 0; row < TILE_ROWS; row++) begin : g_occupancy
+    logic [          NUM_VCS-1:0] credit_frees_shared;
+    logic [          NUM_VCS-1:0] send_takes_shared;
+    logic [$clog2(NUM_VCS+1)-1:0] freed_count;
+    logic [       CBUF_CNT_W-1:0] shared_after_credits;
+
+    for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
+      logic credit;
+
+      assign credit = colbuf_credit[row][vc];
+      assign credit_frees_shared[vc] = credit && (occupancy_q[row][vc] > CREDIT_ONE);
+      assign send_takes_shared[vc] = credit ? (occupancy_q[row][vc] > CREDIT_ONE)
+                                            : (occupancy_q[row][vc] != '0);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          occupancy_q[row][vc] <= '0;
+        end else if (sent[row][vc] != credit) begin
+          occupancy_q[row][vc] <= sent[row][vc] ? occupancy_q[row][vc] + CREDIT_ONE
+                                                : occupancy_q[row][vc] - CREDIT_ONE;
+        end
+      end
+    end
+
+    klv_popcount #(
+        .N(NUM_VCS)
+    ) u_freed_count (
+        .in   (credit_frees_shared),
+        .count(freed_count)
+    );
+
+    assign shared_after_credits = shared_q[row] - CBUF_CNT_W'(freed_count);
+
+    // At most one flit is sent per column output, so the pool grows by one
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shared_q[row] <= '0;
+      end else if (|(sent[row] & send_takes_shared)) begin
+        shared_q[row] <= shared_after_credits + CREDIT_ONE;
+      end else begin
+        shared_q[row] <= shared_after_credits;
+      end
+    end
+  end
+
+  // Requester counts per column VC
+  for (genvar row = 0; row < TILE_ROWS; row++) begin : g_reqcount
+    for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
+      logic [TILE_COLS-1:0] interested;
+
+      for (genvar col = 0; col < TILE_COLS; col++) begin : g_col
+        logic [NUM_VCS-1:0] head_waits;
+
+        for (genvar in_vc = 0; in_vc < NUM_VCS; in_vc++) begin : g_in_vc
+          assign head_waits[in_vc] = front_valid[col][in_vc] && front_head[col][in_vc]
+              && (front_row[col][in_vc] == ROW_W'(row)) && (front_out_vc[col][in_vc] == VC_W'(vc));
+        end
+
+        assign interested[col] = (|head_waits)
+            || (busy_q[row][vc] && (holder_col_q[row][vc] == COL_W'(col)));
+      end
+
+      klv_popcount #(
+          .N(TILE_COLS)
+      ) u_count (
+          .in   (interested),
+          .count(column_reqcount[row][vc])
+      );
+    end
+  end
+
+endmodule

@@ -1,0 +1,196 @@
+// Switch slice of one tile: row buffers, subswitch allocator and crossbar
+//
+// Each row bus is registered on entry and only flits for this tile column are
+// kept. They land in one shared buffer per row input, queued by arrival VC,
+// whose fronts feed column VC and switch allocation. A granted flit is read
+// out in the allocation cycle and crosses the crossbar into the column
+// channel register in the next. Credits, blocked bits and requester counts go
+// back registered.
+module klv_tile_switch
+  import klv_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // the column channel index already names the row
+    input logic [ROW_W-1:0] tile_row,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [COL_W-1:0] tile_col,
+
+    // Row buses of the row and credits back to their inputs
+    input  logic      [TILE_COLS-1:0]              rowbus_valid,
+    input  int_flit_t [TILE_COLS-1:0]              rowbus_flit,
+    output logic      [TILE_COLS-1:0][NUM_VCS-1:0] rowbuf_credit,
+    output logic      [TILE_COLS-1:0][NUM_VCS-1:0] rowbuf_blocked,
+
+    // Column channels and their credits
+    output logic      [TILE_ROWS-1:0]                              colch_valid,
+    output int_flit_t [TILE_ROWS-1:0]                              colch_flit,
+    output logic      [TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] colch_reqcount,
+    input  logic      [TILE_ROWS-1:0][NUM_VCS-1:0]                 colbuf_credit,
+    input  logic      [TILE_ROWS-1:0][NUM_VCS-1:0]                 colbuf_blocked
+);
+
+  // Row buffer metadata, int_flit_t without the data
+  typedef struct packed {
+    logic    head;
+    logic    tail;
+    logic    poison;
+    vc_t     vc;
+    vc_t     out_vc;
+    port_t   out_port;
+    sclass_t sclass;
+  } flit_meta_t;
+
+  localparam int META_W = $bits(flit_meta_t);
+
+  // Entry registers
+  logic       [TILE_COLS-1:0]                              entry_valid_s6_q;
+  flit_meta_t [TILE_COLS-1:0]                              entry_meta_s6_q;
+  logic       [TILE_COLS-1:0][ FLIT_W-1:0]                 entry_data_s6_q;
+
+  // Row buffer fronts
+  logic       [TILE_COLS-1:0][NUM_VCS-1:0]                 front_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // allocation reads only the head, tail and target fields
+  flit_meta_t [TILE_COLS-1:0][NUM_VCS-1:0]                 front_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [TILE_COLS-1:0][NUM_VCS-1:0]                 front_stored;
+  logic       [TILE_COLS-1:0][NUM_VCS-1:0]                 front_head;
+  logic       [TILE_COLS-1:0][NUM_VCS-1:0]                 front_tail;
+  logic       [TILE_COLS-1:0][NUM_VCS-1:0][     ROW_W-1:0] front_row;
+  vc_t        [TILE_COLS-1:0][NUM_VCS-1:0]                 front_out_vc;
+
+  // Allocation and read out
+  logic       [TILE_COLS-1:0]                              read_valid_s8;
+  vc_t        [TILE_COLS-1:0]                              read_vc_s8;
+  logic       [TILE_ROWS-1:0]                              column_valid_s8;
+  logic       [TILE_ROWS-1:0][  COL_W-1:0]                 column_source_s8;
+  int_flit_t  [TILE_COLS-1:0]                              read_flit_s9;
+  logic       [TILE_COLS-1:0][NUM_VCS-1:0]                 queue_blocked;
+  logic       [TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] column_reqcount;
+
+  // Registered returns
+  logic       [TILE_COLS-1:0][NUM_VCS-1:0]                 rowbuf_credit_q;
+  logic       [TILE_COLS-1:0][NUM_VCS-1:0]                 rowbuf_blocked_q;
+  logic       [TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] colch_reqcount_q;
+
+  for (genvar col = 0; col < TILE_COLS; col++) begin : g_row_input
+    logic                                     entry_take;
+    flit_meta_t                               rowbus_meta;
+    logic       [NUM_VCS-1:0][RBUF_CNT_W-1:0] occupancy;
+    logic       [ FLIT_W-1:0]                 read_data;
+    logic       [ META_W-1:0]                 read_meta;
+
+    // Row bus register, own column only
+    assign entry_take  = rowbus_valid[col] && (rowbus_flit[col].out_port[COL_W-1:0] == tile_col);
+    assign rowbus_meta = flit_meta_t'(rowbus_flit[col][$bits(int_flit_t)-1:FLIT_W]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_valid_s6_q[col] <= 1'b0;
+      end else begin
+        entry_valid_s6_q[col] <= entry_take;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_meta_s6_q[col] <= '0;
+      end else if (entry_take) begin
+        entry_meta_s6_q[col] <= rowbus_meta;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (entry_take) begin
+        entry_data_s6_q[col] <= rowbus_flit[col].data;
+      end
+    end
+
+    // Row buffer
+    klv_vc_buffer #(
+        .DEPTH      (RBUF_DEPTH),
+        .NUM_QUEUES (NUM_VCS),
+        .WIDTH      (FLIT_W),
+        .META_W     (META_W),
+        .READ_BYPASS(1'b0)
+    ) u_row_buffer (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .write_valid(entry_valid_s6_q[col]),
+        .write_queue(entry_meta_s6_q[col].vc),
+        .write_meta (entry_meta_s6_q[col]),
+        .write_data (entry_data_s6_q[col]),
+        .front_valid(front_valid[col]),
+        .front_meta (front_meta[col]),
+        .read_valid (read_valid_s8[col]),
+        .read_queue (read_vc_s8[col]),
+        .read_data  (read_data),
+        .read_meta  (read_meta),
+        .occupancy  (occupancy)
+    );
+
+    assign read_flit_s9[col] = int_flit_t'({read_meta, read_data});
+
+    // Front fields for the allocator
+    for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
+      assign front_stored[col][vc] = (occupancy[vc] != '0);
+      assign front_head[col][vc] = front_meta[col][vc].head;
+      assign front_tail[col][vc] = front_meta[col][vc].tail;
+      assign front_row[col][vc] = front_meta[col][vc].out_port[PORT_W-1:COL_W];
+      assign front_out_vc[col][vc] = front_meta[col][vc].out_vc;
+    end
+  end
+
+  // Column VC and switch allocation
+  klv_subswitch_alloc u_alloc (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .front_valid    (front_valid),
+      .front_stored   (front_stored),
+      .front_head     (front_head),
+      .front_tail     (front_tail),
+      .front_row      (front_row),
+      .front_out_vc   (front_out_vc),
+      .colbuf_credit  (colbuf_credit),
+      .colbuf_blocked (colbuf_blocked),
+      .read_valid     (read_valid_s8),
+      .read_vc        (read_vc_s8),
+      .column_valid   (column_valid_s8),
+      .column_source  (column_source_s8),
+      .queue_blocked  (queue_blocked),
+      .column_reqcount(column_reqcount)
+  );
+
+  // Crossbar
+  klv_crossbar u_crossbar (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .column_valid (column_valid_s8),
+      .column_source(column_source_s8),
+      .row_flit     (read_flit_s9),
+      .colch_valid  (colch_valid),
+      .colch_flit   (colch_flit)
+  );
+
+  // Returns to the inputs and the column buffers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rowbuf_credit_q  <= '0;
+      rowbuf_blocked_q <= '0;
+      colch_reqcount_q <= '0;
+    end else begin
+      for (int col = 0; col < TILE_COLS; col++) begin
+        for (int vc = 0; vc < NUM_VCS; vc++) begin
+          rowbuf_credit_q[col][vc] <= read_valid_s8[col] && (read_vc_s8[col] == VC_W'(vc));
+        end
+      end
+      rowbuf_blocked_q <= queue_blocked;
+      colch_reqcount_q <= column_reqcount;
+    end
+  end
+
+  assign rowbuf_credit  = rowbuf_credit_q;
+  assign rowbuf_blocked = rowbuf_blocked_q;
+  assign colch_reqcount = colch_reqcount_q;
+
+endmodule
