@@ -11,12 +11,12 @@ run_unit() {
   top=$(basename "$tb" .sv)
   local dir="$out/unit_obj/$top"
   local log="$out/unit_${top}__default.log"
-  local extra=()
-  [[ -f "${tb%.sv}.f" ]] && extra=(-f "${tb%.sv}.f")
+  local sources=(-f rtl/klv_router.f "$tb")
+  [[ -f "${tb%.sv}.f" ]] && sources=(-f "${tb%.sv}.f")
   local verdict=FAIL
   if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique --top-module "$top" -Mdir "$dir" \
-      -f rtl/klv_router.f "${extra[@]}" "$tb" > "$log" 2>&1; then
+      "${sources[@]}" > "$log" 2>&1; then
     if timeout 600 "$dir/V$top" +verilator+rand+reset+2 >> "$log" 2>&1 &&
         grep -q "PASS" "$log" && ! grep -q "FAIL" "$log"; then
       verdict=PASS

@@ -1,0 +1,32 @@
+// Progress watchdog and cycle limit
+module klv_tb_watchdog
+  import klv_pkg::*;
+  import klv_tb_sb_pkg::*;
+(
+  input logic clk,
+  input logic [NUM_PORTS-1:0] rx_valid,
+  input logic [NUM_PORTS-1:0] tx_valid
+);
+
+  int idle_limit = 4000;
+  int cycle_limit = 2_000_000;
+  int idle_cycles = 0;
+  int total_cycles = 0;
+  bit enable = 1'b1;
+
+  always_ff @(posedge clk) begin
+    total_cycles++;
+    if (|rx_valid || |tx_valid || outstanding == 0) idle_cycles = 0;
+    else idle_cycles++;
+    if (enable && idle_cycles > idle_limit) begin
+      idle_cycles = 0;
+      sb_error($sformatf("watchdog: no flit moved for %0d cycles with %0d packets outstanding",
+                         idle_limit, outstanding));
+    end
+    if (enable && total_cycles > cycle_limit) begin
+      total_cycles = 0;
+      sb_error($sformatf("cycle limit of %0d reached", cycle_limit));
+    end
+  end
+
+endmodule

@@ -1,0 +1,47 @@
+// Test registry of klv_tb_top
+
+`include "test_all_pairs.svh"
+`include "test_latency.svh"
+`include "test_uniform_random.svh"
+`include "test_random_lengths_backpressure.svh"
+`include "test_two_flit_allotments.svh"
+`include "test_routing.svh"
+`include "test_framing_errors.svh"
+`include "test_global_reset.svh"
+`include "test_dr2_owner_streams.svh"
+`include "test_dr6_flows_stay.svh"
+`include "test_dr9_reservation_full.svh"
+`include "test_dr10_partner_stops.svh"
+`include "test_dr11_back_to_back.svh"
+`include "test_dr13_latency.svh"
+`include "test_partner_ready.svh"
+`include "test_allotment_sum.svh"
+
+// Each test runs from its own process, which keeps the generated code of one test apart
+// from the others and lets the C++ build run in parallel
+`define KLV_TEST(name) \
+  initial begin \
+    wait (tb_test_start); \
+    if (test_name == `"name`") begin \
+      tb_test_found = 1'b1; \
+      test_``name(); \
+      tb_test_finished = 1'b1; \
+    end \
+  end
+
+`KLV_TEST(all_pairs)
+`KLV_TEST(latency)
+`KLV_TEST(uniform_random)
+`KLV_TEST(random_lengths_backpressure)
+`KLV_TEST(two_flit_allotments)
+`KLV_TEST(routing)
+`KLV_TEST(framing_errors)
+`KLV_TEST(global_reset)
+`KLV_TEST(dr2_owner_streams)
+`KLV_TEST(dr6_flows_stay)
+`KLV_TEST(dr9_reservation_full)
+`KLV_TEST(dr10_partner_stops)
+`KLV_TEST(dr11_back_to_back)
+`KLV_TEST(dr13_latency)
+`KLV_TEST(partner_ready)
+`KLV_TEST(allotment_sum)
