@@ -22,7 +22,7 @@ TB_FLAGS     := --binary --timing --assert --hierarchical --x-assign unique --x-
                 -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT --top-module $(TB_TOP) \
                 -CFLAGS -O1 -j $(JOBS) dv/tb/sim.vlt
 
-.PHONY: all lint lint-full lint-small elab elab-full elab-small test tb unit mutants-list clean
+.PHONY: all lint lint-full lint-small elab elab-full elab-small test tb unit mutants clean
 
 all: lint elab test
 
@@ -64,6 +64,9 @@ unit:
 
 test: tb unit
 	scripts/run_tests.sh $(TB_BIN) dv/tests/cases/regression.list dv/tests/cases/known_failures.list $(BUILD)/tests $(JOBS)
+
+mutants:
+	JOBS=$(JOBS) scripts/run_mutants.sh
 
 clean:
 	rm -rf $(BUILD)
