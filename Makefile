@@ -41,14 +41,17 @@ lint-small:
 
 elab: elab-small elab-full
 
+# Flattening all 64 full-size tiles takes Yosys past 9 GB and many minutes, so the
+# full build is elaborated as one tile, which holds every unit at full size; the
+# whole router, with the same top-level wiring, is elaborated in the reduced build
 elab-full:
 	mkdir -p $(BUILD)/elab
-	KLV_BUILD=full $(YOSYS) -q -l $(BUILD)/elab/full.log -c syn/elab.tcl
+	KLV_BUILD=full KLV_TOP=klv_tile $(YOSYS) -q -l $(BUILD)/elab/full.log -c syn/elab.tcl
 	scripts/check_elab.sh $(BUILD)/elab/full.log
 
 elab-small:
 	mkdir -p $(BUILD)/elab
-	KLV_BUILD=small $(YOSYS) -q -l $(BUILD)/elab/small.log -c syn/elab.tcl
+	KLV_BUILD=small KLV_TOP=klv_router $(YOSYS) -q -l $(BUILD)/elab/small.log -c syn/elab.tcl
 	scripts/check_elab.sh $(BUILD)/elab/small.log
 
 tb: $(TB_BIN)

@@ -2,13 +2,14 @@
 yosys -import
 
 set build $::env(KLV_BUILD)
+set top $::env(KLV_TOP)
 set defines {}
 if {$build eq "small"} {
   set defines {-D KLV_SMALL}
 }
 
-read_slang {*}$defines --ignore-assertions --top klv_router -f rtl/klv_router.f
-hierarchy -check -top klv_router
+read_slang {*}$defines --ignore-assertions --top $top -f rtl/klv_router.f
+hierarchy -check -top $top
 yosys proc
 opt_clean
 
