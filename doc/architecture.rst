@@ -282,6 +282,72 @@ at the top, ``irq``, ``cfg_global`` (``cfg_global_t``), ``cfg_port``
 A counter read drives ``counter_select``, waits for the registered
 ``counter_value`` of every tile and then selects the port.
 
+Flow control inside the router
+------------------------------
+
+Every buffer inside the router is credit-based, and every sender keeps the
+occupancy of the buffers it feeds. A 16-flit row or column buffer gives each
+VC one reserved slot and shares the other eight. A sender may use a shared
+slot for a VC only while that VC is not blocked. The subswitch marks an
+arrival VC blocked while its front head cannot take its column VC (busy, or
+reserved for another head), and the output marks a column-buffer VC blocked
+in the same way for the link VC. A packet that owns its VC therefore always
+finds shared slots, and one that waits holds only its reserved slot. A
+blocked head does not block itself at zero load, because the head that can
+take its VC at once is never marked.
+
+The row and column buffers are one module, ``klv_vc_buffer``: slots in a
+``klv_ram_1r1w``, per-VC linked lists and a free list in flops, and the front
+metadata of every queue in a register so that the allocators see all fronts
+without a RAM read. The switch reads a granted flit out of the RAM in its
+allocation cycle, which is why the switch instance needs no read bypass.
+
+Input port
+----------
+
+The input front registers the link, checks framing per VC, and asks the
+route unit for a route for every head that passed its own checks. Each flit
+then waits two cycles in a delay line to meet its head's route, and is
+written to the buffer, or discarded when the packet is dropped whole. The
+front also grants credits. It keeps ``committed`` per VC and running totals
+of ``committed`` and of the shared slots in use, updated incrementally, so
+no stage adds more than one small term.
+
+The input buffer keeps 32 queues (VC x service class). Slots come from a fill
+counter after reset and later from a free stack threaded through the link
+flops, so the buffer is usable in the first cycle. Each queue holds its
+first two entries in flops and is refilled from its list in the cycle after
+a pop, so one queue can send on every cycle. A flit written into an empty
+queue can be picked in its write cycle and is on the row bus one edge later.
+When the bypass hands over to the RAM path one idle cycle can appear on the
+row bus; streaming from the RAM has none.
+
+The row-bus arbiter is a masked round robin over the 32 queues, indexed by
+(VC, class) so that the class-weighted pick can replace it. It holds a lock
+per VC from head to tail across all tiles of the row, because the row buffer
+queue is per arrival VC and cannot take two interleaved packets.
+
+Switch slice
+------------
+
+Column VC allocation and switch allocation are both input-first round robin.
+A head at the front of a row buffer takes a free column VC in the cycle it
+wins switch allocation, so at zero load the head leaves at edge 8. While a
+column VC is busy, allocation reserves it for the next waiting head, which
+then goes in the cycle after the tail. Requester counts per column output
+and VC travel with the column channel for the output's weighting.
+
+Output slice
+------------
+
+The output allocator keeps one owner per link VC. A per-VC round robin
+chooses the next owner among the rows at edge 11, and a round robin over the
+link VCs with credit picks the flit at edge 12. The credit counter is taken
+at edge 13, and the pick subtracts the flit between pick and decrement. After
+a tail with nobody waiting, the owner stays parked on its VC, and a parked
+owner with nothing queued hands the VC to any row that asks. Without parking
+a row sending alone reached only 0.76 of the link in the unit testbench.
+
 Zero-load latency budget
 ------------------------
 

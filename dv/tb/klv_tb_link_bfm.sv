@@ -41,7 +41,6 @@ module klv_tb_link_bfm
   int grant_pointer;
   int quarter_wait;
   int last_sent_id;
-  bit last_sent_tail;
   bit link_up_q;
   int unsigned rate_state;
   int unsigned return_slot[DELAY_SLOTS][NUM_VCS];
@@ -126,7 +125,6 @@ module klv_tb_link_bfm
       send_pointer = 0;
       grant_pointer = 0;
       last_sent_id = 0;
-      last_sent_tail = 1'b0;
       link_up_q = 1'b0;
       rate_state = 32'h9E37_79B9 ^ (32'(port) * 32'h85EB_CA6B);
       bfm_in_flight[port] = 1;
