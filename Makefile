@@ -18,9 +18,9 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_WAIV
 TB_BIN       := $(BUILD)/tb/V$(TB_TOP)
 # UNOPTFLAT is off because the hierarchical tile hides its output registers, so the
 # row-bus and column-channel feedback between tiles looks combinational to Verilator
-TB_FLAGS     := --binary --timing --assert --hierarchical --x-assign unique --x-initial unique \
+TB_FLAGS     := --main --exe --timing --assert --hierarchical --x-assign unique --x-initial unique \
                 -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT --top-module $(TB_TOP) \
-                -CFLAGS -O1 -j $(JOBS) dv/tb/sim.vlt
+                -CFLAGS -O1 dv/tb/sim.vlt
 
 .PHONY: all lint lint-full lint-small elab elab-full elab-small test tb unit mutants clean
 
@@ -56,9 +56,14 @@ elab-small:
 
 tb: $(TB_BIN)
 
+# Verilation runs first and alone: the generated hierarchical makefile names the
+# tile's outputs in one plain rule, so a parallel make would verilate the tile twice
+# into the same folder at once
 $(TB_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh)
 	mkdir -p $(BUILD)/tb
 	$(VERILATOR) $(TB_FLAGS) -Mdir $(BUILD)/tb -f $(RTL_F) -f $(TB_F) > $(BUILD)/tb/build.log 2>&1 || \
+	  { tail -50 $(BUILD)/tb/build.log; exit 1; }
+	$(MAKE) -C $(BUILD)/tb -f V$(TB_TOP)_hier.mk -j $(JOBS) hier_build >> $(BUILD)/tb/build.log 2>&1 || \
 	  { tail -50 $(BUILD)/tb/build.log; exit 1; }
 
 unit:
