@@ -20,6 +20,13 @@ fi
 
 mkdir -p "$out"
 
+# A 64-port simulation takes about 2 GB, so the parallel runs are capped by free memory
+available_kb=$(awk '/MemAvailable/ {print $2}' /proc/meminfo)
+memory_jobs=$(( available_kb / (2600 * 1024) ))
+(( memory_jobs < 1 )) && memory_jobs=1
+(( jobs > memory_jobs )) && jobs=$memory_jobs
+echo "run_tests: $jobs parallel runs"
+
 run_one() {
   local bin="$1" out="$2" test="$3" seed="$4" limit="$5"
   local log="$out/${test}__${seed}.log"

@@ -14,6 +14,7 @@ run_unit() {
   local sources=(-f rtl/klv_router.f "$tb")
   [[ -f "${tb%.sv}.f" ]] && sources=(-f "${tb%.sv}.f")
   local verdict=FAIL
+  mkdir -p "$dir"
   if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique --top-module "$top" -Mdir "$dir" \
       "${sources[@]}" > "$log" 2>&1; then
