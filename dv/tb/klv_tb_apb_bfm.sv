@@ -29,12 +29,13 @@ module klv_tb_apb_bfm
     pprot = '0;
   end
 
-  // One transfer: setup phase, then access phase until PREADY
+  // One transfer: setup phase, then access phase until PREADY. With back_to_back set the
+  // setup phase starts on the edge that ended the previous transfer, with no idle cycle.
   task automatic transfer(input bit write, input logic [15:0] addr, input logic [31:0] data,
                           input logic [3:0] strb, output logic [31:0] read_data,
-                          output logic error);
+                          output logic error, input bit back_to_back = 1'b0);
     int waited;
-    @(posedge clk);
+    if (!back_to_back) @(posedge clk);
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;

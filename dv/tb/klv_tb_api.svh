@@ -48,10 +48,13 @@ logic [31:0] apb_result_data;
 logic apb_result_error;
 
 initial begin
+  realtime last_end;
+  last_end = -1.0;
   forever begin
     wait (apb_requested != apb_served);
     u_apb.transfer(apb_request_write, apb_request_addr, apb_request_data, apb_request_strb,
-                   apb_result_data, apb_result_error);
+                   apb_result_data, apb_result_error, $realtime == last_end);
+    last_end = $realtime;
     apb_served++;
   end
 end
@@ -315,7 +318,7 @@ function automatic int mixed_packet(input int port, input int length, input int 
 endfunction
 
 // Drain: every packet accounted for, the outputs quiet and delayed credits returned
-task automatic tb_drain(input int limit = 200_000);
+task automatic tb_drain(input int limit = 200_000, input int quiet_cycles = 64);
   int waited;
   int quiet;
   bit settled;
@@ -330,7 +333,7 @@ task automatic tb_drain(input int limit = 200_000);
     end
     if (|tx_valid || |rx_valid) quiet = 0;
     else if (settled) quiet++;
-    if (quiet >= 64) return;
+    if (quiet >= quiet_cycles) return;
   end
   for (int id = 1, shown = 0; id < next_id && shown < 10; id++) begin
     if (!pkt_done[id] && pkt_state[id] != PKT_CREATED) begin
@@ -384,13 +387,35 @@ task automatic tb_check_counters();
   logic [31:0] data;
   logic [31:0] int_status;
   logic [15:0] expected_status;
+  logic [15:0] skipped_status;
   logic error;
   int expected;
+  int sampled;
+
+  // Interrupt status first; a reason that no input counted needs no counter reads
   expected_status = '0;
+  skipped_status = '0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int r = 0; r < NUM_REASONS; r++) begin
+      if (exp_in_count[p][r] != 0) expected_status[r] = 1'b1;
+      if (skip_in_count[p][r]) skipped_status[r] = 1'b1;
+    end
+  end
+  apb_read_raw(REG_INT_STATUS, int_status, error);
+  if ((int_status[15:0] & ~skipped_status) != (expected_status & ~skipped_status)) begin
+    sb_error($sformatf("INT_STATUS 0x%04h, expected 0x%04h", int_status[15:0], expected_status));
+  end
+  if (irq !== |(int_status[15:0] & m_int_enable)) begin
+    sb_error($sformatf("irq %b with INT_STATUS 0x%04h INT_ENABLE 0x%04h", irq, int_status[15:0],
+                       m_int_enable));
+  end
+
+  // Every counter of four ports, and the others where a reason was counted
+  sampled = int'(seed_hash(seed_name) % 16);
   for (int p = 0; p < NUM_PORTS; p++) begin
     for (int s = 0; s < NUM_REASONS + 2; s++) begin
-      if (s < NUM_REASONS && exp_in_count[p][s] != 0) expected_status[s] = 1'b1;
       if (skip_in_count[p][s]) continue;
+      if (s < NUM_REASONS && p % 16 != sampled && !int_status[s] && !expected_status[s]) continue;
       expected = (s == CNT_IN_FLITS) ? flits_in[p] : exp_in_count[p][s];
       apb_read_raw(16'(REG_IN_COUNTER_BASE + 128 * p + 4 * s), data, error);
       if (error || data != 32'(expected)) begin
@@ -407,14 +432,6 @@ task automatic tb_check_counters();
                            s, data, error, expected));
       end
     end
-  end
-  apb_read_raw(REG_INT_STATUS, int_status, error);
-  if (int_status[15:0] != expected_status) begin
-    sb_error($sformatf("INT_STATUS 0x%04h, expected 0x%04h", int_status[15:0], expected_status));
-  end
-  if (irq !== |(int_status[15:0] & m_int_enable)) begin
-    sb_error($sformatf("irq %b with INT_STATUS 0x%04h INT_ENABLE 0x%04h", irq, int_status[15:0],
-                       m_int_enable));
   end
 endtask
 

@@ -31,10 +31,10 @@ package klv_tb_errmodel_pkg;
   function automatic err_flit_t make_flit(input bit head, input bit tail, input bit poison,
                                           input logic [FLIT_W-1:0] data);
     err_flit_t flit;
-    flit.head = head;
-    flit.tail = tail;
+    flit.head   = head;
+    flit.tail   = tail;
     flit.poison = poison;
-    flit.data = data;
+    flit.data   = data;
     return flit;
   endfunction
 
@@ -73,48 +73,50 @@ package klv_tb_errmodel_pkg;
       if (appended) begin
         result.push_back(make_flit(1'b0, 1'b1, 1'b1, '0));
       end else begin
-        result[$].tail = 1'b1;
+        result[$].tail   = 1'b1;
         result[$].poison = 1'b1;
       end
     endfunction
 
     function string describe();
       string text;
-      text = $sformatf("packet %0d, %0d flits, ending %s", packet_number, flits.size(), ending.name());
-      if (ending == END_TRUNCATED) text = {text, $sformatf(" (%s, %s)", reason.name(), form.name())};
+      text =
+          $sformatf("packet %0d, %0d flits, ending %s", packet_number, flits.size(), ending.name());
+      if (ending == END_TRUNCATED)
+        text = {text, $sformatf(" (%s, %s)", reason.name(), form.name())};
       return text;
     endfunction
 
     // Empty string on a match, otherwise the first difference
-    function string compare(input err_flit_t seen[$]);
+    function string compare(input err_flit_t observed[$]);
       string marked_text;
       string appended_text;
 
       if (ending == END_TRUNCATED && form == TAIL_EITHER) begin
-        marked_text = compare_form(seen, 1'b0);
+        marked_text = compare_form(observed, 1'b0);
         if (marked_text == "") return "";
-        appended_text = compare_form(seen, 1'b1);
+        appended_text = compare_form(observed, 1'b1);
         if (appended_text == "") return "";
         return $sformatf("%s; as marked tail: %s; as appended tail: %s", describe(), marked_text,
                          appended_text);
       end
 
-      marked_text = compare_form(seen, ending == END_TRUNCATED && form == TAIL_APPENDED);
+      marked_text = compare_form(observed, ending == END_TRUNCATED && form == TAIL_APPENDED);
       if (marked_text == "") return "";
       return {describe(), ": ", marked_text};
     endfunction
 
-    function string compare_form(input err_flit_t seen[$], input bit appended);
+    function string compare_form(input err_flit_t observed[$], input bit appended);
       err_flit_t want[$];
       expected_flits(appended, want);
-      if (seen.size() != want.size()) begin
-        return $sformatf("expected %0d flits, seen %0d", want.size(), seen.size());
+      if (observed.size() != want.size()) begin
+        return $sformatf("expected %0d flits, seen %0d", want.size(), observed.size());
       end
       foreach (want[i]) begin
-        if (seen[i].head !== want[i].head || seen[i].tail !== want[i].tail ||
-            seen[i].poison !== want[i].poison || seen[i].data !== want[i].data) begin
+        if (observed[i].head !== want[i].head || observed[i].tail !== want[i].tail ||
+            observed[i].poison !== want[i].poison || observed[i].data !== want[i].data) begin
           return $sformatf("flit %0d expected %s, seen %s", i, flit_text(want[i]),
-                           flit_text(seen[i]));
+                           flit_text(observed[i]));
         end
       end
       return "";
@@ -156,7 +158,7 @@ package klv_tb_errmodel_pkg;
 
     function void clear_counts();
       foreach (reason_count[r]) reason_count[r] = 0;
-      flits_received = 0;
+      flits_received   = 0;
       packets_received = 0;
     endfunction
 
@@ -178,7 +180,7 @@ package klv_tb_errmodel_pkg;
       level = int'(vc_level(vc));
       case (role)
         ROLE_TERMINAL: return level == 0;
-        ROLE_GLOBAL: return level == 1 || level == 2;
+        ROLE_GLOBAL: return level == int'(level_clamp(2'd1)) || level == int'(level_clamp(2'd2));
         ROLE_LOCAL: return 1'b1;
         default: return 1'b1;
       endcase
@@ -209,6 +211,8 @@ package klv_tb_errmodel_pkg;
       header_t header;
       klv_err_packet opened;
       opened = null;
+
+      // Flits received counts every flit taken on the link, dropped or kept
       flits_received++;
 
       // No credit
@@ -227,7 +231,7 @@ package klv_tb_errmodel_pkg;
         truncate(REASON_HEAD_IN_PACKET);
       end
 
-      // Body or tail outside a packet
+      // Body or tail outside a packet; every orphan is counted and starts no discard
       if (!arrival.head && !open) begin
         if (discard) begin
           if (arrival.tail) discard = 1'b0;
@@ -239,7 +243,7 @@ package klv_tb_errmodel_pkg;
 
       if (arrival.head) begin
         discard = 1'b0;
-        header = flit_header(arrival.data);
+        header  = flit_header(arrival.data);
         if (head_check(header, route_reason)) begin
           discard = !arrival.tail;
           return null;
@@ -269,7 +273,7 @@ package klv_tb_errmodel_pkg;
         end
       end else if (position == length) begin
         count(REASON_LONG_PACKET);
-        current.flits[$].tail = 1'b1;
+        current.flits[$].tail   = 1'b1;
         current.flits[$].poison = 1'b1;
         close(END_LONG, REASON_LONG_PACKET);
         discard = 1'b1;
@@ -327,7 +331,8 @@ package klv_tb_errmodel_pkg;
       string text;
       text = "";
       foreach (reason_count[r]) begin
-        if (reason_count[r] != 0) text = {text, $sformatf(" %s=%0d", reason_e'(r), reason_count[r])};
+        if (reason_count[r] != 0)
+          text = {text, $sformatf(" %s=%0d", reason_e'(r), reason_count[r])};
       end
       return text;
     endfunction

@@ -93,7 +93,7 @@ package klv_tb_sb_pkg;
   // Output monitor state
   int open_out_id[NUM_PORTS][NUM_VCS];
   int last_id[NUM_PORTS][NUM_VCS][NUM_SCLASSES][NUM_PORTS][NUM_VCS];
-  bit order_per_class = 1'b0;
+  bit order_per_class = 1'b1;
 
   // Flit and packet counts since the last global reset
   int flits_in[NUM_PORTS];

@@ -1,6 +1,8 @@
 // Top-level testbench of klv_router
 
 module klv_tb_top;
+  timeunit 1ns;
+  timeprecision 10ps;
   import klv_pkg::*;
   import klv_tb_model_pkg::*;
   import klv_tb_sb_pkg::*;
@@ -41,10 +43,17 @@ module klv_tb_top;
   logic apb_pslverr;
   logic irq;
 
-  // Clock and cycle count
+  // 450 MHz clock and cycle count
   initial begin
     clk = 1'b0;
-    forever #1 clk = ~clk;
+    forever #1.111 clk = ~clk;
+  end
+
+  // Power-on reset. rst_n starts high and falls before the first clock edge, so that the
+  // asynchronous reset sees an edge whatever the random initial state.
+  initial begin
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
   end
 
   always @(posedge clk) tb_cycle <= tb_cycle + 1;
@@ -144,7 +153,6 @@ module klv_tb_top;
     string seed;
     int limit;
     tb_cycle = '0;
-    rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", name)) name = "all_pairs";
     if (!$value$plusargs("SEED=%s", seed)) seed = "default";
     if ($value$plusargs("MAX_ERRORS=%d", limit)) max_errors = limit;

@@ -76,7 +76,7 @@ endfunction
 // Model counts in IN_COUNTER order
 function automatic void watch_counts(output int counts[NUM_REASONS + 2]);
   for (int s = 0; s < NUM_REASONS; s++) counts[s] = watch_count(s);
-  counts[CNT_IN_FLITS] = watch_flits_received();
+  counts[CNT_IN_FLITS]   = watch_flits_received();
   counts[CNT_IN_PACKETS] = watch_packets_received();
 endfunction
 
@@ -121,7 +121,7 @@ function automatic void watch_rx_sample();
     if (has_credit) begin
       watch_held[vc]--;
     end else if (rx_credit[port][vc]) begin
-      watch_error($sformatf("stimulus: flit without credit on port %0d vc %0d in the cycle of a grant",
+      watch_error($sformatf("stimulus: uncredited flit on port %0d vc %0d in a grant cycle",
                             port, vc));
     end
     if (m_input_timeout != 0 &&
@@ -137,7 +137,7 @@ function automatic void watch_rx_sample();
     if (rx_head[port]) begin
       route = model_route(header_t'(data[HEADER_W-1:0]), port, vc, m_bank);
       if (route.kind == ROUTE_UNDEFINED) begin
-        watch_error($sformatf("stimulus: head on port %0d looks up an unwritten group entry",
+        watch_error($sformatf("stimulus: head on port %0d reads an unwritten group entry",
                               port));
       end else if (route.kind == ROUTE_DROP) begin
         route_reason = reason_e'(route.reason);
@@ -211,13 +211,13 @@ function automatic void watch_tx_sample();
     watch_tx_id[q][vc] = 0;
     packet = watch_packets[id];
     if (packet.ending == klv_tb_errmodel_pkg::END_OPEN) begin
-      watch_error($sformatf("port %0d vc %0d: pkt %0d ended while the model still has it open",
-                            q, vc, id));
+      watch_error($sformatf("port %0d vc %0d: pkt %0d ended while the model still has it open", q,
+                            vc, id));
       continue;
     end
     if (packet.out_port != q || packet.out_vc != vc) begin
-      watch_error($sformatf("pkt %0d left on port %0d vc %0d, expected port %0d vc %0d", id, q,
-                            vc, packet.out_port, packet.out_vc));
+      watch_error($sformatf("pkt %0d left on port %0d vc %0d, expected port %0d vc %0d", id, q, vc,
+                            packet.out_port, packet.out_vc));
     end
     difference = packet.compare(watch_tx_flits[q][vc]);
     if (difference != "") watch_error($sformatf("pkt %0d on port %0d: %s", id, q, difference));
@@ -254,7 +254,7 @@ function automatic int draw_free_port(input int taken[$]);
   int port;
   bit clash;
   do begin
-    port = rand_range(0, NUM_PORTS - 1);
+    port  = rand_range(0, NUM_PORTS - 1);
     clash = 1'b0;
     foreach (taken[i]) if (taken[i] == port) clash = 1'b1;
   end while (clash);
@@ -272,7 +272,7 @@ task automatic partner_release(input int port, input int count, input int limit 
   int sent;
   int waited;
   if (count <= 0) return;
-  sent = 0;
+  sent   = 0;
   waited = 0;
   @(negedge clk);
   bfm_inject_rate[port] = 100;
@@ -320,7 +320,7 @@ task automatic partner_wait_dry(input int port, input int vc, input int quiet,
                                 input int limit = 4000);
   int calm;
   int waited;
-  calm = 0;
+  calm   = 0;
   waited = 0;
   while (calm < quiet) begin
     @(negedge clk);

@@ -22,6 +22,7 @@ task automatic allotment_expect_credits(input int port, input int vc, input int 
 endtask
 
 task automatic test_allotment_sum();
+  logic [HEADER_W-1:0] header;
   int ports[$];
   int port;
   int vc;
@@ -75,9 +76,9 @@ task automatic test_allotment_sum();
 
     // The partner still holds the old credits of the lowered VC; once it spends them the
     // raised VC grows to its new allotment and no further
-    id = pkt_create(port, other,
-                    hdr_make(terminal_address(neighbour), terminal_address(port),
-                             ALLOTMENT_RESET - 2, other / NUM_LEVELS));
+    header = hdr_make(terminal_address(neighbour), terminal_address(port), ALLOTMENT_RESET - 2,
+                      other / NUM_LEVELS);
+    id = pkt_create(port, other, header);
     pkt_send(id);
     tb_drain(20000);
     partner_wait_credits(port, vc, 2 * ALLOTMENT_RESET - 2);

@@ -14,7 +14,8 @@ int dr10_error_tail_cycle = -1;
 // Cycle of the poisoned tail that ends the stalled packet on its output
 always @(posedge clk) begin
   if (dr10_out_port >= 0 && tx_valid[dr10_out_port] && int'(tx_vc[dr10_out_port]) == 0) begin
-    if (tx_head[dr10_out_port]) dr10_stalled_open = flit_id(tx_data[dr10_out_port]) == dr10_stalled_id;
+    if (tx_head[dr10_out_port])
+      dr10_stalled_open = flit_id(tx_data[dr10_out_port]) == dr10_stalled_id;
     if (tx_tail[dr10_out_port] && dr10_stalled_open) begin
       dr10_stalled_open = 1'b0;
       if (tx_poison[dr10_out_port]) dr10_error_tail_cycle = int'(tb_cycle);
@@ -23,6 +24,7 @@ always @(posedge clk) begin
 end
 
 task automatic test_dr10_partner_stops();
+  logic [HEADER_W-1:0] header;
   int stalled_port;
   int output_port;
   int waiter_ports[Dr10Waiters];
@@ -41,23 +43,22 @@ task automatic test_dr10_partner_stops();
   for (int k = 0; k < Dr10Waiters + 2; k++) begin
     int port;
     do begin
-      port = rand_range(0, NUM_PORTS - 1);
+      port  = rand_range(0, NUM_PORTS - 1);
       clash = 1'b0;
       foreach (taken[i]) if (taken[i] / TILE_COLS == port / TILE_COLS) clash = 1'b1;
     end while (clash);
     taken.push_back(port);
   end
   stalled_port = taken[0];
-  output_port = taken[1];
-  for (int k = 0; k < Dr10Waiters; k++) waiter_ports[k] = taken[k + 2];
+  output_port  = taken[1];
+  for (int k = 0; k < Dr10Waiters; k++) waiter_ports[k] = taken[k+2];
   $display("dr10: stalled input %0d, output %0d, waiting inputs %0d %0d %0d", stalled_port,
            output_port, waiter_ports[0], waiter_ports[1], waiter_ports[2]);
 
   // The stalled packet owns the output VC; its partner stops after a few flits
   partner_hold(stalled_port);
-  dr10_stalled_id = pkt_create(stalled_port, 0,
-                               hdr_make(terminal_address(output_port),
-                                        terminal_address(stalled_port), MAX_PKT_LEN, 0));
+  header = hdr_make(terminal_address(output_port), terminal_address(stalled_port), MAX_PKT_LEN, 0);
+  dr10_stalled_id = pkt_create(stalled_port, 0, header);
   sb_expect_poison(dr10_stalled_id, REASON_INPUT_TIMEOUT, Dr10SentBefore);
   pkt_send(dr10_stalled_id);
   dr10_out_port = output_port;
@@ -71,9 +72,9 @@ task automatic test_dr10_partner_stops();
 
   // Three more inputs want the same output VC
   for (int k = 0; k < Dr10Waiters; k++) begin
-    waiter_ids[k] = pkt_create(waiter_ports[k], 0,
-                               hdr_make(terminal_address(output_port),
-                                        terminal_address(waiter_ports[k]), rand_range(4, 33), 0));
+    header = hdr_make(terminal_address(output_port), terminal_address(waiter_ports[k]),
+                      rand_range(4, 33), 0);
+    waiter_ids[k] = pkt_create(waiter_ports[k], 0, header);
     pkt_send(waiter_ids[k]);
   end
 
@@ -89,7 +90,7 @@ task automatic test_dr10_partner_stops();
   if (bfm_credits_held[stalled_port][0] == 0) tb_fail("the stalled partner ran out of credits");
   if (dr10_error_tail_cycle < 0) tb_fail("no error tail ended the stalled packet");
   after = dr10_error_tail_cycle - last_flit_cycle;
-  $display("dr10: error tail %0d cycles after the last flit, waiting packets done %0d cycles after the stall",
+  $display("dr10: error tail %0d cycles after the last flit, waiting packets done %0d cycles later",
            after, waited);
   tb_figure("dr10_timeout_to_error_tail", real'(after), ">=", real'(Dr10Timeout));
   if (after < Dr10Timeout) begin
@@ -103,8 +104,8 @@ task automatic test_dr10_partner_stops();
   partner_release(stalled_port, MAX_PKT_LEN - Dr10SentBefore);
   @(negedge clk);
   bfm_inject_rate[stalled_port] = 100;
-  id = pkt_create(stalled_port, 0,
-                  hdr_make(terminal_address(output_port), terminal_address(stalled_port), 5, 0));
+  header = hdr_make(terminal_address(output_port), terminal_address(stalled_port), 5, 0);
+  id = pkt_create(stalled_port, 0, header);
   pkt_send(id);
   tb_drain(20000);
   dr10_out_port = -1;

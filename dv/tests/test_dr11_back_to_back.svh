@@ -20,6 +20,7 @@ always @(posedge clk) begin
 end
 
 task automatic test_dr11_back_to_back();
+  logic [HEADER_W-1:0] header;
   int output_port;
   int warm_port;
   int input_ports[Dr11Rows];
@@ -36,19 +37,20 @@ task automatic test_dr11_back_to_back();
   cfg_terminal_fabric();
   output_port = rand_range(0, NUM_PORTS - 1);
   rows[0] = (output_port / TILE_COLS + 1 + rand_range(0, 3)) % TILE_ROWS;
-  for (int k = 1; k < Dr11Rows; k++) rows[k] = (rows[k - 1] + 1) % TILE_ROWS;
+  for (int k = 1; k < Dr11Rows; k++) rows[k] = (rows[k-1] + 1) % TILE_ROWS;
   for (int k = 0; k < Dr11Rows; k++) begin
     if (rows[k] == output_port / TILE_COLS) rows[k] = (rows[k] + Dr11Rows) % TILE_ROWS;
     input_ports[k] = rows[k] * TILE_COLS + rand_range(0, TILE_COLS - 1);
   end
   warm_port = input_ports[0];
-  $display("dr11: output %0d, inputs %0d %0d %0d %0d", output_port, input_ports[0],
-           input_ports[1], input_ports[2], input_ports[3]);
+  $display("dr11: output %0d, inputs %0d %0d %0d %0d", output_port, input_ports[0], input_ports[1],
+           input_ports[2], input_ports[3]);
 
   // The output starts with no credit, so every packet waits inside the router
   bfm_set_allotment(output_port, 0, 0);
-  id = pkt_create(warm_port, 0, hdr_make(terminal_address(output_port),
-                                         terminal_address(warm_port), DS_ALLOTMENT_RESET, 0));
+  header =
+      hdr_make(terminal_address(output_port), terminal_address(warm_port), DS_ALLOTMENT_RESET, 0);
+  id = pkt_create(warm_port, 0, header);
   pkt_send(id);
   tb_drain(20000);
 
@@ -56,9 +58,9 @@ task automatic test_dr11_back_to_back();
   for (int n = 0; n < Dr11PacketsPerInput; n++) begin
     for (int k = 0; k < Dr11Rows; k++) begin
       length = (n == 0) ? 1 : rand_range(1, 6);
-      id = pkt_create(input_ports[k], 0,
-                      hdr_make(terminal_address(output_port), terminal_address(input_ports[k]),
-                               length, 0, rand_range(0, NUM_SCLASSES - 1)));
+      header = hdr_make(terminal_address(output_port), terminal_address(input_ports[k]), length, 0,
+                        rand_range(0, NUM_SCLASSES - 1));
+      id = pkt_create(input_ports[k], 0, header);
       pkt_send(id);
       total += length;
     end
@@ -86,12 +88,12 @@ task automatic test_dr11_back_to_back();
   if (dr11_cycles.size() != total) begin
     tb_fail($sformatf("%0d flits seen on the output, %0d sent", dr11_cycles.size(), total));
   end
-  handoffs = 0;
+  handoffs   = 0;
   idle_total = 0;
   for (int i = 1; i < dr11_cycles.size(); i++) begin
-    if (dr11_tails[i - 1] && dr11_heads[i]) begin
+    if (dr11_tails[i-1] && dr11_heads[i]) begin
       handoffs++;
-      idle_between = dr11_cycles[i] - dr11_cycles[i - 1] - 1;
+      idle_between = dr11_cycles[i] - dr11_cycles[i-1] - 1;
       idle_total += idle_between;
       if (idle_between != 0) begin
         $display("dr11: %0d idle cycles before the head at cycle %0d", idle_between,
@@ -104,7 +106,8 @@ task automatic test_dr11_back_to_back();
   tb_figure("dr11_idle_cycles_between_packets", real'(idle_total), "==", 0.0);
   tb_figure("dr11_stream_cycles_per_flit",
             real'(dr11_cycles[$] - dr11_cycles[0] + 1) / real'(total), "==", 1.0);
-  if (idle_total != 0) tb_fail($sformatf("%0d idle cycles between back-to-back packets", idle_total));
+  if (idle_total != 0)
+    tb_fail($sformatf("%0d idle cycles between back-to-back packets", idle_total));
   if (dr11_cycles[$] - dr11_cycles[0] + 1 != total) begin
     tb_fail($sformatf("%0d flits took %0d cycles", total, dr11_cycles[$] - dr11_cycles[0] + 1));
   end

@@ -4,6 +4,7 @@
 localparam int Dr13Limit = 16;
 
 task automatic test_dr13_latency();
+  logic [HEADER_W-1:0] header;
   int id;
   int mclass;
   int length;
@@ -16,7 +17,7 @@ task automatic test_dr13_latency();
 
   cfg_terminal_fabric();
   short_max = 0;
-  long_max = 0;
+  long_max  = 0;
 
   // Round r sends p to p ^ r, a permutation, so no two heads meet anywhere
   for (int round = 0; round < NUM_PORTS; round++) begin
@@ -25,9 +26,9 @@ task automatic test_dr13_latency();
     for (int p = 0; p < NUM_PORTS; p++) begin
       output_port = p ^ round;
       mclass = rand_range(0, 1);
-      id = pkt_create(p, mclass * NUM_LEVELS,
-                      hdr_make(terminal_address(output_port), terminal_address(p), length,
-                               mclass, rand_range(0, NUM_SCLASSES - 1)));
+      header = hdr_make(terminal_address(output_port), terminal_address(p), length, mclass,
+                        rand_range(0, NUM_SCLASSES - 1));
+      id = pkt_create(p, mclass * NUM_LEVELS, header);
       pkt_send(id);
     end
     tb_drain(4000);
@@ -36,7 +37,7 @@ task automatic test_dr13_latency();
     if (length == 1 && round_max > short_max) short_max = round_max;
     if (length != 1 && round_max > long_max) long_max = round_max;
     if (round_max > Dr13Limit) begin
-      worst_in = pkt_src[latency_worst_id];
+      worst_in  = pkt_src[latency_worst_id];
       worst_out = pkt_out_port[latency_worst_id];
       $display("dr13: round %0d, %0d cycles from %0d to %0d", round, round_max, worst_in,
                worst_out);
@@ -51,7 +52,7 @@ task automatic test_dr13_latency();
     tb_fail($sformatf("latency measured on %0d heads", latency_count));
   end
   if (short_max > Dr13Limit || long_max > Dr13Limit) begin
-    tb_fail($sformatf("zero-load latency %0d above %0d", (short_max > long_max) ? short_max : long_max,
-                      Dr13Limit));
+    tb_fail($sformatf("zero-load latency %0d above %0d",
+                      (short_max > long_max) ? short_max : long_max, Dr13Limit));
   end
 endtask

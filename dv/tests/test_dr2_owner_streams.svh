@@ -20,6 +20,7 @@ always @(posedge clk) begin
 end
 
 task automatic test_dr2_owner_streams();
+  logic [HEADER_W-1:0] header;
   int input_port;
   int output_port;
   int warm_port;
@@ -34,14 +35,15 @@ task automatic test_dr2_owner_streams();
   // Own group: in-group router 1 leaves on a local port at level 3 from any local arrival
   input_port = rand_range(0, NUM_PORTS - 1);
   do output_port = rand_range(0, NUM_PORTS - 1); while (output_port == input_port);
-  do warm_port = rand_range(0, NUM_PORTS - 1);
+  do
+    warm_port = rand_range(0, NUM_PORTS - 1);
   while (warm_port == input_port || warm_port == output_port);
   cfg_field_widths(6, 5, 9);
   cfg_router_id(0, 0);
   for (int p = 0; p < NUM_PORTS; p++) m_role[p] = 2'(ROLE_TERMINAL);
-  m_role[input_port] = 2'(ROLE_LOCAL);
+  m_role[input_port]  = 2'(ROLE_LOCAL);
   m_role[output_port] = 2'(ROLE_LOCAL);
-  m_role[warm_port] = 2'(ROLE_LOCAL);
+  m_role[warm_port]   = 2'(ROLE_LOCAL);
   cfg_roles_write();
   cfg_ingroup_entry(1, 1'b1, output_port);
   cfg_swap();
@@ -50,18 +52,17 @@ task automatic test_dr2_owner_streams();
 
   // The output gives back no credit, so everything piles up inside the router
   bfm_set_allotment(output_port, Dr2OutVc, 0);
-  warm = pkt_create(warm_port, 0,
-                    hdr_make(int'(make_address(0, 1, 0)), terminal_address(warm_port),
-                             DS_ALLOTMENT_RESET, 0));
+  header =
+      hdr_make(int'(make_address(0, 1, 0)), terminal_address(warm_port), DS_ALLOTMENT_RESET, 0);
+  warm = pkt_create(warm_port, 0, header);
   pkt_send(warm);
   tb_drain(20000);
 
   // Both packets from one input, arrival VCs 0 and 1, one message class
   for (int k = 0; k < 2; k++) begin
-    ids[k] = pkt_create(input_port, k,
-                        hdr_make(int'(make_address(0, 1, rand_range(0, 63))),
-                                 terminal_address(input_port), MAX_PKT_LEN, 0,
-                                 rand_range(0, NUM_SCLASSES - 1)));
+    header = hdr_make(int'(make_address(0, 1, rand_range(0, 63))), terminal_address(input_port),
+                      MAX_PKT_LEN, 0, rand_range(0, NUM_SCLASSES - 1));
+    ids[k] = pkt_create(input_port, k, header);
     if (pkt_exp_vc[ids[k]] != Dr2OutVc || pkt_exp_port[ids[k]] != output_port) begin
       tb_fail($sformatf("model routes %s elsewhere", pkt_text(ids[k])));
     end
@@ -70,8 +71,7 @@ task automatic test_dr2_owner_streams();
 
   // Wait until the partner has sent all it can and the router is still
   waited = 0;
-  while (pkt_flits_sent[ids[0]] + pkt_flits_sent[ids[1]] < 2 * MAX_PKT_LEN - 1 ||
-         |rx_valid) begin
+  while (pkt_flits_sent[ids[0]] + pkt_flits_sent[ids[1]] < 2 * MAX_PKT_LEN - 1 || |rx_valid) begin
     tb_wait(1);
     waited++;
     if (waited > 5000) begin
@@ -93,8 +93,8 @@ task automatic test_dr2_owner_streams();
   follower = (owner == ids[0]) ? ids[1] : ids[0];
   span = dr2_last_cycle[owner] - dr2_first_cycle[owner];
   gap = dr2_first_cycle[follower] - dr2_last_cycle[owner] - 1;
-  $display("dr2: owner pkt %0d (vc %0d) %0d flits in %0d cycles, follower %0d cycles later",
-           owner, pkt_in_vc[owner], MAX_PKT_LEN, span + 1, gap);
+  $display("dr2: owner pkt %0d (vc %0d) %0d flits in %0d cycles, follower %0d cycles later", owner,
+           pkt_in_vc[owner], MAX_PKT_LEN, span + 1, gap);
   tb_figure("dr2_owner_cycles_per_flit", real'(span + 1) / real'(MAX_PKT_LEN), "<=", 1.0);
   tb_figure("dr2_follower_cycles_per_flit",
             real'(dr2_last_cycle[follower] - dr2_first_cycle[follower] + 1) / real'(MAX_PKT_LEN),

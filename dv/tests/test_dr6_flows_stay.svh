@@ -34,8 +34,7 @@ task automatic dr6_send(input int flow, input int old_port, input int new_port);
   header[LEN_W+39:40] = LEN_W'(rand_range(2, 8));
   id = pkt_create(dr6_flow_input[flow], dr6_flow_vc[flow], header);
   if (dr6_window && old_port != new_port) begin
-    sb_expect_alternative(id, (pkt_exp_port[id] == old_port) ? new_port : old_port,
-                          pkt_exp_vc[id]);
+    sb_expect_alternative(id, (pkt_exp_port[id] == old_port) ? new_port : old_port, pkt_exp_vc[id]);
   end
   dr6_flow_ids[flow].push_back(id);
   pkt_send(id);
@@ -137,7 +136,7 @@ task automatic test_dr6_flows_stay();
 
   // Flows on links that stayed live used one port from start to end
   stayed = 0;
-  moved = 0;
+  moved  = 0;
   for (int f = 0; f < Dr6Flows; f++) begin
     if (dr6_flow_moves[f]) begin
       moved++;

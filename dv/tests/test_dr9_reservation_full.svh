@@ -17,10 +17,12 @@ bit dr9_mixed_classes = 1'b0;
 
 task automatic dr9_send_on(input int port, input int vc, input int output_port, input int length,
                            output int id);
+  logic [HEADER_W-1:0] header;
   int sclass;
   sclass = dr9_mixed_classes ? rand_range(0, NUM_SCLASSES - 1) : dr9_sclass[vc];
-  id = pkt_create(port, vc, hdr_make(terminal_address(output_port), terminal_address(port),
-                                     length, vc / NUM_LEVELS, sclass));
+  header = hdr_make(terminal_address(output_port), terminal_address(port), length, vc / NUM_LEVELS,
+                    sclass);
+  id = pkt_create(port, vc, header);
   pkt_send(id);
 endtask
 
@@ -42,9 +44,11 @@ task automatic test_dr9_reservation_full();
   // A local input takes every VC; terminal outputs eject at the arrival level
   input_port = rand_range(0, NUM_PORTS - 1);
   do full_output = rand_range(0, NUM_PORTS - 1); while (full_output == input_port);
-  do raised_output = rand_range(0, NUM_PORTS - 1);
+  do
+    raised_output = rand_range(0, NUM_PORTS - 1);
   while (raised_output == input_port || raised_output == full_output);
-  do spare_output = rand_range(0, NUM_PORTS - 1);
+  do
+    spare_output = rand_range(0, NUM_PORTS - 1);
   while (spare_output == input_port || spare_output == full_output ||
          spare_output == raised_output);
   cfg_terminal_fabric();
@@ -114,7 +118,7 @@ task automatic test_dr9_reservation_full();
     end
     if (bfm_credits_held[input_port][Dr9RaisedVc] > Dr9Small ||
         others_held > (NUM_VCS - 2) * Dr9Small) begin
-      tb_fail($sformatf("partner holds %0d credits on vc %0d and %0d on the others beside %0d full slots",
+      tb_fail($sformatf("partner holds %0d on vc %0d and %0d elsewhere beside %0d full slots",
                         bfm_credits_held[input_port][Dr9RaisedVc], Dr9RaisedVc, others_held,
                         Dr9FullAllotment));
       return;

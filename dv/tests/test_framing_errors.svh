@@ -19,14 +19,15 @@ int framing_global;
 int framing_vc;
 int framing_sclass;
 int framing_failures;
+int framing_counters[NUM_REASONS + 2];
 
 // A packet of the watched input; the input-check model, not the scoreboard, judges it
 function automatic int framing_packet(input int vc, input int length, input int flits,
                                       input int mclass, input int dst);
+  logic [HEADER_W-1:0] header;
   int id;
-  id = pkt_create(framing_in, vc,
-                  hdr_make(dst, terminal_address(framing_in), length, mclass, framing_sclass),
-                  flits);
+  header = hdr_make(dst, terminal_address(framing_in), length, mclass, framing_sclass);
+  id = pkt_create(framing_in, vc, header, flits);
   sb_expect_any(id);
   return id;
 endfunction
@@ -155,7 +156,7 @@ task automatic framing_run_case(input string name, input string kind, input int 
   intended_second = FramingNoReason;
   unexpected = FramingNoReason;
 
-  read_in_counters(framing_in, hw_before);
+  hw_before = framing_counters;
   watch_counts(model_before);
 
   // What B looks like and where its fault strikes
@@ -241,7 +242,7 @@ task automatic framing_run_case(input string name, input string kind, input int 
 
   // Mode setup before anything of B is queued
   case (mode)
-    "fast": framing_set_allotment(2);
+    "fast":  framing_set_allotment(2);
     "held": begin
       credits_needed = pre + ((no_credit_event || kind == "timeout_dry") ? 0 : 1);
       if (credits_needed > FramingFullAllotment - 2) begin
@@ -260,7 +261,7 @@ task automatic framing_run_case(input string name, input string kind, input int 
     end
     "slow": begin
       @(negedge clk);
-      bfm_return_mode[framing_out] = RETURN_DELAYED;
+      bfm_return_mode[framing_out]  = RETURN_DELAYED;
       bfm_return_delay[framing_out] = FramingSlowDelay;
     end
     default: ;
@@ -368,7 +369,8 @@ task automatic framing_run_case(input string name, input string kind, input int 
   case (mode)
     "held": form = klv_tb_errmodel_pkg::TAIL_MARKED;
     "gone": form = klv_tb_errmodel_pkg::TAIL_APPENDED;
-    "slow": form = (pre == 1) ? klv_tb_errmodel_pkg::TAIL_APPENDED : klv_tb_errmodel_pkg::TAIL_EITHER;
+    "slow":
+    form = (pre == 1) ? klv_tb_errmodel_pkg::TAIL_APPENDED : klv_tb_errmodel_pkg::TAIL_EITHER;
     default: form = klv_tb_errmodel_pkg::TAIL_EITHER;
   endcase
 
@@ -432,12 +434,13 @@ task automatic framing_run_case(input string name, input string kind, input int 
 
   // Counters against the model
   read_in_counters(framing_in, hw_after);
+  framing_counters = hw_after;
   watch_counts(model_after);
   for (int s = 0; s < NUM_REASONS + 2; s++) begin
     if (hw_after[s] - hw_before[s] != model_after[s] - model_before[s]) begin
-      framing_report(name, $sformatf("IN_COUNTER %s counted %0d, model %0d", counter_name(s),
-                                     hw_after[s] - hw_before[s],
-                                     model_after[s] - model_before[s]));
+      framing_report(name,
+                     $sformatf("IN_COUNTER %s counted %0d, model %0d", counter_name(s),
+                               hw_after[s] - hw_before[s], model_after[s] - model_before[s]));
     end
   end
 
@@ -465,8 +468,9 @@ task automatic framing_run_case(input string name, input string kind, input int 
   for (int r = 0; r < NUM_REASONS; r++) status_expected[r] = watch_count(r) != 0;
   apb_read_raw(REG_INT_STATUS, int_status, error);
   if (int_status[15:0] != status_expected) begin
-    framing_report(name, $sformatf("INT_STATUS 0x%04h, expected 0x%04h", int_status[15:0],
-                                   status_expected));
+    framing_report(name,
+                   $sformatf("INT_STATUS 0x%04h, expected 0x%04h", int_status[15:0],
+                             status_expected));
   end
   if (irq !== (int_status[15:0] != 0)) framing_report(name, $sformatf("irq %b", irq));
 
@@ -474,6 +478,7 @@ task automatic framing_run_case(input string name, input string kind, input int 
 endtask
 
 task automatic test_framing_errors();
+  logic [HEADER_W-1:0] header;
   string path;
   string only;
   string line;
@@ -522,15 +527,16 @@ task automatic test_framing_errors();
 
   // The output keeps two credits, so that the slow mode really drains slowly
   bfm_set_allotment(framing_out, framing_vc, 2);
-  id = pkt_create(framing_warm, framing_vc,
-                  hdr_make(terminal_address(framing_out), terminal_address(framing_warm),
-                           FramingFullAllotment, framing_vc / NUM_LEVELS));
+  header = hdr_make(terminal_address(framing_out), terminal_address(framing_warm),
+                    FramingFullAllotment, framing_vc / NUM_LEVELS);
+  id = pkt_create(framing_warm, framing_vc, header);
   pkt_send(id);
   tb_drain(20000);
   if (bfm_reclaim[framing_out][framing_vc] != 0) tb_fail("output credits not cut to two");
 
   partner_hold(framing_in);
   watch_start(framing_in);
+  read_in_counters(framing_in, framing_counters);
 
   // Cases from the table
   file = $fopen(path, "r");

@@ -24,15 +24,15 @@ end
 
 // Random traffic between terminal ports
 task automatic reset_traffic(input int ports[$], input int packets);
+  logic [HEADER_W-1:0] header;
   int id;
   int mclass;
   for (int n = 0; n < packets; n++) begin
     foreach (ports[i]) begin
       mclass = rand_range(0, 1);
-      id = pkt_create(ports[i], mclass * NUM_LEVELS,
-                      hdr_make(terminal_address(rand_range(0, NUM_PORTS - 1)),
-                               terminal_address(ports[i]), rand_range(1, MAX_PKT_LEN), mclass,
-                               rand_range(0, NUM_SCLASSES - 1)));
+      header = hdr_make(terminal_address(rand_range(0, NUM_PORTS - 1)), terminal_address(ports[i]),
+                        rand_range(1, MAX_PKT_LEN), mclass, rand_range(0, NUM_SCLASSES - 1));
+      id = pkt_create(ports[i], mclass * NUM_LEVELS, header);
       pkt_send(id);
     end
   end
@@ -45,6 +45,7 @@ endtask
 
 task automatic reset_one(input int iteration, input int reset_cycles, input int flit_port,
                          input int credit_port, input int credit_vc);
+  logic [HEADER_W-1:0] header;
   int dropped_id;
   int release_cycle;
   int ready_cycle;
@@ -61,7 +62,8 @@ task automatic reset_one(input int iteration, input int reset_cycles, input int 
   reset_watch = 1'b1;
   reset_edges_seen = 0;
   #0.2;
-  if (ready != '0) $display("global_reset %0d: ready 0x%h 0.2 ns after rst_n fell", iteration, ready);
+  if (ready != '0)
+    $display("global_reset %0d: ready 0x%h 0.2 ns after rst_n fell", iteration, ready);
   repeat (reset_cycles) @(posedge clk);
 
   // Testbench state follows the reset: packets inside the router are lost, queued ones are
@@ -72,8 +74,8 @@ task automatic reset_one(input int iteration, input int reset_cycles, input int 
   sb_forget_reset_traffic();
 
   // A packet that must never appear: its head goes onto a pin while ready is still low
-  dropped_id = pkt_create(flit_port, 0, hdr_make(terminal_address(flit_port ^ 1),
-                                                 terminal_address(flit_port), 1, 0));
+  header = hdr_make(terminal_address(flit_port ^ 1), terminal_address(flit_port), 1, 0);
+  dropped_id = pkt_create(flit_port, 0, header);
   sb_expect_drop(dropped_id, -1, 0);
   reset_force_valid = '0;
   reset_force_valid[flit_port] = 1'b1;
@@ -126,7 +128,8 @@ task automatic reset_one(input int iteration, input int reset_cycles, input int 
            reset_cycles, ready_cycle - release_cycle);
   tb_figure("reset_release_to_ready", real'(ready_cycle - release_cycle), "<=",
             real'(ResetSyncMax));
-  if (ready_cycle - release_cycle < ResetSyncMin || ready_cycle - release_cycle > ResetSyncMax) begin
+  if (ready_cycle - release_cycle < ResetSyncMin ||
+      ready_cycle - release_cycle > ResetSyncMax) begin
     tb_fail($sformatf("ready rose %0d cycles after rst_n", ready_cycle - release_cycle));
   end
 
@@ -147,7 +150,8 @@ task automatic reset_one(input int iteration, input int reset_cycles, input int 
 
   // The early flit was not taken
   apb_read_raw(16'(REG_IN_COUNTER_BASE + 128 * flit_port + 4 * CNT_IN_FLITS), data, error);
-  if (data != 0) tb_fail($sformatf("port %0d counted %0d flits from inside the reset", flit_port, data));
+  if (data != 0)
+    tb_fail($sformatf("port %0d counted %0d flits from inside the reset", flit_port, data));
 
   // Configuration is back at reset values; set the fabric up again and let the partners go
   cfg_terminal_fabric();
@@ -164,9 +168,9 @@ task automatic reset_one(input int iteration, input int reset_cycles, input int 
   end
   bfm_return_mode[credit_port] = RETURN_STOPPED;
   for (int k = 0; k < 2; k++) begin
-    id = pkt_create(credit_port ^ 8, credit_vc,
-                    hdr_make(terminal_address(credit_port), terminal_address(credit_port ^ 8),
-                             DS_ALLOTMENT_RESET / 2 + 4, credit_vc / NUM_LEVELS));
+    header = hdr_make(terminal_address(credit_port), terminal_address(credit_port ^ 8),
+                      DS_ALLOTMENT_RESET / 2 + 4, credit_vc / NUM_LEVELS);
+    id = pkt_create(credit_port ^ 8, credit_vc, header);
     pkt_send(id);
   end
   reset_partners(100);
@@ -191,9 +195,9 @@ task automatic test_global_reset();
   for (int k = 0; k < 16; k++) ports.push_back(rand_range(0, NUM_PORTS - 1));
 
   for (int iteration = 0; iteration < 2; iteration++) begin
-    flit_port = rand_range(0, NUM_PORTS - 1);
+    flit_port   = rand_range(0, NUM_PORTS - 1);
     credit_port = rand_range(0, NUM_PORTS - 1);
-    credit_vc = rand_range(0, 1) * NUM_LEVELS;
+    credit_vc   = rand_range(0, 1) * NUM_LEVELS;
 
     // Traffic is running when the reset hits
     reset_traffic(ports, 4);

@@ -17,8 +17,7 @@ task automatic test_latency();
                                4, mclass, rand_range(0, 3)));
       pkt_send(id);
     end
-    tb_drain(2000);
-    tb_wait(8);
+    tb_drain(2000, 8);
   end
 
   worst_in = pkt_src[latency_worst_id];

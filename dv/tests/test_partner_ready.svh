@@ -14,7 +14,7 @@ always @(posedge clk) begin
   if (partner_port >= 0) begin
     if (partner_trace && (tx_valid[partner_port] || tx_credit[partner_port] != '0 ||
                           partner_ready[partner_port] != !partner_low_q)) begin
-      $display("partner %0d: ready %b partner_ready %b tx_valid %b vc %0d head %b tail %b credit 0x%h",
+      $display("partner %0d: ready %b %b tx %b vc %0d head %b tail %b credit 0x%h",
                tb_cycle, ready[partner_port], partner_ready[partner_port], tx_valid[partner_port],
                tx_vc[partner_port], tx_head[partner_port], tx_tail[partner_port],
                tx_credit[partner_port]);
@@ -39,6 +39,7 @@ endtask
 // One drop of partner_ready with packets open at the port's input and output
 task automatic partner_drop(input int round, input int down_cycles, input int port,
                             input int senders[2], input int targets[2], input int late_sender);
+  logic [HEADER_W-1:0] header;
   int outward[2];
   int inward[2];
   int late_id;
@@ -49,9 +50,8 @@ task automatic partner_drop(input int round, input int down_cycles, input int po
 
   // Two packets open on the port's input, on the two VCs a terminal port takes
   for (int k = 0; k < 2; k++) begin
-    outward[k] = pkt_create(port, k * NUM_LEVELS,
-                            hdr_make(terminal_address(targets[k]), terminal_address(port),
-                                     MAX_PKT_LEN, k));
+    header = hdr_make(terminal_address(targets[k]), terminal_address(port), MAX_PKT_LEN, k);
+    outward[k] = pkt_create(port, k * NUM_LEVELS, header);
     sb_expect_any(outward[k]);
     pkt_send(outward[k]);
   end
@@ -60,16 +60,15 @@ task automatic partner_drop(input int round, input int down_cycles, input int po
   // Two packets open on the port's output
   for (int k = 0; k < 2; k++) begin
     partner_hold(senders[k]);
-    inward[k] = pkt_create(senders[k], k * NUM_LEVELS,
-                           hdr_make(terminal_address(port), terminal_address(senders[k]),
-                                    MAX_PKT_LEN, k));
+    header = hdr_make(terminal_address(port), terminal_address(senders[k]), MAX_PKT_LEN, k);
+    inward[k] = pkt_create(senders[k], k * NUM_LEVELS, header);
     pkt_send(inward[k]);
     partner_release(senders[k], PartnerOpenFlits);
   end
   partner_wait_quiet(32);
   for (int k = 0; k < 2; k++) begin
-    if (pkt_flits_out[inward[k]] == 0) tb_fail($sformatf("%s never opened on its output",
-                                                          pkt_text(inward[k])));
+    if (pkt_flits_out[inward[k]] == 0)
+      tb_fail($sformatf("%s never opened on its output", pkt_text(inward[k])));
   end
 
   // Drop; the output discards the rest of its open packets as they arrive, whether the
@@ -81,8 +80,8 @@ task automatic partner_drop(input int round, input int down_cycles, input int po
   discarded = 0;
   for (int k = 0; k < 2; k++) discarded += MAX_PKT_LEN - pkt_flits_out[inward[k]];
   exp_out_discard[port] += discarded;
-  late_id = pkt_create(late_sender, 0, hdr_make(terminal_address(port),
-                                                terminal_address(late_sender), 6, 0));
+  header  = hdr_make(terminal_address(port), terminal_address(late_sender), 6, 0);
+  late_id = pkt_create(late_sender, 0, header);
   pkt_send(late_id);
 
   // On a long drop the rest arrives while the link is down, and a new packet waits for it
@@ -110,33 +109,33 @@ task automatic partner_drop(input int round, input int down_cycles, input int po
   @(negedge clk);
   bfm_return_mode[port] = RETURN_STOPPED;
   sent_before = flits_out_vc[port][0];
-  probe_id = pkt_create(senders[0], 0, hdr_make(terminal_address(port),
-                                                terminal_address(senders[0]), 12, 0));
+  header = hdr_make(terminal_address(port), terminal_address(senders[0]), 12, 0);
+  probe_id = pkt_create(senders[0], 0, header);
   pkt_send(probe_id);
   @(negedge clk);
   foreach (senders[k]) bfm_inject_rate[senders[k]] = 100;
   bfm_inject_rate[late_sender] = 100;
   tb_wait(200);
   if (flits_out_vc[port][0] - sent_before != PartnerProbeCredits) begin
-    sb_error($sformatf("round %0d: output %0d sent %0d flits after the link came back on %0d credits",
-                      round, port, flits_out_vc[port][0] - sent_before, PartnerProbeCredits));
+    sb_error($sformatf("round %0d: output %0d sent %0d flits on %0d fresh credits",
+                       round, port, flits_out_vc[port][0] - sent_before, PartnerProbeCredits));
   end
   @(negedge clk);
   bfm_return_mode[port] = RETURN_IDEAL;
   for (int p = 0; p < NUM_PORTS; p++) bfm_inject_rate[p] = 100;
   tb_drain(20000);
-  if (!pkt_out_done[late_id]) tb_fail($sformatf("round %0d: %s waiting at the output was lost",
-                                                 round, pkt_text(late_id)));
+  if (!pkt_out_done[late_id])
+    tb_fail($sformatf("round %0d: %s waiting at the output was lost", round, pkt_text(late_id)));
 
   // Traffic in both directions resumes
   for (int k = 0; k < 2; k++) begin
     int id;
-    id = pkt_create(port, k * NUM_LEVELS, hdr_make(terminal_address(targets[k]),
-                                                   terminal_address(port), 9, k));
+    header = hdr_make(terminal_address(targets[k]), terminal_address(port), 9, k);
+    id = pkt_create(port, k * NUM_LEVELS, header);
     sb_expect_any(id);
     pkt_send(id);
-    id = pkt_create(senders[k], k * NUM_LEVELS, hdr_make(terminal_address(port),
-                                                         terminal_address(senders[k]), 9, k));
+    header = hdr_make(terminal_address(port), terminal_address(senders[k]), 9, k);
+    id = pkt_create(senders[k], k * NUM_LEVELS, header);
     pkt_send(id);
   end
   tb_drain(20000);
@@ -172,7 +171,7 @@ task automatic test_partner_ready();
   partner_hold(port);
   watch_start(port);
   partner_trace = $test$plusargs("PARTNER_TRACE");
-  partner_port = port;
+  partner_port  = port;
   partner_drop(0, PartnerLongDown, port, senders, targets, late_sender);
   partner_drop(1, 1, port, senders, targets, late_sender);
   partner_port = -1;
