@@ -69,7 +69,7 @@ make lint elab test
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build |
 | `make elab` | Yosys reads both builds and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | unit testbenches, then every line of `dv/tests/cases/regression.list` on the 64-port build |
-| `make mutants` | applies each row of the mutant table to a copy and runs its test (outside CI) |
+| `make mutants` | applies each row of the mutant table to a copy and runs its test; outside CI and not yet run |
 
 The reduced build (2 x 2 tiles, 2 VCs, 4-flit buffers, 128-bit flits) is
 selected with `+define+KLV_SMALL`.
