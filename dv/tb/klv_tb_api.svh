@@ -48,14 +48,18 @@ logic [31:0] apb_result_data;
 logic apb_result_error;
 
 initial begin
-  realtime last_end;
-  last_end = -1.0;
+  bit chained;
+  chained = 1'b0;
   forever begin
     wait (apb_requested != apb_served);
     u_apb.transfer(apb_request_write, apb_request_addr, apb_request_data, apb_request_strb,
-                   apb_result_data, apb_result_error, $realtime == last_end);
-    last_end = $realtime;
+                   apb_result_data, apb_result_error, chained);
     apb_served++;
+
+    // Half a cycle later either the next request is waiting or the bus goes idle
+    @(negedge clk);
+    chained = apb_requested != apb_served;
+    if (!chained) u_apb.idle();
   end
 end
 

@@ -31,7 +31,6 @@ package klv_tb_sb_pkg;
   int error_count = 0;
   int max_errors = 1;
   int unsigned cycle = 0;
-  bit test_done = 1'b0;
 
   // Packet database
   int next_id = 1;

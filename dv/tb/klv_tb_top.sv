@@ -172,7 +172,6 @@ module klv_tb_top;
     wait (tb_test_finished);
 
     if (!tb_skip_end_checks) tb_end_checks();
-    test_done = 1'b1;
     if (error_count == 0) begin
       $display("STATS %0d cycles, %0d packets", tb_cycle, next_id - 1);
       $display("TEST %s SEED %s PASS", name, seed);
