@@ -157,6 +157,7 @@ module klv_tb_top;
     if (!$value$plusargs("SEED=%s", seed)) seed = "default";
     if ($value$plusargs("MAX_ERRORS=%d", limit)) max_errors = limit;
     if ($test$plusargs("ORDER_PER_CLASS")) order_per_class = 1'b1;
+    if ($test$plusargs("ORDER_PER_VC")) order_per_class = 1'b0;
     test_name = name;
     seed_name = seed;
     rand_seed(seed_hash(seed));
