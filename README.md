@@ -83,7 +83,7 @@ synthesized, timed or laid out yet.
 | figure | target | measured | test |
 |---|---|---|---|
 | zero-load head latency, worst port pair | at most 16 cycles | 14 cycles | `latency` (`make test`) |
-| uniform random 8-flit traffic, accepted flits per port per cycle | at least 0.87 | 0.815 (missed) | `uniform_random` (`make test`) |
+| uniform random 8-flit traffic, accepted flits per port per cycle | at least 0.87 | 0.813 (missed) | `uniform_random` (`make test`) |
 | owner streaming past a waiting head of the same input (DR-2) | 1 cycle per flit | 1.0 cycle per flit | `dr2_owner_streams` (`make test`) |
 | `rst_n` release to `ready` | at most 3 cycles | 3 cycles | `global_reset` (`make test`) |
 
@@ -97,7 +97,7 @@ idle cycle.
 
 | issue | reason |
 |---|---|
-| `uniform_random` fails: 0.815 flits per port per cycle against the target of 0.87 | The test keeps all traffic of an input on two VCs and one service class, so one input queue blocks behind a packet whose row buffer is full. A head that waits for a column VC is blocked and holds only its reserved row-buffer slot, so after a handover its body arrives a few cycles behind the head. Neither cause has been measured apart yet. |
+| `uniform_random` fails: 0.813 flits per port per cycle against the target of 0.87 | The test keeps all traffic of an input on two VCs and one service class, so one input queue blocks behind a packet whose row buffer is full. A head that waits for a column VC is blocked and holds only its reserved row-buffer slot, so after a handover its body arrives a few cycles behind the head. Neither cause has been measured apart yet. |
 | UGAL adaptive and progressive non-minimal routing, congestion estimator | not built; the `CTRL` adaptive bit has no effect and `DS_ALLOTMENT` is stored only |
 | Service-class weights, requester-count weighting and aging at the arbiters | not built; every arbiter is plain round robin, so DR-1, DR-4, DR-12 and the hotspot targets have no test yet |
 | Dead-link watchdog, drain and port reset | not built; reasons 13 and 14 are reserved |
