@@ -35,7 +35,6 @@ module klv_output_port
   localparam int CREDIT_W = $clog2(MAX_CREDITS + 1);
   localparam logic [CREDIT_W-1:0] ONE_CREDIT = CREDIT_W'(1);
 
-
   logic [  NUM_VCS-1:0]               credit_in_q;
   logic [  NUM_VCS-1:0][CREDIT_W-1:0] credit_q;
   logic [  NUM_VCS-1:0]               spend;
