@@ -64,6 +64,15 @@ package klv_pkg;
   localparam int APB_DATA_W = 32;
   localparam int VC_STRIDE = 8;
 
+  // Congestion estimate, adaptive routing, arbitration and fault handling
+  localparam int CONG_W = 6;
+  localparam int CONG_SHIFT_W = 4;
+  localparam int BIAS_W = 8;
+  localparam int WEIGHT_W = 8;
+  localparam int AGE_W = 16;
+  localparam int WATCHDOG_W = 20;
+  localparam int RESET_TIME_W = 16;
+
   typedef logic [VC_W-1:0] vc_t;
   typedef logic [PORT_W-1:0] port_t;
   typedef logic [SCLASS_W-1:0] sclass_t;
@@ -146,7 +155,46 @@ package klv_pkg;
     logic [TIMEOUT_W-1:0] input_timeout;
     logic [NUM_PORTS-1:0][1:0] port_role;
     logic [NUM_PORTS-1:0] port_valid;
+    logic [CONG_SHIFT_W-1:0] cong_filter_shift;
+    logic [CONG_SHIFT_W-1:0] cong_scale;
+    logic [BIAS_W-1:0] ugal_bias;
+    logic [NUM_SCLASSES-1:0][WEIGHT_W-1:0] class_weight;
+    logic [AGE_W-1:0] age_threshold;
+    logic [WATCHDOG_W-1:0] watchdog_interval;
+    logic [RESET_TIME_W-1:0] reset_min_time;
   } cfg_global_t;
+
+  // Port control from the register block
+  typedef struct packed {
+    logic reset_hold;
+    logic dead_clear;
+  } port_ctrl_t;
+
+  // Port status to the register block
+  typedef struct packed {
+    logic link_dead;
+    logic drain_done;
+    logic reset_done;
+  } port_status_t;
+
+  // Counter events of one input, one pulse per event
+  typedef struct packed {
+    logic [NUM_REASONS-1:0] reason;
+    logic drop;
+    vc_t drop_vc;
+    logic flit;
+    logic packet;
+    logic nonminimal;
+  } in_event_t;
+
+  // Counter events of one output, per link VC
+  typedef struct packed {
+    logic [NUM_VCS-1:0] flit;
+    logic [NUM_VCS-1:0] packet;
+    logic [NUM_VCS-1:0] stall;
+    logic [NUM_VCS-1:0] link_down_discard;
+    logic [NUM_VCS-1:0] drain_discard;
+  } out_event_t;
 
   // Configuration of one port
   typedef struct packed {

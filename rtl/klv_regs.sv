@@ -627,6 +627,13 @@ module klv_regs
     cfg_global.input_timeout   = input_timeout_q;
     cfg_global.port_role       = port_role_q;
     cfg_global.port_valid      = port_valid_q;
+    cfg_global.cong_filter_shift = CONG_SHIFT_W'(2);
+    cfg_global.cong_scale        = CONG_SHIFT_W'(0);
+    cfg_global.ugal_bias         = '0;
+    cfg_global.class_weight      = {WEIGHT_W'(1), WEIGHT_W'(2), WEIGHT_W'(4), WEIGHT_W'(8)};
+    cfg_global.age_threshold     = '1;
+    cfg_global.watchdog_interval = '0;
+    cfg_global.reset_min_time    = '1;
     for (int port = 0; port < NUM_PORTS; port++) begin
       cfg_port[port].allotment    = allotment_q[port];
       cfg_port[port].reservation  = reservation_q[port];
