@@ -273,6 +273,20 @@ package klv_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_PORT_VALID_LO = 16'h0030;
   localparam logic [APB_ADDR_W-1:0] REG_PORT_VALID_HI = 16'h0034;
   localparam logic [APB_ADDR_W-1:0] REG_PORT_ROLE_BASE = 16'h0040;
+  localparam logic [APB_ADDR_W-1:0] REG_CONG_CTRL = 16'h001C;
+  localparam logic [APB_ADDR_W-1:0] REG_UGAL_BIAS = 16'h0028;
+  localparam logic [APB_ADDR_W-1:0] REG_CLASS_WEIGHT = 16'h0050;
+  localparam logic [APB_ADDR_W-1:0] REG_AGE_THRESHOLD = 16'h0054;
+  localparam logic [APB_ADDR_W-1:0] REG_WATCHDOG = 16'h0058;
+  localparam logic [APB_ADDR_W-1:0] REG_RESET_MIN_TIME = 16'h005C;
+  localparam logic [APB_ADDR_W-1:0] REG_PORT_RESET_LO = 16'h0060;
+  localparam logic [APB_ADDR_W-1:0] REG_PORT_RESET_HI = 16'h0064;
+  localparam logic [APB_ADDR_W-1:0] REG_LINK_DEAD_LO = 16'h0068;
+  localparam logic [APB_ADDR_W-1:0] REG_LINK_DEAD_HI = 16'h006C;
+  localparam logic [APB_ADDR_W-1:0] REG_DRAIN_DONE_LO = 16'h0070;
+  localparam logic [APB_ADDR_W-1:0] REG_DRAIN_DONE_HI = 16'h0074;
+  localparam logic [APB_ADDR_W-1:0] REG_RESET_DONE_LO = 16'h0078;
+  localparam logic [APB_ADDR_W-1:0] REG_RESET_DONE_HI = 16'h007C;
   localparam logic [APB_ADDR_W-1:0] REG_ALLOTMENT_BASE = 16'h1000;
   localparam logic [APB_ADDR_W-1:0] REG_RESERVATION_BASE = 16'h1800;
   localparam logic [APB_ADDR_W-1:0] REG_DS_ALLOTMENT_BASE = 16'h2000;
@@ -287,5 +301,19 @@ package klv_pkg;
   localparam int RESERVATION_RESET = 2;
   localparam int DS_ALLOTMENT_RESET = IBUF_DEPTH / NUM_VCS;
   localparam int INPUT_TIMEOUT_RESET = 4096;
+  localparam int CONG_FILTER_SHIFT_RESET = 2;
+  localparam int CONG_SCALE_RESET = 0;
+  localparam int UGAL_BIAS_RESET = 0;
+  localparam int CLASS_WEIGHT_RESET [NUM_SCLASSES] = '{8, 4, 2, 1};
+  localparam int AGE_THRESHOLD_RESET = 1024;
+  localparam int AGE_THRESHOLD_MIN = 256;
+  localparam int WATCHDOG_RESET = 0;
+  localparam int RESET_MIN_TIME_RESET = 512;
+
+  // Interrupt causes above the input reasons
+  localparam int INT_LINK_DEAD = 16;
+  localparam int INT_DRAIN_DONE = 17;
+  localparam int INT_RESET_DONE = 18;
+  localparam int NUM_INT_CAUSES = 19;
 
 endpackage
