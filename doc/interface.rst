@@ -301,10 +301,13 @@ disabled port is dropped as unroutable.
 Routing function
 ----------------
 
-Routing is decided once per packet, from the head, at the input. With
-adaptive routing off, which is the only mode built today, the output port
-and VC are a function of the header, the arrival port and VC, the registers
-and the active table bank.
+Routing is decided per packet, from the head, at the input. With adaptive
+routing off (``CTRL[0]`` = 0) the output port and VC are a function of the
+header, the arrival port and VC, the registers, the dead-link vector and the
+active table bank. With adaptive routing on, the output of some packets also
+depends on the congestion estimates and on a random intermediate group, and
+the reference model checks the packet against its set of legal outputs
+(Adaptive routing, below).
 
 Where the packet is
 ~~~~~~~~~~~~~~~~~~~
@@ -353,13 +356,27 @@ Candidate ports
 Choice among the candidates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+A port is live when its bit in ``PORT_VALID`` is set and its bit in the
+dead-link vector (``LINK_DEAD``) is clear. Ports that are not live are never
+chosen, neither as minimal nor as non-minimal candidates.
+
 The flow hash ``h`` is the XOR of the five bytes of the 40-bit value
-``{src, dst}``. The picked offset is ``k0 = (h * count) >> 8``. The output is
-the first candidate ``(base + ((k0 + j) mod count)) mod NUM_PORTS``, for
-``j`` = 0, 1, and so on, whose bit in ``PORT_VALID`` is set. A flow on a live
-link therefore never moves when another link of the entry dies or revives.
-The packet is unroutable when no candidate is valid. An in-group or terminal
-output whose ``PORT_VALID`` bit is clear is unroutable too.
+``{src, dst}``. The picked offset is ``k0 = (h * count) >> 8``. Ordered
+packets, and every packet while adaptive routing is off, take the first
+candidate ``(base + ((k0 + j) mod count)) mod NUM_PORTS``, for ``j`` = 0, 1,
+and so on, that is live. A flow on a live link therefore never moves when
+another link of the entry dies or revives. An ordered packet whose hashed
+candidate (``j`` = 0) has its ``LINK_DEAD`` bit set is dropped whole with
+reason ordered dead instead, because the next live link would let it overtake
+older packets of its flow held beyond the dead link. A candidate whose
+``PORT_VALID`` bit alone is clear is skipped as before.
+
+An unordered packet with adaptive routing on takes the live candidate with
+the lowest congestion estimate, and among equal estimates the one with the
+lowest port number. The estimates are those of the cycle of the table lookup.
+
+The packet is unroutable when no candidate is live. An in-group or terminal
+output that is not live is unroutable too.
 
 The chosen port's role must fit the hop: a group table candidate must be a
 local or global port, an in-group port a local port, and a terminal output a
@@ -401,6 +418,132 @@ The output level comes from the hop:
 A packet whose output level, after clamping, is below its arrival level is
 dropped with reason route error. The output VC is ``mclass * NUM_LEVELS +
 level`` with the header's ``mclass``.
+
+Adaptive routing
+~~~~~~~~~~~~~~~~
+
+With adaptive routing on, a packet takes a UGAL decision between its minimal
+output and one non-minimal output when all of the following hold:
+
+* ``ordered`` and ``nonminimal`` are clear,
+* the packet is not in its destination group (``dg != g``), so intra-group
+  and same-router packets always stay minimal,
+* it arrived on a terminal port (the source router), or on a local port at
+  level 0 (the first local hop of the source group, the progressive
+  re-evaluation),
+* its minimal route is neither unroutable nor a route error,
+* the input holds a usable non-minimal candidate (below).
+
+Every other packet is routed minimally as in the sections above.
+
+The non-minimal candidate is drawn before the packet arrives. Each input
+holds one pre-drawn intermediate group ``I`` with its group table entry and
+one link of that entry. It draws a new one in every cycle in which it makes
+no table lookup for a head. From two 16-bit pseudo-random values ``r1`` and
+``r2``, ``I = (r1 * GROUP_COUNT) >> 16`` and the link offset is
+``k = (r2[7:0] * count) >> 8``, giving port ``pn = (base + k) mod
+NUM_PORTS``. A draw that gives ``I == g`` or an entry that fails the checks
+of the group table is thrown away. A bank swap throws away the held draw.
+A head uses the draw held in the cycle of its lookup, and the candidate is
+usable when the draw is from the head's bank, ``I != dg``, ``pn`` is live,
+and the role of ``pn`` is local or global. The model cannot predict ``I``,
+so it accepts any ``I`` below ``GROUP_COUNT`` other than ``g`` and ``dg``
+whose entry contains the output port.
+
+The decision compares hop-weighted estimates. Let ``pm`` be the minimal
+output (chosen as in the previous section), ``qm`` and ``qn`` the estimates
+of ``pm`` and ``pn``, and
+
+* ``Hm`` = 2 when ``pm`` is a global port and 3 when it is local,
+* ``Hn`` = 4 when ``pn`` is a global port and 5 when it is local.
+
+The packet goes non-minimal when ``qm * Hm > qn * Hn + UGAL_BIAS``, and
+stays minimal otherwise (a tie stays minimal). A packet that goes
+non-minimal leaves on ``pn`` with ``nonminimal`` set and ``inter_group`` =
+``I`` in its header, all other header bits unchanged. Its output level is 1,
+except at the source router toward a local ``pn``, where it is 0. It then
+follows the level table, so that its later hops are routed toward ``I``
+while it is in the source group.
+
+At the first local hop the minimal output is a global port, because a second
+local hop is a route error for a minimal packet. A progressive switch there
+may leave on a local ``pn`` at level 1, the one second local hop that the
+level table allows.
+
+The compare is made when the head reaches the front of its queue in the
+input buffer, with the estimates of that moment. For a head written into an
+empty queue it is made in the cycle before the write, three cycles after
+the head is presented on ``rx``. For a head queued behind other packets it is
+made in the cycle after the head reaches the front, or later when several
+queues of one input have a head waiting, one per cycle. The estimates that
+a compare in cycle ``T`` uses are the filter values ``F`` of cycle ``T - 3``
+(Congestion estimate, below). The minimal output itself, including the
+least congested choice among parallel links, is fixed at the lookup.
+
+Each input counts the packets that it sent non-minimally after a decision
+of its own in ``IN_COUNTER`` select 18. Packets that arrive with
+``nonminimal`` set are not counted.
+
+.. list-table:: Examples (``UGAL_BIAS`` = 0)
+   :header-rows: 1
+
+   * - arrival
+     - ``pm``, ``qm``
+     - ``pn``, ``qn``
+     - compare
+     - output
+   * - terminal, level 0
+     - global, 40
+     - global, 10
+     - 80 > 40
+     - ``pn`` at level 1, non-minimal
+   * - terminal, level 0
+     - local, 20
+     - local, 12
+     - 60 > 60 fails
+     - ``pm`` at level 0
+   * - local, level 0, minimal
+     - global, 63
+     - local, 20
+     - 126 > 100
+     - ``pn`` at level 1, non-minimal
+   * - local, level 0, ordered
+     - global, 63
+     - any
+     - not made
+     - ``pm`` at level 1
+
+Congestion estimate
+~~~~~~~~~~~~~~~~~~~
+
+Every output ``o`` has a 6-bit estimate ``q(o)`` of its load, seen by every
+input. The raw load in cycle ``t`` is
+
+``L(t) = sum over v of max(0, DS_ALLOTMENT(o, v) - C(o, v)) + B(o)``
+
+where ``C(o, v)`` is the output's credit counter for VC ``v`` and ``B(o)``
+the number of flits held in the output's column buffers. A credit pulse on
+``tx_credit`` in cycle ``t`` is in ``C`` from cycle ``t + 2``, and a flit
+sent on ``tx`` in cycle ``t`` has left ``C`` in cycle ``t - 1``. With the link down
+``C`` is 0, so an output whose link is down reads as fully loaded.
+
+A first-order low-pass filter with shift ``s = CONG_CTRL[3:0]`` keeps a
+value ``F`` with 15 fraction bits. It is 0 after reset and is updated every
+cycle as
+
+``F(t + 1) = F(t) - (F(t) >> s) + (L(t - 4) << (15 - s))``
+
+so ``F >> 15`` settles exactly at a constant ``L``, and ``s`` = 0 gives
+``F >> 15 = L`` four cycles late. The estimate is
+
+``q(t) = min(63, (F(t) >> 15) >> CONG_CTRL[11:8])``
+
+A compare in cycle ``T`` uses ``q(T - 3)`` for every output, so a change of
+load reaches a decision at most 8 cycles after it enters ``F``, as required,
+and in fact after 3. Estimates are not visible at the pins or over APB. A
+test reads them through decisions: with ``s`` = 0, ``UGAL_BIAS`` = 0 and
+scale 0, a raw load step in cycle ``t`` changes the decisions compared from
+cycle ``t + 8`` on.
 
 Ordering
 ~~~~~~~~
@@ -495,10 +638,10 @@ that VC, which is then taken as a new packet.
      -
    * - 14
      - ordered dead
-     - ordered packet whose flow hash picks a dead link (not built)
+     - ordered packet whose flow hash picks a link with its ``LINK_DEAD``
+       bit set
      - dropped whole, until software has quiesced the flow and restored
-       its path; the next live link would let it overtake older packets
-       held beyond the dead link
+       its path
 
 For one head, the checks in order are bad length, bad VC, class mismatch,
 then the route checks; the first failing one is counted. A one-flit packet
@@ -591,7 +734,7 @@ a stride of eight VCs in both builds.
      - ``CTRL``
      - RW
      - 0
-     - ``[0]`` adaptive enable (no effect yet); ``[8]`` bank swap, write 1 to
+     - ``[0]`` adaptive enable; ``[8]`` bank swap, write 1 to
        flip the active bank, reads 0
    * - ``0x000C``
      - ``STATUS``
@@ -615,6 +758,12 @@ a stride of eight VCs in both builds.
      - RW
      - 4096
      - ``[15:0]`` cycles, 0 turns the timeout off
+   * - ``0x001C``
+     - ``CONG_CTRL``
+     - RW
+     - ``0x00000002``
+     - ``[3:0]`` filter shift ``s``, ``[11:8]`` scale, the right shift from
+       load to estimate
    * - ``0x0020``
      - ``INT_STATUS``
      - W1C
@@ -625,6 +774,18 @@ a stride of eight VCs in both builds.
      - RW
      - 0
      - ``[15:0]``
+   * - ``0x0028``
+     - ``UGAL_BIAS``
+     - RW
+     - 0
+     - ``[7:0]`` bias added to the non-minimal side of the compare
+   * - ``0x002C``
+     - ``GROUP_COUNT``
+     - RW
+     - 1024 (16)
+     - ``[10:0]`` number of groups over which intermediate groups are
+       drawn, 2 to the group table size; a write outside that range is
+       refused
    * - ``0x0030``, ``0x0034``
      - ``PORT_VALID``
      - RW
@@ -653,7 +814,7 @@ a stride of eight VCs in both builds.
      - RW
      - ``IBUF_DEPTH / NUM_VCS``
      - ``[8:0]`` downstream allotment of output ``p`` VC ``v``, 0 to 256,
-       for the congestion estimate (not used yet)
+       for the congestion estimate
    * - ``0x4000 + 4i``
      - ``GROUP_TABLE``
      - WO
@@ -669,7 +830,8 @@ a stride of eight VCs in both builds.
      - RO
      - 0
      - input ``p``: ``s`` = 0 to 15 the count of reason ``s``, 16 flits
-       received, 17 packets received (heads accepted)
+       received, 17 packets received (heads accepted), 18 packets sent
+       non-minimally by this input's decision
    * - ``0xA000 + 0x80p + 4s``
      - ``OUT_COUNTER``
      - RO
