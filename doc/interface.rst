@@ -530,6 +530,121 @@ link is up. When its link goes down with a packet open on an output VC, the
 output discards that packet's remaining flits as they arrive, counted in
 ``OUT_COUNTER`` select 2, and frees the VC.
 
+Sharing an output
+-----------------
+
+Every place where packets of several inputs or service classes meet is an
+arbitration point: the input's row bus, the subswitch that hands out a
+column VC, and the output port. All three follow the rules below, so the
+shares seen at an output are set by the class weights and by the number of
+inputs competing, not by where the inputs sit in the tile array. A packet
+that wins a VC at any point holds it until its tail.
+
+Service classes and weights
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The header's 2-bit ``sclass`` names one of four service classes. Class
+``c`` has the weight ``W[c]``, byte ``c`` of ``CLASS_WEIGHT``, in flits. The
+reset weights are 8, 4, 2 and 1 for classes 0 to 3. A weight of 0 is served
+as 1.
+
+Each arbitration point keeps a deficit ``D[c]`` per class, in flits, which
+is 0 after reset. The deficit rule is:
+
+#. Every flit of class ``c`` that passes the point subtracts 1 from
+   ``D[c]``, head and tail included.
+#. Among heads that compete for one VC, or for one output, a head of a class
+   with ``D[c] > 0`` goes before a head of a class with ``D[c] <= 0``.
+   Among heads of equal standing the choice is round robin.
+#. Whenever heads are waiting and none of their classes has ``D[c] > 0``,
+   every class with a waiting head adds ``W[c]`` to ``D[c]``, and every
+   class without one drops a positive ``D[c]`` to 0, so an idle class saves
+   up nothing.
+
+A packet that has started keeps its VC to the tail even when its class runs
+out of deficit, so ``D[c]`` can fall to -32. What it overdraws is paid back
+in the next rounds. For example, with weights 8 and 1 and 8-flit packets on
+both classes, class 0 starts one packet per round and class 1 one packet in
+eight rounds, which is 8:1 over time.
+
+The result at an output is this. While flits of a set ``S`` of classes are
+waiting for the output, class ``c`` in ``S`` receives ``W[c] / (sum of W
+over S)`` of the flits the output sends. Within a class, every input that
+keeps packets waiting for the output receives an equal share, whatever row,
+column, arrival VC or output VC it uses. Over 100,000 cycles of a backlogged
+hotspot each share is within 5% of these values, relative.
+
+The router can only weight what the link partner hands it. Credits are per
+VC, so a partner that filled a VC's credits with low-class packets would
+hold back its own high class. The partner therefore keeps one queue per VC
+and class, and chooses the next packet for a VC by the same deficit rule
+with the weights programmed in the router it sends to (see "Rules that bind
+the link partner").
+
+Wait and escalation
+~~~~~~~~~~~~~~~~~~~
+
+A packet waits at up to three arbitration points on its way: in its input
+queue (input, arrival VC and service class), in its row-buffer queue (input,
+tile and arrival VC) and in its column-buffer queue (row, output and output
+VC). At each point its head's wait runs from the cycle it reaches the front
+of that queue until it is granted there, whatever it waits for: a buffer
+slot, a VC held by another packet, a downstream credit or a lost
+arbitration.
+
+When the wait at a point reaches ``AGE_THRESHOLD`` cycles the head is
+escalated there. An escalated head goes before every request that is not
+escalated, whatever the class deficits and shares, and escalated heads among
+themselves are served round robin. The packet that holds the VC the
+escalated head waits for (the input's lock on its arrival VC, the column VC
+or the output VC) is lifted to the same standing at that point until its
+tail. Flits of escalated and lifted packets are charged to their class like
+any other.
+
+The wait of a head as a whole runs from reaching the front of its input
+queue to leaving on ``tx``. With ``AGE_THRESHOLD`` at or above the longest
+wait of fair service, and the output's downstream returning credits without
+stalling, no head waits more than ``AGE_THRESHOLD + 64`` cycles as a whole.
+Escalation cannot bound a wait that fair service already exceeds. With a
+lower threshold many heads would be escalated at once and would wait for
+each other in round robin, so the register refuses any value below
+``AGE_THRESHOLD_MIN``.
+
+``AGE_THRESHOLD_MIN`` is the longest fair-share wait of one service class
+at one output with 33-flit packets, rounded up to a multiple of 64:
+
+.. list-table:: Derivation of ``AGE_THRESHOLD_MIN``
+   :header-rows: 1
+
+   * - term
+     - cycles
+   * - one 33-flit packet of each of the other 62 inputs
+     - 2,046
+   * - the rest of this input's own previous packet, still in the router
+     - 33
+   * - lead that the flit deficits with carry-over allow another row, one
+       packet
+     - 33
+   * - pipeline from the queue front to ``tx`` at zero load, at most
+     - 16
+   * - total
+     - 2,128
+   * - ``AGE_THRESHOLD_MIN``, rounded up
+     - 2,176
+
+When several classes wait for one output, class ``c`` is served at
+``W[c] / (sum of W)`` of the link, and its fair-share wait stretches by the
+inverse of that fraction. Software that wants the class weights to hold
+under heavy load sets ``AGE_THRESHOLD`` to at least
+``2,128 x (sum of W) / W[c]`` for the lowest-weight class in use. The reset
+value, 32,768, covers the reset weights (2,128 x 15 = 31,920).
+
+The tests measure the wait at the pins, from the later of the head's
+arrival on ``rx`` and the departure on ``tx`` of the tail of the previous
+packet of the same input, arrival VC and class, to the head's departure on
+``tx``. That start is never earlier than the true one, so the measured wait
+never exceeds the true wait.
+
 Performance
 -----------
 
@@ -547,6 +662,14 @@ a latency of ``n`` cycles.
    * - uniform random 8-flit packets on all 64 ports, ideal downstream
        credits
      - at least 0.87 flits accepted per port per cycle
+   * - 63-to-1 hotspot over 100,000 cycles, share of each input
+     - within 5% of 1/63, relative
+   * - the same with every input offering the four classes, weights 8:4:2:1,
+       share of each class
+     - within 5% of its weight over the sum of the weights, relative
+   * - longest wait of any head, at the reset ``AGE_THRESHOLD`` and at
+       ``AGE_THRESHOLD_MIN``
+     - at most ``AGE_THRESHOLD + 64`` cycles
 
 Every stage moves one flit per cycle per input and per output, and a head
 can follow a tail on the next cycle on one output VC.
@@ -625,6 +748,19 @@ a stride of eight VCs in both builds.
      - RW
      - 0
      - ``[15:0]``
+   * - ``0x0050``
+     - ``CLASS_WEIGHT``
+     - RW
+     - ``0x01020408``
+     - byte ``c`` is the weight of service class ``c`` in flits, 0 served
+       as 1
+   * - ``0x0054``
+     - ``AGE_THRESHOLD``
+     - RW
+     - 32,768
+     - ``[15:0]`` cycles of wait before a head is escalated,
+       ``AGE_THRESHOLD_MIN`` (2,176) to 65,535; a write below the minimum is
+       refused
    * - ``0x0030``, ``0x0034``
      - ``PORT_VALID``
      - RW
@@ -713,6 +849,18 @@ Where requests meet
      - takes effect for the next grant decision; credits already granted
        stay valid, and the buffer never overflows because of the total
        check
+   * - heads of several inputs or classes for one VC or one output
+     - the deficit rule decides between classes, and the inputs of one
+       class get equal shares over time; the order of any two packets is
+       free
+   * - two escalated heads for one VC or one output
+     - served round robin; the order between them is free
+   * - a ``CLASS_WEIGHT`` write under traffic
+     - the new weights are added at the next refill of each point; deficits
+       already held are kept
+   * - an ``AGE_THRESHOLD`` write under traffic
+     - waits already counted are kept and compared with the new value from
+       the next cycle, so a lower value can escalate waiting heads at once
    * - ``INT_STATUS`` write-one-to-clear in the cycle a new event sets
        the same bit
      - the bit stays set
@@ -741,7 +889,10 @@ flight from before the reset cannot reach the restarted link.
 Rules that bind the link partner
 --------------------------------
 
-A sender that carries several service classes on one VC must queue them
-apart and pick the next packet for a VC by the programmed class weights.
-Credits are per VC, so the router's own class weighting can only share out
-what the partner offers on that VC.
+A sender that carries several service classes on one VC keeps one queue
+per VC and class. When a VC is free for a new packet, it chooses the next
+packet for that VC among the class queues that hold one by the deficit rule
+of "Service classes and weights", with its own deficit per VC and class and
+the ``CLASS_WEIGHT`` values of the router it sends to. Credits are per VC,
+so the router's own class weighting can only share out what the partner
+offers on that VC.

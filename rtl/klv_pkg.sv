@@ -305,8 +305,8 @@ package klv_pkg;
   localparam int CONG_SCALE_RESET = 0;
   localparam int UGAL_BIAS_RESET = 0;
   localparam int CLASS_WEIGHT_RESET [NUM_SCLASSES] = '{8, 4, 2, 1};
-  localparam int AGE_THRESHOLD_RESET = 1024;
-  localparam int AGE_THRESHOLD_MIN = 256;
+  localparam int AGE_THRESHOLD_RESET = 32768;
+  localparam int AGE_THRESHOLD_MIN = 2176;
   localparam int WATCHDOG_RESET = 0;
   localparam int RESET_MIN_TIME_RESET = 512;
 
