@@ -365,6 +365,25 @@ The chosen port's role must fit the hop: a group table candidate must be a
 local or global port, an in-group port a local port, and a terminal output a
 terminal port. Any other role makes the packet unroutable.
 
+Ports that are down
+~~~~~~~~~~~~~~~~~~~
+
+A port is down while its ``LINK_DEAD`` bit is set, and while it is in a port
+reset, from the cycle its ``ready`` falls to the cycle it rises again. A down
+port is treated as if its ``PORT_VALID`` bit were clear, with one exception
+for ordered packets. An ordered packet whose picked candidate (``j`` = 0 above,
+or the only candidate of an in-group or terminal route) is down is dropped
+whole with reason ordered dead. Taking the next live link would let it
+overtake older packets of its flow that are still held beyond the down port.
+Unordered packets take the next live candidate, and an unordered packet whose
+in-group or terminal output is down is unroutable. Ordered flows whose pick
+is live are not affected.
+
+A port's down state reaches the route lookup of every input at most 4 cycles
+after ``LINK_DEAD`` is set or ``ready`` falls. A head looked up before that
+can still be routed to the port, and its packet is discarded at the output in
+drain mode.
+
 Output VC
 ~~~~~~~~~
 
@@ -491,14 +510,13 @@ that VC, which is then taken as a new packet.
      - truncated
    * - 13
      - drain discard
-     - reserved for the dead-link drain, not built
-     -
+     - flit that reaches an output in drain mode, counted per output and VC
+       at the output (see Link faults and port reset)
+     - flit discarded
    * - 14
      - ordered dead
-     - ordered packet whose flow hash picks a dead link (not built)
-     - dropped whole, until software has quiesced the flow and restored
-       its path; the next live link would let it overtake older packets
-       held beyond the dead link
+     - ordered packet whose flow hash picks a port that is down
+     - packet dropped whole
 
 For one head, the checks in order are bad length, bad VC, class mismatch,
 then the route checks; the first failing one is counted. A one-flit packet
@@ -526,9 +544,11 @@ while the total or the shared count is within ``NUM_VCS`` of
 a link-down.
 
 Outputs send what the inputs forward. An output never drops a flit while its
-link is up. When its link goes down with a packet open on an output VC, the
-output discards that packet's remaining flits as they arrive, counted in
-``OUT_COUNTER`` select 2, and frees the VC.
+link is up and it is not in drain mode. When its link goes down with a packet
+open on an output VC, the output discards that packet's remaining flits as
+they arrive, counted in ``OUT_COUNTER`` select 2, and frees the VC. Drain
+mode, entered at a link death or a port reset, is described under Link faults
+and port reset.
 
 Performance
 -----------
@@ -619,12 +639,14 @@ a stride of eight VCs in both builds.
      - ``INT_STATUS``
      - W1C
      - 0
-     - ``[15:0]`` bit ``r`` is set when any input counts reason ``r``
+     - ``[15:0]`` bit ``r`` is set when any input counts reason ``r``;
+       ``[16]`` link dead, ``[17]`` drain done, ``[18]`` reset done, each
+       set when any port's bit of that register rises
    * - ``0x0024``
      - ``INT_ENABLE``
      - RW
      - 0
-     - ``[15:0]``
+     - ``[18:0]``
    * - ``0x0030``, ``0x0034``
      - ``PORT_VALID``
      - RW
@@ -635,6 +657,39 @@ a stride of eight VCs in both builds.
      - RW
      - 0
      - ``k`` = 0 to 3, port ``16k + i`` in bits ``[2i+1:2i]``
+   * - ``0x0058``
+     - ``WATCHDOG``
+     - RW
+     - 0
+     - ``[19:0]`` starved cycles before a link is declared dead, 0 turns
+       the watchdog off
+   * - ``0x005C``
+     - ``RESET_MIN_TIME``
+     - RW
+     - 512
+     - ``[15:0]`` minimum cycles that ``ready`` stays low in a port reset
+   * - ``0x0060``, ``0x0064``
+     - ``PORT_RESET``
+     - RW
+     - 0
+     - ports 31:0, then 63:32; a set bit holds the port in reset
+   * - ``0x0068``, ``0x006C``
+     - ``LINK_DEAD``
+     - W1C
+     - 0
+     - ports 31:0, then 63:32; set when the port's link is declared dead,
+       writing 1 re-enables the port
+   * - ``0x0070``, ``0x0074``
+     - ``DRAIN_DONE``
+     - RO
+     - 0
+     - ports 31:0, then 63:32; the port's output has finished draining
+   * - ``0x0078``, ``0x007C``
+     - ``RESET_DONE``
+     - RO
+     - 0
+     - ports 31:0, then 63:32; the port's reset is complete and it waits
+       for release
    * - ``0x1000 + 4(8p + v)``
      - ``ALLOTMENT``
      - RW
@@ -690,6 +745,15 @@ active bank for all inputs on one cycle. A head takes the bank that is
 active in the cycle of its lookup, and every lookup for that packet uses it.
 Writes and the swap take effect in the order of their APB transfers.
 
+The swap takes effect at a fixed cycle, seen at the pins. Let ``P`` be the
+cycle in which ``apb_pready`` is high for the write that sets ``CTRL[8]``. A
+head flit presented on ``rx`` in cycle ``P - 1`` or later is routed by the new
+bank, and one presented in cycle ``P - 2`` or earlier by the old bank. Every
+other flit of a packet follows its head. A head that is dropped at the input
+by its own checks is not looked up at all. For example, with a transfer whose
+access phase starts in cycle 100, the completer holds ``apb_pready`` high in
+cycle 105, and heads on ``rx`` from cycle 104 on take the new bank.
+
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
 
@@ -723,6 +787,230 @@ Interrupts
 ``INT_STATUS[r]`` is set when any input counts an event of reason ``r``.
 ``irq`` is high while ``INT_STATUS & INT_ENABLE`` is not zero.
 
+Link faults and port reset
+--------------------------
+
+Each port has a fault and drain controller. It watches the output for a
+link that has stopped returning credits, takes a dead link out of service,
+and runs the port reset that software requests. Both cases use the same
+drain mode at the output, so nothing queued toward the port stays stuck
+behind it.
+
+.. list-table:: Port status seen by software
+   :header-rows: 1
+
+   * - bit of port ``p``
+     - set when
+     - cleared when
+   * - ``LINK_DEAD[p]``
+     - the watchdog declares the link dead
+     - software writes 1 to it
+   * - ``DRAIN_DONE[p]``
+     - the port is dead or in reset and its drain is complete
+     - the port leaves drain mode (dead bit cleared, or ``ready`` rises)
+   * - ``RESET_DONE[p]``
+     - the port reset is complete and the port waits for release
+     - ``ready[p]`` rises
+
+A rising bit in any of the three registers sets ``INT_STATUS[16]``,
+``INT_STATUS[17]`` or ``INT_STATUS[18]`` respectively.
+
+Watchdog and dead link
+~~~~~~~~~~~~~~~~~~~~~~
+
+A cycle is starved when a flit for output ``p`` waits at the front of one of
+its column buffers on some VC ``w`` while the output holds no credit for
+``w``. The watchdog counts starved cycles and clears on every cycle in which
+a credit pulse arrives on ``tx_credit[p]`` or a flit is sent on ``tx[p]``.
+Cycles that are neither starved nor clearing leave the count as it is. The
+count also runs while ``partner_ready[p]`` is low, because a partner that
+never comes back must not hold traffic forever. When the count reaches
+``WATCHDOG`` the link is declared dead. ``WATCHDOG`` = 0 turns the watchdog
+off. It does not count while the port is dead or in a port reset.
+
+Seen at the pins, a port whose partner stops returning credits while traffic
+waits is declared dead between ``WATCHDOG`` and ``WATCHDOG + 4`` cycles after
+its last credit pulse or sent flit, whichever is later. ``LINK_DEAD[p]``
+reads 1 from then on. For example, with ``WATCHDOG`` = 1000 and the last
+credit pulse in cycle 5000, the port is dead by cycle 6004.
+
+A declaration has three effects, all within 4 cycles:
+
+#. The port is down (see Ports that are down), so the inputs stop routing to
+   it.
+#. The output enters drain mode.
+#. Input ``p`` ends every packet it has open with an error tail, counted as
+   link down (reason 12), and discards the rest of each such packet up to its
+   tail. The input otherwise keeps working: it grants credits and takes new
+   packets from its partner as before.
+
+Drain mode
+~~~~~~~~~~
+
+In drain mode the output sends nothing more, except the error tails below,
+and discards every flit that reaches it.
+
+* Flits that the output had picked before it entered drain mode still go out,
+  at most 3 of them.
+* A packet open on the wire, whose head was sent and whose tail was not, is
+  ended with an error tail: a flit with ``tail`` and ``poison`` set, ``head``
+  clear, all-zero data and the packet's VC. Open VCs get one error tail each,
+  on consecutive cycles, lowest VC first. An error tail is sent whether or
+  not the output holds a credit for its VC and takes one if it does. A
+  downstream router that receives it without a credit drops it as no credit,
+  which also ends its open packet on that VC. No error tail is sent while the
+  link is down, because the partner then ends its open packets itself.
+* Every other flit that reaches the output is discarded and counted as a
+  drain discard (reason 13) for the output and its VC. The flits of a packet
+  that the output began to discard are discarded up to its tail, even if
+  drain mode ends in between, so the link never carries a packet without its
+  head.
+* Credit pulses from the partner are counted as usual while the link is up.
+
+The drain is complete when no input buffer, row buffer, subswitch, column
+buffer or output stage holds a flit of a packet for output ``p`` or a packet
+for ``p`` whose tail has not passed, and at least 32 cycles have passed since
+drain mode began. ``DRAIN_DONE[p]`` is then set. Because port ``p`` is down,
+no new packet is routed to it, so the drain ends even under full traffic on
+the other ports.
+
+Outcome of a link death
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - packet
+     - outcome
+   * - on the wire of output ``p`` at the declaration
+     - ends with an error tail on ``tx[p]``; its remaining flits are drain
+       discards
+   * - queued anywhere in the router for output ``p``, head not yet sent
+     - every flit is a drain discard at output ``p``
+   * - head arriving at an input after ``p`` is down, ordered, flow hash
+       picks ``p``
+     - dropped whole at the input, reason ordered dead (14)
+   * - head arriving after ``p`` is down, any other packet that could use
+       ``p``
+     - routed to the next live candidate, or unroutable when there is none
+   * - open on input ``p`` at the declaration
+     - ended with an error tail, reason link down; the rest of it is
+       discarded at input ``p``
+   * - any packet of a flow between two live ports
+     - not affected
+
+Every flit still returns its credit upstream, so the inputs that fed output
+``p`` keep balanced credits with their partners.
+
+Re-enable
+~~~~~~~~~
+
+A dead port stays dead, drained and down until software re-enables it. The
+sequence is:
+
+#. Repair the link, so that the partner returns credits again.
+#. Quiesce ordered traffic toward the groups that reach through port ``p``
+   (see Ordering), since re-enabling the port moves flows back onto it.
+#. If the partner may have lost its link state, hold port ``p`` in reset
+   (next section) and wait for ``RESET_DONE[p]``.
+#. Write 1 to bit ``p`` of ``LINK_DEAD``. The dead bit and ``DRAIN_DONE[p]``
+   clear, the watchdog restarts from 0, and port ``p`` is no longer down. The
+   output sends again from the next packet on each VC.
+#. Release the port reset if it was held in step 3.
+
+The output's credit counters keep counting the partner's credits while the
+port is dead, so step 3 is not needed when the partner kept its state.
+Writing 1 to the ``LINK_DEAD`` bit of a port that is not dead does nothing.
+If the watchdog fires in the same cycle as the write, the write wins and the
+count restarts.
+
+Port reset
+~~~~~~~~~~
+
+A port reset quiesces one port under traffic and restarts its link from zero
+credits at both ends. Software starts it by writing 1 to bit ``p`` of
+``PORT_RESET`` and ends it by writing 0. The steps are:
+
+#. ``ready[p]`` falls at most 4 cycles after ``apb_pready`` of the write of 1.
+   The link is down from then on. The port takes no flit and no credit on its
+   inputs and sends nothing, and the partner returns its own link state to
+   zero. Port ``p`` is down for routing.
+#. Input ``p`` ends its packets open at the link with error tails, counted as
+   link down, as at any link-down.
+#. 16 cycles after ``ready`` falls, input ``p`` discards every flit in its
+   input buffer. Packets whose head had already left for a row buffer are
+   ended there with an error tail. The discarded flits are not counted
+   individually. The input keeps its row-bus credit counters running, since
+   its flits can still sit in row buffers.
+#. The output drains as in drain mode. With the link down it sends nothing.
+#. When ``ready`` has been low for at least ``RESET_MIN_TIME`` cycles, the
+   drain is complete and input ``p`` has nothing left in any row buffer, the
+   link-facing state has been reset and ``RESET_DONE[p]`` is set.
+#. Software writes 0 to bit ``p`` of ``PORT_RESET``, before or after
+   ``RESET_DONE[p]`` is set. ``ready[p]`` rises 1 to 4 cycles after the later
+   of the two, ``RESET_DONE[p]`` and ``DRAIN_DONE[p]`` clear, and the port is
+   up for routing again. Both ends then grant credits from zero.
+
+``RESET_MIN_TIME`` must cover the link round trip plus the partner's
+response to ``ready``, so that flits and credits that were in flight before
+the reset cannot reach the restarted link. A flit or credit that arrives
+while ``ready`` is low is ignored, and one that arrives in the first cycle
+after ``ready`` rises is taken under the new link state. The reset value of
+512 cycles covers a 500 ns round trip (225 cycles) with room for the
+partner.
+
+.. list-table:: State at the end of a port reset
+   :header-rows: 1
+
+   * - kept
+     - reset
+   * - every register, including ``PORT_VALID``, ``LINK_DEAD`` and the
+       tables
+     - output credit counters and the packets open on the wire
+   * - every counter and ``INT_STATUS``
+     - input credits granted, packet state and input timeouts
+   * - input row-bus credit counters and row-buffer occupancy
+     - output VC ownership, the watchdog count
+   * - traffic between other ports
+     - flits held in input buffer ``p`` and queued for output ``p``
+
+A port reset does not clear ``LINK_DEAD``. A dead port that is reset stays
+dead after its release until software writes its ``LINK_DEAD`` bit. APB
+accesses are served as usual during a port reset. A second write of 1 to
+``PORT_RESET`` while the port is in reset has no effect.
+
+Where faults meet traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - death or port reset while a packet for ``p`` streams from an input
+     - the flits already past the output's pick are sent (at most 3), the
+       packet ends with an error tail on the wire (death with the link up)
+       or is cut by the link going down (port reset), the rest are drain
+       discards
+   * - port reset of ``p`` while its packets sit in row buffers of other
+       tiles
+     - each such packet is ended with an error tail at its output, which
+       sends it on as a truncated packet
+   * - head looked up in the cycles before ``p`` is down
+     - routed to ``p`` and discarded at the output as drain discards
+   * - death of ``p`` during a port reset of ``p``
+     - cannot happen, the watchdog is stopped
+   * - port reset of a dead port
+     - runs as usual; the port stays dead after release
+   * - watchdog firing in the cycle of a write of 1 to ``LINK_DEAD``
+     - the write wins
+   * - bank swap during a death or port reset
+     - no interaction; each packet is routed by one bank as in Tables and
+       bank swap, and a packet routed to a down port is discarded as above
+   * - flit, credit or APB access in the first cycle after ``ready`` rises
+     - the flit and credit are taken under the new link state, and APB is
+       never stopped by a port reset
+
 Resets
 ------
 
@@ -732,11 +1020,8 @@ rises once the reset synchronizer releases the logic, two to three cycles
 after ``rst_n`` rises. Until then no port takes a flit or a credit and APB
 waits. The group table keeps undefined contents across a reset.
 
-A port reset, which quiesces one port under traffic, belongs to the fault
-and drain controller and is not built yet. When it is built, ``ready`` of the
-port will stay low for a programmed minimum time, at least the link round
-trip plus the partner's response time, so that flits and credits still in
-flight from before the reset cannot reach the restarted link.
+A port reset, which quiesces one port under traffic, is described under
+Link faults and port reset.
 
 Rules that bind the link partner
 --------------------------------
