@@ -554,20 +554,25 @@ can follow a tail on the next cycle on one output VC.
 Management interface
 --------------------
 
-The APB4 completer has a 16-bit byte address and 32-bit data. Every access
-takes at least one wait state, and ``apb_pready`` stays low while the
-register block is in reset, so a transfer that starts in the first cycles
-after ``rst_n`` rises completes once the block is out of reset. A write with
-``apb_pstrb`` other than ``4'hF``, a write to a read-only register, an
-access to an unmapped address or to a port or VC that the build does not
-have, and a refused write all complete with ``apb_pslverr`` set and change
-nothing. Reads of unmapped addresses return 0.
+The APB4 completer has a 16-bit byte address and 32-bit data. Every transfer
+runs through the same fixed sequence in the register block and completes in
+the eighth cycle of its access phase, so ``apb_pready`` is low for seven
+cycles and high for one. ``apb_pready`` stays low while the register block is
+in reset, so a transfer that starts in the first cycles after ``rst_n`` rises
+completes once the block is out of reset. A write with ``apb_pstrb`` other
+than ``4'hF``, a write to a read-only register, an access to an unmapped
+address or to a port or VC that the build does not have, and a refused write
+all complete with ``apb_pslverr`` set and change nothing. Reads of unmapped
+addresses return 0.
 
 Register map
 ~~~~~~~~~~~~
 
 ``p`` is a port number and ``v`` a VC number. Per-port per-VC registers keep
-a stride of eight VCs in both builds.
+a stride of eight VCs in both builds. Registers that hold one bit per port
+take ports 31:0 at the lower address and ports 63:32 at the higher one. In
+the reduced build the higher word reads 0 and ignores writes. Bits that a
+register does not name read 0 and ignore writes.
 
 .. list-table:: Registers
    :header-rows: 1
@@ -591,8 +596,9 @@ a stride of eight VCs in both builds.
      - ``CTRL``
      - RW
      - 0
-     - ``[0]`` adaptive enable (no effect yet); ``[8]`` bank swap, write 1 to
-       flip the active bank, reads 0
+     - ``[0]`` adaptive enable. ``[1]`` counter reads clear: while set, a
+       counter read also clears the counter it returns. ``[8]`` bank swap:
+       write 1 to flip the active bank, reads 0.
    * - ``0x000C``
      - ``STATUS``
      - RO
@@ -607,41 +613,96 @@ a stride of eight VCs in both builds.
      - ``FIELD_WIDTHS``
      - RW
      - ``0x000A0504``
-     - ``[2:0]`` ``tw``, ``[10:8]`` ``rw``, ``[19:16]`` ``gw``; a write with
+     - ``[2:0]`` ``tw``, ``[10:8]`` ``rw``, ``[19:16]`` ``gw``. A write with
        ``tw`` or ``rw`` above 6, ``gw`` above 10 or a sum above 20 is
-       refused
+       refused.
    * - ``0x0018``
      - ``INPUT_TIMEOUT``
      - RW
      - 4096
      - ``[15:0]`` cycles, 0 turns the timeout off
+   * - ``0x001C``
+     - ``CONG_CTRL``
+     - RW
+     - ``0x00000002``
+     - ``[3:0]`` congestion filter shift, ``[11:8]`` congestion scale
    * - ``0x0020``
      - ``INT_STATUS``
      - W1C
      - 0
-     - ``[15:0]`` bit ``r`` is set when any input counts reason ``r``
+     - ``[18:0]`` interrupt causes, see Interrupts
    * - ``0x0024``
      - ``INT_ENABLE``
      - RW
      - 0
-     - ``[15:0]``
+     - ``[18:0]`` one enable per cause
+   * - ``0x0028``
+     - ``UGAL_BIAS``
+     - RW
+     - 0
+     - ``[7:0]`` bias added to the non-minimal side of the UGAL compare
    * - ``0x0030``, ``0x0034``
      - ``PORT_VALID``
      - RW
      - all ones
-     - ports 31:0, then 63:32; a clear bit removes the port from routing
+     - one bit per port, a clear bit removes the port from routing
    * - ``0x0040 + 4k``
      - ``PORT_ROLE``
      - RW
      - 0
      - ``k`` = 0 to 3, port ``16k + i`` in bits ``[2i+1:2i]``
+   * - ``0x0050``
+     - ``CLASS_WEIGHT``
+     - RW
+     - ``0x01020408``
+     - weight in flits of service class ``c`` in bits ``[8c+7:8c]``. A write
+       with any weight of 0 is refused.
+   * - ``0x0054``
+     - ``AGE_THRESHOLD``
+     - RW
+     - 1024
+     - ``[15:0]`` cycles a head waits at the front of its queue before it is
+       escalated. A write below 256 is refused.
+   * - ``0x0058``
+     - ``WATCHDOG``
+     - RW
+     - 0
+     - ``[19:0]`` credit-starved cycles after which an output's link is
+       declared dead, 0 turns the watchdog off
+   * - ``0x005C``
+     - ``RESET_MIN_TIME``
+     - RW
+     - 512
+     - ``[15:0]`` minimum cycles that ``ready`` stays low in a port reset
+   * - ``0x0060``, ``0x0064``
+     - ``PORT_RESET``
+     - RW
+     - 0
+     - one bit per port, a set bit holds the port in reset
+   * - ``0x0068``, ``0x006C``
+     - ``LINK_DEAD``
+     - RW1P
+     - 0
+     - one bit per port, set while the port's link is declared dead. Writing
+       1 to a bit re-enables that port, writing 0 has no effect.
+   * - ``0x0070``, ``0x0074``
+     - ``DRAIN_DONE``
+     - RO
+     - 0
+     - one bit per port, set while the port's drain is complete
+   * - ``0x0078``, ``0x007C``
+     - ``RESET_DONE``
+     - RO
+     - 0
+     - one bit per port, set while the port's link-facing state is reset
+       and the port waits for release
    * - ``0x1000 + 4(8p + v)``
      - ``ALLOTMENT``
      - RW
      - ``IBUF_DEPTH / NUM_VCS``
      - ``[8:0]`` credits granted at most on input ``p`` VC ``v``, 2 to
-       ``IBUF_DEPTH``; a write that leaves the port's sum above
-       ``IBUF_DEPTH`` is refused
+       ``IBUF_DEPTH``. A write that leaves the port's sum above
+       ``IBUF_DEPTH`` is refused.
    * - ``0x1800 + 4(8p + v)``
      - ``RESERVATION``
      - RW
@@ -653,33 +714,128 @@ a stride of eight VCs in both builds.
      - RW
      - ``IBUF_DEPTH / NUM_VCS``
      - ``[8:0]`` downstream allotment of output ``p`` VC ``v``, 0 to 256,
-       for the congestion estimate (not used yet)
+       for the congestion estimate
    * - ``0x4000 + 4i``
      - ``GROUP_TABLE``
      - WO
      - undefined
-     - entry ``i`` of the inactive bank of every input; reads return 0
+     - entry ``i`` of the inactive bank of every input, reads return 0
    * - ``0x6000 + 4i``
      - ``INGROUP_TABLE``
      - WO
      - not valid
-     - entry ``i`` of the inactive bank of every input; reads return 0
+     - entry ``i`` of the inactive bank of every input, reads return 0
    * - ``0x8000 + 0x80p + 4s``
      - ``IN_COUNTER``
-     - RO
+     - RC
      - 0
-     - input ``p``: ``s`` = 0 to 15 the count of reason ``s``, 16 flits
-       received, 17 packets received (heads accepted)
+     - counter ``s`` = 0 to 18 of input ``p``, see Counters
    * - ``0xA000 + 0x80p + 4s``
      - ``OUT_COUNTER``
-     - RO
+     - RC
      - 0
-     - output ``p``: ``s`` = 0 flits sent, 1 packets sent (heads), 2 flits
-       discarded at link down
+     - counter ``s`` = 0 to 4 of output ``p``, see Counters
+   * - ``0xC000 + 0x100p + 0x20k + 4v``
+     - ``VC_COUNTER``
+     - RC
+     - 0
+     - counter kind ``k`` = 0 to 4 of port ``p`` and VC ``v``, see Counters
 
-Counters are 32 bits and wrap. Group table entries that no packet looks up
-need not be written, and entries never written read as undefined in a
-lookup. In-group entries reset to not valid in both banks.
+Access RW1P means that a write of 1 to a bit sends a one-cycle request and
+the bit reads the state. Access RC means that a read returns the counter and
+a write of any value clears it.
+
+Group table entries that no packet looks up need not be written, and
+entries never written read as undefined in a lookup. In-group entries reset
+to not valid in both banks.
+
+The fault and drain controller owns the meaning of ``WATCHDOG``,
+``RESET_MIN_TIME``, ``PORT_RESET``, ``LINK_DEAD``, ``DRAIN_DONE`` and
+``RESET_DONE``. The register block only stores the first three and shows the
+controller's status bits in the last three.
+
+Counters
+~~~~~~~~
+
+Every port has 64 counters in the full build (34 in the reduced build), kept
+in a small RAM in its tile. All counters are 32 bits wide and wrap from
+``0xFFFFFFFF`` to 0. Nothing saturates and nothing raises an interrupt on a
+wrap, so software takes differences modulo 2^32. At 450 MHz a counter that
+counts every cycle wraps after about 9.5 s, so it must be read at least that
+often.
+
+.. list-table:: Per-port input counters, ``IN_COUNTER`` select ``s``
+   :header-rows: 1
+
+   * - ``s``
+     - counts
+   * - 0 to 15
+     - events of reason ``s``, see Input checks and drops
+   * - 16
+     - flits received while the link is up, including flits without credit
+   * - 17
+     - packets received (heads written to the input buffer)
+   * - 18
+     - packets sent non-minimally by this input's adaptive decision
+
+.. list-table:: Per-port output counters, ``OUT_COUNTER`` select ``s``
+   :header-rows: 1
+
+   * - ``s``
+     - counts
+   * - 0
+     - flits sent
+   * - 1
+     - packets sent (heads)
+   * - 2
+     - flits discarded because the link went down
+   * - 3
+     - flits discarded by a drain
+   * - 4
+     - stall cycles, in which at least one VC of the output stalls
+
+.. list-table:: Per-VC counters, ``VC_COUNTER`` kind ``k`` of port ``p``, VC ``v``
+   :header-rows: 1
+
+   * - ``k``
+     - counts
+   * - 0
+     - flits that input ``p`` discarded on VC ``v``, for any reason
+   * - 1
+     - flits that output ``p`` sent on VC ``v``
+   * - 2
+     - packets that output ``p`` sent on VC ``v``
+   * - 3
+     - stall cycles of output ``p`` VC ``v``
+   * - 4
+     - flits that output ``p`` discarded on VC ``v``, at link down or in a
+       drain
+
+An output VC stalls in a cycle when its link is up, a flit for that VC waits
+at the front of one of the output's column buffers, and the VC has no
+downstream credit left for it. The sum of the per-VC stall counts of a port
+is therefore at least its port stall count, and larger when several VCs
+stall at once.
+
+Input flits discarded on a VC (kind 0) count each flit that the input did not
+write to its buffer: flits without credit, flits of packets dropped whole,
+and the flits discarded after a truncation. The error tail that ends a
+truncated packet is written, so it is not a discard. Reason counters count
+events instead, one per packet dropped or truncated. For example a 5-flit
+packet with a bad length adds 1 to ``IN_COUNTER`` select 3 and 5 to kind 0
+of its VC.
+
+A read of a counter takes a snapshot of it in the read's sample cycle, which
+is the fourth cycle of the access phase. The value returned holds every event
+that reached the counter before the sample cycle, and an event in the sample
+cycle or later is held for the next read. A write to a counter clears it in
+the sample cycle of the write in the same way: events before it are lost,
+and an event in the sample cycle or later is kept. With ``CTRL[1]`` set, a
+read clears the counter in its own sample cycle, so every event is returned
+by exactly one read. Software that needs exact totals under traffic should
+use this mode, because a read followed by a separate clear loses the events
+between the two. Counters clear at the global reset and keep their values
+through a port reset.
 
 Tables and bank swap
 ~~~~~~~~~~~~~~~~~~~~
@@ -716,12 +872,46 @@ Where requests meet
    * - ``INT_STATUS`` write-one-to-clear in the cycle a new event sets
        the same bit
      - the bit stays set
+   * - counter read or clear in the cycle an event reaches that counter
+     - the event is left out of the value read and kept after the clear, so
+       it is counted once, by the next read
+   * - several events for one port in one cycle (a flit, a packet, a drop
+       and stalls on several VCs)
+     - every counter concerned counts its event in that cycle, none is lost
+   * - a port's status bit rises in the cycle software clears its
+       ``INT_STATUS`` bit
+     - the bit stays set
 
 Interrupts
 ~~~~~~~~~~
 
-``INT_STATUS[r]`` is set when any input counts an event of reason ``r``.
-``irq`` is high while ``INT_STATUS & INT_ENABLE`` is not zero.
+``INT_STATUS`` holds one sticky bit per cause, and a write of 1 to a bit
+clears it. ``irq`` is high while ``INT_STATUS & INT_ENABLE`` is not zero.
+
+.. list-table:: Interrupt causes
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set when
+   * - 0 to 15
+     - reason ``r``
+     - any input counts an event of reason ``r``
+   * - 16
+     - ``INT_LINK_DEAD``
+     - the ``LINK_DEAD`` bit of any port rises
+   * - 17
+     - ``INT_DRAIN_DONE``
+     - the ``DRAIN_DONE`` bit of any port rises
+   * - 18
+     - ``INT_RESET_DONE``
+     - the ``RESET_DONE`` bit of any port rises
+
+Bits 16 to 18 are set on the rising edge of a port's status bit, not on its
+level, so clearing one of them while the status stays high leaves it clear.
+Software finds the port from ``LINK_DEAD``, ``DRAIN_DONE`` or
+``RESET_DONE``. A reason reaches ``INT_STATUS`` within two cycles of being
+counted, and a status bit within four cycles of changing.
 
 Resets
 ------

@@ -12,11 +12,29 @@
 #define KLV_REG_ROUTER_ID         0x0010u
 #define KLV_REG_FIELD_WIDTHS      0x0014u
 #define KLV_REG_INPUT_TIMEOUT     0x0018u
+#define KLV_REG_CONG_CTRL         0x001Cu
 #define KLV_REG_INT_STATUS        0x0020u
 #define KLV_REG_INT_ENABLE        0x0024u
+#define KLV_REG_UGAL_BIAS         0x0028u
 #define KLV_REG_PORT_VALID_LO     0x0030u
 #define KLV_REG_PORT_VALID_HI     0x0034u
 #define KLV_REG_PORT_ROLE(k)      (0x0040u + 4u * (uint32_t)(k))
+#define KLV_REG_CLASS_WEIGHT      0x0050u
+#define KLV_REG_AGE_THRESHOLD     0x0054u
+#define KLV_REG_WATCHDOG          0x0058u
+#define KLV_REG_RESET_MIN_TIME    0x005Cu
+#define KLV_REG_PORT_RESET_LO     0x0060u
+#define KLV_REG_PORT_RESET_HI     0x0064u
+#define KLV_REG_LINK_DEAD_LO      0x0068u
+#define KLV_REG_LINK_DEAD_HI      0x006Cu
+#define KLV_REG_DRAIN_DONE_LO     0x0070u
+#define KLV_REG_DRAIN_DONE_HI     0x0074u
+#define KLV_REG_RESET_DONE_LO     0x0078u
+#define KLV_REG_RESET_DONE_HI     0x007Cu
+
+/* Port bit registers: port p is bit p % 32 of the LO word for p < 32, else of the HI word */
+#define KLV_PORT_WORD(lo, p)      ((lo) + 4u * ((uint32_t)(p) / 32u))
+#define KLV_PORT_BIT(p)           (1u << ((uint32_t)(p) % 32u))
 
 /* Per-port, per-VC registers, with a stride of eight VCs in every build */
 #define KLV_VC_STRIDE             8u
@@ -29,9 +47,11 @@
 #define KLV_REG_GROUP_TABLE(i)    (0x4000u + 4u * (uint32_t)(i))
 #define KLV_REG_INGROUP_TABLE(i)  (0x6000u + 4u * (uint32_t)(i))
 
-/* Counters */
+/* Counters: a read returns the count, a write of any value clears it */
 #define KLV_REG_IN_COUNTER(p, s)  (0x8000u + 0x80u * (uint32_t)(p) + 4u * (uint32_t)(s))
 #define KLV_REG_OUT_COUNTER(p, s) (0xA000u + 0x80u * (uint32_t)(p) + 4u * (uint32_t)(s))
+#define KLV_REG_VC_COUNTER(p, k, v) \
+  (0xC000u + 0x100u * (uint32_t)(p) + 0x20u * (uint32_t)(k) + 4u * (uint32_t)(v))
 
 #define KLV_ID_VALUE              0x4B4C5652u
 
@@ -42,6 +62,7 @@
 
 /* CTRL and STATUS */
 #define KLV_CTRL_ADAPTIVE_ENABLE  (1u << 0)
+#define KLV_CTRL_READ_CLEARS      (1u << 1)
 #define KLV_CTRL_BANK_SWAP        (1u << 8)
 #define KLV_STATUS_ACTIVE_BANK    (1u << 0)
 
@@ -58,6 +79,34 @@
 #define KLV_FIELD_WIDTH_SUM_MAX   20u
 
 #define KLV_INPUT_TIMEOUT_RESET   4096u
+
+/* CONG_CTRL: filter shift and scale */
+#define KLV_CONG_CTRL(shift, scale) \
+  (((uint32_t)(shift) & 0xFu) | (((uint32_t)(scale) & 0xFu) << 8))
+#define KLV_CONG_CTRL_RESET       0x00000002u
+
+/* UGAL_BIAS */
+#define KLV_UGAL_BIAS_MASK        0xFFu
+
+/* CLASS_WEIGHT: service class c in byte c, a weight of 0 is refused */
+#define KLV_CLASS_WEIGHT(w0, w1, w2, w3) \
+  (((uint32_t)(w0) & 0xFFu) | (((uint32_t)(w1) & 0xFFu) << 8) | \
+   (((uint32_t)(w2) & 0xFFu) << 16) | (((uint32_t)(w3) & 0xFFu) << 24))
+#define KLV_CLASS_WEIGHT_RESET    0x01020408u
+
+/* AGE_THRESHOLD, WATCHDOG and RESET_MIN_TIME in cycles */
+#define KLV_AGE_THRESHOLD_RESET   1024u
+#define KLV_AGE_THRESHOLD_MIN     256u
+#define KLV_WATCHDOG_MASK         0xFFFFFu
+#define KLV_WATCHDOG_RESET        0u
+#define KLV_RESET_MIN_TIME_RESET  512u
+
+/* INT_STATUS and INT_ENABLE: bits 0 to 15 are the reasons below */
+#define KLV_INT_REASON(r)         (1u << (uint32_t)(r))
+#define KLV_INT_LINK_DEAD         (1u << 16)
+#define KLV_INT_DRAIN_DONE        (1u << 17)
+#define KLV_INT_RESET_DONE        (1u << 18)
+#define KLV_INT_ALL               0x0007FFFFu
 
 /* PORT_ROLE: port 16k + i in bits 2i + 1 and 2i of word k */
 #define KLV_ROLE_DISABLED         0u
@@ -97,10 +146,20 @@
 #define KLV_REASON_ORDERED_DEAD    14u
 #define KLV_IN_FLITS               16u
 #define KLV_IN_PACKETS             17u
+#define KLV_IN_NONMINIMAL          18u
 
 /* OUT_COUNTER selects */
 #define KLV_OUT_FLITS              0u
 #define KLV_OUT_PACKETS            1u
 #define KLV_OUT_DISCARDED          2u
+#define KLV_OUT_DRAIN_DISCARDED    3u
+#define KLV_OUT_STALL_CYCLES       4u
+
+/* VC_COUNTER kinds */
+#define KLV_VC_IN_DISCARDED        0u
+#define KLV_VC_OUT_FLITS           1u
+#define KLV_VC_OUT_PACKETS         2u
+#define KLV_VC_OUT_STALL_CYCLES    3u
+#define KLV_VC_OUT_DISCARDED       4u
 
 #endif /* KLV_REGS_H */
