@@ -321,6 +321,98 @@ function automatic int mixed_packet(input int port, input int length, input int 
   return 0;
 endfunction
 
+// Fault and port reset registers
+task automatic fault_write(input logic [15:0] addr, input logic [31:0] data);
+  logic error;
+  apb_write_raw(addr, data, 4'hF, error);
+  if (error) sb_error($sformatf("APB write 0x%04h = 0x%08h: pslverr", addr, data));
+endtask
+
+task automatic fault_read(input logic [15:0] addr, output logic [31:0] data);
+  logic error;
+  apb_read_raw(addr, data, error);
+  if (error) sb_error($sformatf("APB read 0x%04h: pslverr", addr));
+endtask
+
+// A register pair with one bit per port, ports 31:0 at addr and 63:32 four bytes above
+task automatic port_bits_read(input logic [15:0] addr, output logic [NUM_PORTS-1:0] bits);
+  logic [63:0] both;
+  logic [31:0] data;
+  fault_read(addr, data);
+  both = {32'b0, data};
+  if (NUM_PORTS > 32) begin
+    fault_read(16'(addr + 4), data);
+    both[63:32] = data;
+  end
+  bits = both[NUM_PORTS-1:0];
+endtask
+
+// Write the word that holds one port's bit
+task automatic port_bit_write(input logic [15:0] addr, input int port,
+                              input logic [NUM_PORTS-1:0] bits);
+  logic [63:0] both;
+  both = 64'(bits);
+  if (port < 32) reg_write(addr, both[31:0]);
+  else reg_write(16'(addr + 4), both[63:32]);
+endtask
+
+task automatic cfg_watchdog(input int cycles);
+  reg_write(REG_WATCHDOG, 32'(cycles));
+endtask
+
+task automatic cfg_reset_min_time(input int cycles);
+  reg_write(REG_RESET_MIN_TIME, 32'(cycles));
+endtask
+
+task automatic port_reset_set(input int port, input bit hold);
+  logic [NUM_PORTS-1:0] bits;
+  bits = m_port_reset;
+  bits[port] = hold;
+  port_bit_write(REG_PORT_RESET_LO, port, bits);
+endtask
+
+// Poll a per-port status bit until it reads as wanted; returns the cycles waited, -1 on time-out
+task automatic port_status_wait(input logic [15:0] addr, input int port, input bit wanted,
+                                input int limit, output int waited);
+  logic [NUM_PORTS-1:0] bits;
+  int start;
+  start = int'(cycle);
+  forever begin
+    port_bits_read(addr, bits);
+    if (bits[port] == wanted) break;
+    if (int'(cycle) - start > limit) begin
+      waited = -1;
+      return;
+    end
+  end
+  waited = int'(cycle) - start;
+endtask
+
+// Write-one of one port's bit in a status pair, the others written 0
+task automatic port_status_pulse(input logic [15:0] addr, input int port);
+  logic [NUM_PORTS-1:0] bits;
+  bits = '0;
+  bits[port] = 1'b1;
+  port_bit_write(addr, port, bits);
+endtask
+
+task automatic int_status_read(output logic [NUM_INT_CAUSES-1:0] status);
+  logic [31:0] data;
+  fault_read(REG_INT_STATUS, data);
+  status = data[NUM_INT_CAUSES-1:0];
+endtask
+
+task automatic int_status_clear(input logic [NUM_INT_CAUSES-1:0] causes);
+  fault_write(REG_INT_STATUS, 32'(causes));
+endtask
+
+// Counters by address, read raw
+task automatic counter_read(input logic [15:0] addr, output int value);
+  logic [31:0] data;
+  fault_read(addr, data);
+  value = int'(data);
+endtask
+
 // Drain: every packet accounted for, the outputs quiet and delayed credits returned
 task automatic tb_drain(input int limit = 200_000, input int quiet_cycles = 64);
   int waited;
@@ -386,18 +478,56 @@ task automatic tb_check_credits();
   end
 endtask
 
+// Expected fault outcomes that the end checks compare. Discards at an output are kept per VC.
+// Where the rest of a packet cut at link down may be booked as either kind, the two output
+// selects are compared as one sum. The drain and per-VC counters are read only by the tests
+// that set check_fault_counters.
+int exp_drain_discard[NUM_PORTS][NUM_VCS];
+bit exp_discard_either[NUM_PORTS];
+logic [NUM_INT_CAUSES-1:0] exp_int_faults = '0;
+bit check_fault_counters = 1'b0;
+int packets_out_vc[NUM_PORTS][NUM_VCS];
+
+// Heads sent per output VC, seen as the partner sees them
+always @(posedge clk) begin
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (tx_valid[p] && tx_head[p] && rst_n && ready[p] && partner_ready[p]) begin
+      packets_out_vc[p][int'(tx_vc[p])]++;
+    end
+  end
+end
+
+function automatic int drain_discard_total(input int port);
+  int total;
+  total = 0;
+  for (int v = 0; v < NUM_VCS; v++) total += exp_drain_discard[port][v];
+  return total;
+endfunction
+
+task automatic counter_expect(input logic [15:0] addr, input int expected, input string name);
+  logic [31:0] data;
+  logic error;
+  apb_read_raw(addr, data, error);
+  if (error || data != 32'(expected)) begin
+    sb_error($sformatf("%s: %0d (pslverr %b), expected %0d", name, data, error, expected));
+  end
+endtask
+
 // Input and output counters against the counts of the scoreboard
 task automatic tb_check_counters();
   logic [31:0] data;
   logic [31:0] int_status;
-  logic [15:0] expected_status;
-  logic [15:0] skipped_status;
+  logic [NUM_INT_CAUSES-1:0] expected_status;
+  logic [NUM_INT_CAUSES-1:0] skipped_status;
   logic error;
   int expected;
   int sampled;
+  int discarded;
+  bit faulted;
 
   // Interrupt status first; a reason that no input counted needs no counter reads
-  expected_status = '0;
+  expected_status = exp_int_faults;
+  expected_status[NUM_REASONS-1:0] = '0;
   skipped_status = '0;
   for (int p = 0; p < NUM_PORTS; p++) begin
     for (int r = 0; r < NUM_REASONS; r++) begin
@@ -406,34 +536,64 @@ task automatic tb_check_counters();
     end
   end
   apb_read_raw(REG_INT_STATUS, int_status, error);
-  if ((int_status[15:0] & ~skipped_status) != (expected_status & ~skipped_status)) begin
-    sb_error($sformatf("INT_STATUS 0x%04h, expected 0x%04h", int_status[15:0], expected_status));
+  if ((int_status[NUM_INT_CAUSES-1:0] & ~skipped_status) != (expected_status & ~skipped_status))
+  begin
+    sb_error($sformatf("INT_STATUS 0x%05h, expected 0x%05h", int_status[NUM_INT_CAUSES-1:0],
+                       expected_status));
   end
-  if (irq !== |(int_status[15:0] & m_int_enable)) begin
-    sb_error($sformatf("irq %b with INT_STATUS 0x%04h INT_ENABLE 0x%04h", irq, int_status[15:0],
-                       m_int_enable));
+  if (irq !== |(int_status[NUM_INT_CAUSES-1:0] & m_int_enable)) begin
+    sb_error($sformatf("irq %b with INT_STATUS 0x%05h INT_ENABLE 0x%05h", irq,
+                       int_status[NUM_INT_CAUSES-1:0], m_int_enable));
   end
 
-  // Every counter of four ports, and the others where a reason was counted
+  // Every counter of four ports, and the others where a reason was counted or a fault hit
   sampled = int'(seed_hash(seed_name) % 16);
   for (int p = 0; p < NUM_PORTS; p++) begin
+    faulted = exp_out_discard[p] != 0 || drain_discard_total(p) != 0 || exp_discard_either[p];
     for (int s = 0; s < NUM_REASONS + 2; s++) begin
       if (skip_in_count[p][s]) continue;
       if (s < NUM_REASONS && p % 16 != sampled && !int_status[s] && !expected_status[s]) continue;
       expected = (s == CNT_IN_FLITS) ? flits_in[p] : exp_in_count[p][s];
-      apb_read_raw(16'(REG_IN_COUNTER_BASE + 128 * p + 4 * s), data, error);
-      if (error || data != 32'(expected)) begin
-        sb_error($sformatf("IN_COUNTER port %0d select %0d: %0d (pslverr %b), expected %0d", p,
-                           s, data, error, expected));
-      end
+      counter_expect(16'(REG_IN_COUNTER_BASE + 128 * p + 4 * s), expected,
+                     $sformatf("IN_COUNTER port %0d select %0d", p, s));
     end
     if (skip_out_count[p]) continue;
-    for (int s = 0; s < 3; s++) begin
-      expected = (s == 0) ? flits_out[p] : (s == 1) ? packets_out[p] : exp_out_discard[p];
-      apb_read_raw(16'(REG_OUT_COUNTER_BASE + 128 * p + 4 * s), data, error);
-      if (error || data != 32'(expected)) begin
-        sb_error($sformatf("OUT_COUNTER port %0d select %0d: %0d (pslverr %b), expected %0d", p,
-                           s, data, error, expected));
+    counter_expect(16'(REG_OUT_COUNTER_BASE + 128 * p + 4 * CNT_OUT_FLITS), flits_out[p],
+                   $sformatf("OUT_COUNTER port %0d flits sent", p));
+    counter_expect(16'(REG_OUT_COUNTER_BASE + 128 * p + 4 * CNT_OUT_PACKETS), packets_out[p],
+                   $sformatf("OUT_COUNTER port %0d packets sent", p));
+    if (exp_discard_either[p]) begin
+      apb_read_raw(16'(REG_OUT_COUNTER_BASE + 128 * p + 4 * CNT_OUT_LINK_DOWN), data, error);
+      discarded = int'(data);
+      apb_read_raw(16'(REG_OUT_COUNTER_BASE + 128 * p + 4 * SEL_OUT_DRAIN), data, error);
+      discarded += int'(data);
+      expected = exp_out_discard[p] + drain_discard_total(p);
+      if (discarded != expected) begin
+        sb_error($sformatf("OUT_COUNTER port %0d link-down and drain discards: %0d, expected %0d",
+                           p, discarded, expected));
+      end
+    end else begin
+      counter_expect(16'(REG_OUT_COUNTER_BASE + 128 * p + 4 * CNT_OUT_LINK_DOWN),
+                     exp_out_discard[p], $sformatf("OUT_COUNTER port %0d link-down discards", p));
+      if (check_fault_counters) begin
+        counter_expect(16'(REG_OUT_COUNTER_BASE + 128 * p + 4 * SEL_OUT_DRAIN),
+                       drain_discard_total(p),
+                       $sformatf("OUT_COUNTER port %0d drain discards", p));
+      end
+    end
+
+    // Per-VC output counters where the test keeps them
+    if (!check_fault_counters || (p % 16 != sampled && !faulted)) continue;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      counter_expect(16'(REG_VC_COUNTERS + 256 * p + 32 * KIND_OUT_FLITS + 4 * v),
+                     flits_out_vc[p][v], $sformatf("VC_COUNTER port %0d vc %0d flits sent", p, v));
+      counter_expect(16'(REG_VC_COUNTERS + 256 * p + 32 * KIND_OUT_PACKETS + 4 * v),
+                     packets_out_vc[p][v],
+                     $sformatf("VC_COUNTER port %0d vc %0d packets sent", p, v));
+      if (exp_out_discard[p] == 0) begin
+        counter_expect(16'(REG_VC_COUNTERS + 256 * p + 32 * KIND_OUT_DISCARD + 4 * v),
+                       exp_drain_discard[p][v],
+                       $sformatf("VC_COUNTER port %0d vc %0d output discards", p, v));
       end
     end
   end

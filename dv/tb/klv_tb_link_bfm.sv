@@ -221,7 +221,12 @@ module klv_tb_link_bfm
         end
 
         // Flit from the router output
-        if (tx_valid) begin
+        // A drained output may send an error tail without a credit; we drop it as no credit,
+        // so it takes none and earns none back
+        if (tx_valid && bfm_router_holds[port][tx_vc] <= 0 && tx_tail && tx_poison && !tx_head &&
+            tx_data == '0) begin
+          sb_flit_out(port, int'(tx_vc), tx_head, tx_tail, tx_poison, tx_data);
+        end else if (tx_valid) begin
           if (bfm_router_holds[port][tx_vc] <= 0) begin
             sb_error($sformatf("port %0d vc %0d: router sent a flit without a credit", port,
                                tx_vc));
@@ -271,6 +276,22 @@ module klv_tb_link_bfm
         tx_credit <= credit_next;
       end
       link_up_q = link_up;
+    end
+
+    // Stray flit and credit, sent even while the link is down
+    if (bfm_stray_flit_id[port] != 0) begin
+      id = bfm_stray_flit_id[port];
+      rx_valid <= 1'b1;
+      rx_head <= 1'b1;
+      rx_tail <= 1'b1;
+      rx_poison <= 1'b0;
+      rx_vc <= vc_t'(bfm_stray_flit_vc[port]);
+      rx_data <= flit_data(id, 0, pkt_header[id], 1'b1);
+      bfm_stray_flit_id[port] = 0;
+    end
+    if (bfm_stray_credit[port] != '0) begin
+      tx_credit <= bfm_stray_credit[port];
+      bfm_stray_credit[port] = '0;
     end
   end
 

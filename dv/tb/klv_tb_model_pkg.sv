@@ -2,6 +2,17 @@
 package klv_tb_model_pkg;
   import klv_pkg::*;
 
+  // Counter map: input and output selects beyond the package's, and the per-VC kinds
+  localparam int SEL_IN_NONMINIMAL = 18;
+  localparam int SEL_OUT_DRAIN = 3;
+  localparam int SEL_OUT_STALL = 4;
+  localparam int REG_VC_COUNTERS = 'hC000;
+  localparam int KIND_IN_DISCARD = 0;
+  localparam int KIND_OUT_FLITS = 1;
+  localparam int KIND_OUT_PACKETS = 2;
+  localparam int KIND_OUT_STALL = 3;
+  localparam int KIND_OUT_DISCARD = 4;
+
   // Route result kinds
   localparam int ROUTE_OK = 0;
   localparam int ROUTE_DROP = 1;
@@ -24,7 +35,7 @@ package klv_tb_model_pkg;
   logic m_adaptive;
   logic m_bank;
   logic [15:0] m_input_timeout;
-  logic [15:0] m_int_enable;
+  logic [NUM_INT_CAUSES-1:0] m_int_enable;
   logic [NUM_PORTS-1:0] m_port_valid;
   logic [1:0] m_role[NUM_PORTS];
   int m_allotment[NUM_PORTS][NUM_VCS];
@@ -33,6 +44,13 @@ package klv_tb_model_pkg;
   logic [15:0] m_group_table[2][GROUP_TABLE_DEPTH];
   bit m_group_written[2][GROUP_TABLE_DEPTH];
   logic [6:0] m_ingroup_table[2][INGROUP_TABLE_DEPTH];
+
+  // Fault registers and the ports that are down (dead or in a port reset)
+  int m_watchdog;
+  int m_reset_min_time;
+  logic m_read_clears;
+  logic [NUM_PORTS-1:0] m_port_reset;
+  logic [NUM_PORTS-1:0] m_port_down;
 
   function automatic void model_reset();
     m_group = '0;
@@ -45,6 +63,11 @@ package klv_tb_model_pkg;
     m_input_timeout = 16'(INPUT_TIMEOUT_RESET);
     m_int_enable = '0;
     m_port_valid = '1;
+    m_watchdog = WATCHDOG_RESET;
+    m_reset_min_time = RESET_MIN_TIME_RESET;
+    m_read_clears = 1'b0;
+    m_port_reset = '0;
+    m_port_down = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       m_role[p] = 2'(ROLE_DISABLED);
       for (int v = 0; v < NUM_VCS; v++) begin
@@ -95,6 +118,7 @@ package klv_tb_model_pkg;
       if (strb != 4'hF) return 1'b1;
       if (addr == REG_CTRL) begin
         m_adaptive = data[0];
+        m_read_clears = data[1];
         if (data[8]) m_bank = ~m_bank;
         return 1'b0;
       end
@@ -117,7 +141,7 @@ package klv_tb_model_pkg;
       end
       if (addr == REG_INT_STATUS) return 1'b0;
       if (addr == REG_INT_ENABLE) begin
-        m_int_enable = data[15:0];
+        m_int_enable = data[NUM_INT_CAUSES-1:0];
         return 1'b0;
       end
       if (addr == REG_PORT_VALID_LO || addr == REG_PORT_VALID_HI) begin
@@ -134,6 +158,29 @@ package klv_tb_model_pkg;
         end
         return 1'b0;
       end
+      if (addr == REG_WATCHDOG) begin
+        m_watchdog = int'(data[WATCHDOG_W-1:0]);
+        return 1'b0;
+      end
+      if (addr == REG_RESET_MIN_TIME) begin
+        m_reset_min_time = int'(data[RESET_TIME_W-1:0]);
+        return 1'b0;
+      end
+      if (addr == REG_PORT_RESET_LO || addr == REG_PORT_RESET_HI) begin
+        for (int i = 0; i < 32; i++) begin
+          port = (addr == REG_PORT_RESET_LO) ? i : 32 + i;
+          if (port < NUM_PORTS) m_port_reset[port] = data[i];
+        end
+        return 1'b0;
+      end
+      if (addr == REG_LINK_DEAD_LO || addr == REG_LINK_DEAD_HI) return 1'b0;
+      if (addr_in(addr, REG_IN_COUNTER_BASE, NUM_PORTS * 32)) begin
+        return (addr - REG_IN_COUNTER_BASE) % 128 / 4 > SEL_IN_NONMINIMAL;
+      end
+      if (addr_in(addr, REG_OUT_COUNTER_BASE, NUM_PORTS * 32)) begin
+        return (addr - REG_OUT_COUNTER_BASE) % 128 / 4 > SEL_OUT_STALL;
+      end
+      if (addr_in(addr, REG_VC_COUNTERS, NUM_PORTS * 64)) return !vc_counter_mapped(addr);
       if (addr_in(addr, REG_ALLOTMENT_BASE, NUM_PORTS * VC_STRIDE)) begin
         index = port_vc_index(addr, REG_ALLOTMENT_BASE);
         if (index < 0) return 1'b1;
@@ -183,13 +230,25 @@ package klv_tb_model_pkg;
       known = 1'b1;
       if (addr == REG_ID) data = KLV_ID_VALUE;
       else if (addr == REG_PARAMS) data = {16'(IBUF_DEPTH), 8'(NUM_VCS), 8'(NUM_PORTS)};
-      else if (addr == REG_CTRL) data = {31'b0, m_adaptive};
+      else if (addr == REG_CTRL) data = {30'b0, m_read_clears, m_adaptive};
       else if (addr == REG_STATUS) data = {31'b0, m_bank};
       else if (addr == REG_ROUTER_ID) data = {10'b0, m_router, 6'b0, m_group};
       else if (addr == REG_FIELD_WIDTHS) data = {12'b0, 4'(m_gw), 5'b0, 3'(m_rw), 5'b0, 3'(m_tw)};
       else if (addr == REG_INPUT_TIMEOUT) data = {16'b0, m_input_timeout};
       else if (addr == REG_INT_STATUS) known = 1'b0;
-      else if (addr == REG_INT_ENABLE) data = {16'b0, m_int_enable};
+      else if (addr == REG_INT_ENABLE) data = 32'(m_int_enable);
+      else if (addr == REG_WATCHDOG) data = 32'(m_watchdog);
+      else if (addr == REG_RESET_MIN_TIME) data = 32'(m_reset_min_time);
+      else if (addr == REG_PORT_RESET_LO || addr == REG_PORT_RESET_HI) begin
+        for (int i = 0; i < 32; i++) begin
+          port = (addr == REG_PORT_RESET_LO) ? i : 32 + i;
+          if (port < NUM_PORTS) data[i] = m_port_reset[port];
+        end
+      end else if (addr >= REG_LINK_DEAD_LO && addr <= REG_RESET_DONE_HI) known = 1'b0;
+      else if (addr_in(addr, REG_VC_COUNTERS, NUM_PORTS * 64)) begin
+        known = !vc_counter_mapped(addr);
+        if (known) return 1'b1;
+      end
       else if (addr == REG_PORT_VALID_LO || addr == REG_PORT_VALID_HI) begin
         for (int i = 0; i < 32; i++) begin
           port = (addr == REG_PORT_VALID_LO) ? i : 32 + i;
@@ -217,13 +276,13 @@ package klv_tb_model_pkg;
         data = '0;
       end else if (addr_in(addr, REG_IN_COUNTER_BASE, NUM_PORTS * 32)) begin
         known = 1'b0;
-        if ((addr - REG_IN_COUNTER_BASE) % 128 / 4 > CNT_IN_PACKETS) begin
+        if ((addr - REG_IN_COUNTER_BASE) % 128 / 4 > SEL_IN_NONMINIMAL) begin
           known = 1'b1;
           return 1'b1;
         end
       end else if (addr_in(addr, REG_OUT_COUNTER_BASE, NUM_PORTS * 32)) begin
         known = 1'b0;
-        if ((addr - REG_OUT_COUNTER_BASE) % 128 / 4 > 2) begin
+        if ((addr - REG_OUT_COUNTER_BASE) % 128 / 4 > SEL_OUT_STALL) begin
           known = 1'b1;
           return 1'b1;
         end
@@ -283,11 +342,14 @@ package klv_tb_model_pkg;
         end
         hash = int'(flow_hash(header.src, header.dst));
         offset = (hash * count) >> 8;
+        if (header.ordered && m_port_down[(base + offset) % NUM_PORTS]) begin
+          return route_drop(REASON_ORDERED_DEAD);
+        end
         out_port = -1;
         for (int j = 0; j < count; j++) begin
           int candidate;
           candidate = (base + ((offset + j) % count)) % NUM_PORTS;
-          if (m_port_valid[candidate]) begin
+          if (m_port_valid[candidate] && !m_port_down[candidate]) begin
             result.legal[candidate] = 1'b1;
             if (out_port < 0) out_port = candidate;
           end
@@ -300,10 +362,12 @@ package klv_tb_model_pkg;
         if (!ingroup_entry[6] || out_port >= NUM_PORTS || !m_port_valid[out_port]) begin
           return route_drop(REASON_UNROUTABLE);
         end
+        if (m_port_down[out_port]) return down_drop(header);
         result.legal[out_port] = 1'b1;
       end else begin
         out_port = dst_terminal(header.dst);
         if (out_port >= NUM_PORTS || !m_port_valid[out_port]) return route_drop(REASON_UNROUTABLE);
+        if (m_port_down[out_port]) return down_drop(header);
         result.legal[out_port] = 1'b1;
       end
 
@@ -382,6 +446,19 @@ package klv_tb_model_pkg;
       ROLE_GLOBAL: return clamp_level(1) == level || clamp_level(2) == level;
       default: return 1'b1;
     endcase
+  endfunction
+
+  // The only candidate is down: an ordered packet must not overtake, an unordered one has no
+  // other way
+  function automatic route_t down_drop(header_t header);
+    return route_drop(header.ordered ? REASON_ORDERED_DEAD : REASON_UNROUTABLE);
+  endfunction
+
+  // Counter kinds 0 to 4 of a port and a VC the build has
+  function automatic bit vc_counter_mapped(int addr);
+    int offset;
+    offset = (addr - REG_VC_COUNTERS) % 256;
+    return offset / 32 <= KIND_OUT_DISCARD && offset % 32 / 4 < NUM_VCS;
   endfunction
 
   function automatic route_t route_drop(int reason);

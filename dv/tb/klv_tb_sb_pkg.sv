@@ -80,6 +80,12 @@ package klv_tb_sb_pkg;
   int bfm_allotment[NUM_PORTS][NUM_VCS];
   bit bfm_check_grant_limit = 1'b1;
 
+  // One-shot stimulus that a partner drives on its next edge whatever its link state, for
+  // stale flits and credits around a port reset; the test keeps the books for it
+  int bfm_stray_flit_id[NUM_PORTS];
+  int bfm_stray_flit_vc[NUM_PORTS];
+  logic [NUM_VCS-1:0] bfm_stray_credit[NUM_PORTS];
+
   // Link partner state seen by checks
   bit bfm_link_up[NUM_PORTS];
   int bfm_credits_held[NUM_PORTS][NUM_VCS];
@@ -128,6 +134,9 @@ package klv_tb_sb_pkg;
       bfm_interleave[p] = 1'b1;
       bfm_return_mode[p] = RETURN_IDEAL;
       bfm_return_delay[p] = 1;
+      bfm_stray_flit_id[p] = 0;
+      bfm_stray_flit_vc[p] = 0;
+      bfm_stray_credit[p] = '0;
       for (int v = 0; v < NUM_VCS; v++) bfm_allotment[p][v] = DS_ALLOTMENT_RESET;
     end
   endfunction

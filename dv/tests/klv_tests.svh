@@ -16,6 +16,11 @@
 `include "test_dr13_latency.svh"
 `include "test_partner_ready.svh"
 `include "test_allotment_sum.svh"
+`include "test_link_dead_three_waiting.svh"
+`include "test_link_cut_ordered.svh"
+`include "test_port_reset.svh"
+`include "test_table_swap_inflight.svh"
+`include "test_counters.svh"
 
 // Each test runs from its own process, which keeps the generated code of one test apart
 // from the others and lets the C++ build run in parallel
@@ -45,3 +50,12 @@
 `KLV_TEST(dr13_latency)
 `KLV_TEST(partner_ready)
 `KLV_TEST(allotment_sum)
+`KLV_TEST(link_dead_three_waiting)
+`KLV_TEST(link_cut_ordered)
+`KLV_TEST(port_reset_terminal)
+`KLV_TEST(port_reset_local)
+`KLV_TEST(port_reset_global)
+`KLV_TEST(port_reset_rowbuf)
+`KLV_TEST(table_swap_inflight)
+`KLV_TEST(counters_random)
+`KLV_TEST(counters_same_cycle)
