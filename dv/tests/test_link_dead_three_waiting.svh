@@ -216,6 +216,10 @@ task automatic test_link_dead_three_waiting();
 
   // The rest of the open packet is discarded at the dead port's own input
   partner_release(dead_port, MAX_PKT_LEN - DeadOwnSent);
+  tb_wait(20);
+  counter_expect(16'(REG_VC_COUNTERS + 256 * dead_port + 32 * KIND_IN_DISCARD),
+                 MAX_PKT_LEN - DeadOwnSent,
+                 $sformatf("VC_COUNTER port %0d vc 0 input discards", dead_port));
 
   // The link is repaired and software re-enables the port; it carries traffic both ways
   @(negedge clk);

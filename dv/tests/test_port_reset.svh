@@ -42,14 +42,15 @@ endfunction
 // open at the input are truncated with reason link down; a head on the pins now is not taken.
 function automatic void reset_count_open(input int port);
   int open;
+  int pins_id;
+  pins_id = rx_valid[port] ? flit_id(rx_data[port]) : 0;
   open = 0;
   for (int id = traffic_first_id; id < next_id; id++) begin
-    if (pkt_src[id] == port && pkt_state[id] == PKT_SENDING && !pkt_done[id]) open++;
+    if (pkt_src[id] == port && pkt_state[id] == PKT_SENDING && !pkt_done[id] && id != pins_id)
+      open++;
   end
-  if (rx_valid[port] && rx_head[port]) begin
-    open--;
-    exp_in_count[port][CNT_IN_PACKETS]--;
-  end
+  if (pins_id != 0 && rx_head[port]) exp_in_count[port][CNT_IN_PACKETS]--;
+  else if (pins_id != 0) open++;
   exp_in_count[port][REASON_LINK_DOWN] += open;
 endfunction
 
@@ -113,9 +114,13 @@ task automatic reset_check_release(input int port, input int read_vc, input stri
                       m_allotment[port][read_vc]));
   end
 
-  // The first-cycle flit is taken on a link with no credit granted yet, so it is a counted drop
+  // The first-cycle flit is taken on a link with no credit granted yet, so it is a counted drop.
+  // The first-cycle credit is taken too, and the partner holds one credit back for it.
   flits_in[port]++;
   exp_in_count[port][REASON_NO_CREDIT]++;
+  while (!bfm_link_up[port]) @(negedge clk);
+  bfm_router_holds[port][read_vc]++;
+  bfm_reclaim[port][read_vc]++;
 endtask
 
 // The output may send exactly the partner's fresh grants and the first-cycle credit
@@ -128,7 +133,7 @@ task automatic reset_probe_credits(input int port, input int probe_id, input int
   probe_vc = pkt_exp_vc[probe_id];
   waited = 0;
   while (!bfm_link_up[port] || bfm_owed[port][probe_vc] != 0 ||
-         bfm_router_holds[port][probe_vc] != ResetProbeAllotment) begin
+         bfm_router_holds[port][probe_vc] != ResetProbeAllotment + (stray_vc == probe_vc)) begin
     @(negedge clk);
     if (++waited > 2000) begin
       tb_fail($sformatf("%s: partner never granted its fresh allotment", label));
@@ -137,10 +142,6 @@ task automatic reset_probe_credits(input int port, input int probe_id, input int
   end
   @(negedge clk);
   bfm_return_mode[port] = RETURN_STOPPED;
-  if (stray_vc == probe_vc) begin
-    bfm_router_holds[port][probe_vc]++;
-    bfm_reclaim[port][probe_vc]++;
-  end
   sent_before = flits_out_vc[port][probe_vc];
   pkt_send(probe_id);
   tb_wait(ResetProbeWait);
