@@ -284,16 +284,23 @@ typedef struct {
   logic first_read_error;
 } port_reset_result_t;
 
+// Take the bus for transfers driven here. The request process may still idle the bus on the
+// falling edge after its last transfer, so we start a little after that edge.
+task automatic apb_take_bus();
+  wait (!apb_busy);
+  apb_busy = 1'b1;
+  @(negedge clk);
+  #0.1;
+endtask
+
 // APB write whose pready cycle is returned, with the bus driven here
 task automatic apb_write_timed(input logic [15:0] addr, input logic [31:0] data,
                                output int pready_cycle);
   logic [31:0] unused;
   logic error;
   bit expected;
-  wait (!apb_busy);
-  apb_busy = 1'b1;
+  apb_take_bus();
   expected = model_reg_write(int'(addr), data, 4'hF);
-  @(negedge clk);
   u_apb.transfer(1'b1, addr, data, 4'hF, unused, error, 1'b1);
   pready_cycle = int'(cycle);
   if (error !== expected) begin
@@ -332,14 +339,12 @@ task automatic port_reset_release(input int port, input int vc, input int dst,
   logic error;
   int waited;
 
-  wait (!apb_busy);
-  apb_busy = 1'b1;
   bits = m_port_reset;
   bits[port] = 1'b0;
   both = 64'(bits);
   addr = (port < 32) ? REG_PORT_RESET_LO : REG_PORT_RESET_HI;
+  apb_take_bus();
   void'(model_reg_write(int'(addr), (port < 32) ? both[31:0] : both[63:32], 4'hF));
-  @(negedge clk);
   u_apb.transfer(1'b1, addr, (port < 32) ? both[31:0] : both[63:32], 4'hF, unused, error, 1'b1);
   result.release_cycle = int'(cycle);
   if (error) sb_error($sformatf("port reset release of port %0d: pslverr", port));

@@ -23,9 +23,7 @@ endfunction
 task automatic apb_read_timed(input logic [15:0] addr, output logic [31:0] data,
                               output int pready_cycle);
   logic error;
-  wait (!apb_busy);
-  apb_busy = 1'b1;
-  @(negedge clk);
+  apb_take_bus();
   u_apb.transfer(1'b0, addr, 32'h0, 4'h0, data, error, 1'b1);
   pready_cycle = int'(cycle);
   if (error) sb_error($sformatf("APB read 0x%04h: pslverr", addr));

@@ -24,7 +24,14 @@ function automatic void dead_permutation(input int excluded[$]);
     traffic_to[p] = !skip;
     if (!skip) others.push_back(p);
   end
-  others.shuffle();
+  for (int i = others.size() - 1; i > 0; i--) begin
+    int j;
+    int swap;
+    j = rand_range(0, i);
+    swap = others[i];
+    others[i] = others[j];
+    others[j] = swap;
+  end
   foreach (others[i]) traffic_fixed_dst[others[i]] = others[(i + 1) % others.size()];
 endfunction
 
