@@ -4,7 +4,7 @@
 
 localparam int SwapGroups = 8;
 localparam int SwapRouters = 15;
-localparam int SwapCount = 3;
+localparam int SwapCount = 6;
 localparam int SwapWarmUp = 600;
 
 int swap_pready[$];
@@ -100,7 +100,7 @@ task automatic test_table_swap_inflight();
     apb_write_timed(REG_CTRL, {23'b0, 1'b1, 6'b0, m_read_clears, m_adaptive}, pready_cycle);
     swap_pready.push_back(pready_cycle);
     reg_expect(REG_STATUS, {31'b0, m_bank});
-    tb_wait(rand_range(150, 500));
+    tb_wait(rand_range(100, 300));
   end
   traffic_stop = 1'b1;
   tb_drain(40000);
