@@ -99,6 +99,13 @@ task automatic test_link_dead_three_waiting();
   $display("link_dead: dead output %0d, feeder %0d, waiting inputs %0d %0d %0d, own input to %0d",
            dead_port, feeder, waiters[0], waiters[1], waiters[2], own_target);
 
+  // The dead port's downstream gives a small allotment: a packet uses up the difference
+  bfm_set_allotment(dead_port, 0, DeadAllotment);
+  header = hdr_make(terminal_address(dead_port), terminal_address(feeder),
+                    DS_ALLOTMENT_RESET - DeadAllotment, 0);
+  pkt_send(pkt_create(feeder, 0, header));
+  tb_drain(4000);
+
   // Full-rate permutation traffic elsewhere and its baseline
   traffic_setup(1'b0);
   dead_permutation(taken);
@@ -116,8 +123,7 @@ task automatic test_link_dead_three_waiting();
   sb_expect_poison(own_id, -1, -1);
   partner_release(dead_port, DeadOwnSent);
 
-  // The downstream stops returning credits after a small allotment
-  bfm_set_allotment(dead_port, 0, DeadAllotment);
+  // The downstream stops returning credits
   output_wait_owed(dead_port, 0);
   @(negedge clk);
   bfm_return_mode[dead_port] = RETURN_STOPPED;
