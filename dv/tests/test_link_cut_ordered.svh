@@ -150,6 +150,17 @@ task automatic test_link_cut_ordered();
   bfm_return_mode[CutLink] = RETURN_STOPPED;
   before_death = next_id;
 
+  // One 33-flit packet is more than any link VC holds credits for, so the link starves
+  do begin
+    int src;
+    src = rand_range(2, 31);
+    id = pkt_create(src, 0, hdr_make(int'(make_address(CutGroupA, rand_range(0, 31),
+                                                       rand_range(0, 63))),
+                                     int'(make_address(0, 0, src)), MAX_PKT_LEN, 0));
+  end while (pkt_exp_kind[id] != EXP_DELIVER || pkt_exp_port[id] != CutLink);
+  pkt_live_port[id] = CutLink;
+  pkt_send(id);
+
   // The watchdog declares it dead; everything routed to it before is drained
   port_status_wait(REG_LINK_DEAD_LO, CutLink, 1'b1, CutDeclareLimit, waited);
   dead_cycle = int'(cycle);
