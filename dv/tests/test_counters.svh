@@ -174,7 +174,7 @@ task automatic test_counters_random();
     end
     if (p % 8 == 5 && port_stall != 0) stalls_seen = 1'b1;
   end
-  if (!stalls_seen) tb_fail("no output with quarter-rate credits counted a stall");
+  if (!stalls_seen) sb_error("no output with quarter-rate credits counted a stall");
   tb_skip_counter_checks = 1'b1;
 endtask
 
@@ -325,7 +325,7 @@ task automatic test_counters_same_cycle();
   $display("counters_same_cycle: latency %0d in, %0d out; %0d of %0d accesses met an event", in_latency,
            out_latency, hits, in_accesses.size() + out_accesses.size());
   tb_figure("counters_same_cycle_accesses_on_event", real'(hits), ">", 0.0);
-  if (hits == 0) tb_fail("no access met an event in its sample cycle");
+  if (hits == 0) sb_error("no access met an event in its sample cycle");
 
   // With read-clear every flit is returned by exactly one read
   total = 0;
@@ -345,11 +345,11 @@ task automatic test_counters_same_cycle();
   for (int k = 0; k < 4; k++) begin
     int_status_clear(NUM_INT_CAUSES'(1) << REASON_BAD_LENGTH);
     int_status_read(int_status);
-    if (!int_status[REASON_BAD_LENGTH]) tb_fail("INT_STATUS bad length cleared under events");
+    if (!int_status[REASON_BAD_LENGTH]) sb_error("INT_STATUS bad length cleared under events");
   end
   tb_drain(20000);
   int_status_clear(NUM_INT_CAUSES'(1) << REASON_BAD_LENGTH);
   int_status_read(int_status);
-  if (int_status[REASON_BAD_LENGTH]) tb_fail("INT_STATUS bad length stayed set after its clear");
+  if (int_status[REASON_BAD_LENGTH]) sb_error("INT_STATUS bad length stayed set after its clear");
   tb_skip_counter_checks = 1'b1;
 endtask

@@ -87,7 +87,7 @@ task automatic cut_quiesce_group(input int group, input int limit = 20000);
       foreach (cut_flow_ids[f][k]) if (!pkt_done[cut_flow_ids[f][k]]) busy = 1'b1;
     end
   end while (busy && waited < limit);
-  if (busy) tb_fail($sformatf("flows toward group %0d never went quiet", group));
+  if (busy) sb_error($sformatf("flows toward group %0d never went quiet", group));
 endtask
 
 task automatic test_link_cut_ordered();
@@ -125,7 +125,7 @@ task automatic test_link_cut_ordered();
     mclass = rand_range(0, 1);
     cut_flow_input[f] = rand_range(2, 31);
     cut_flow_vc[f] = mclass * NUM_LEVELS;
-    cut_flow_group[f] = (f % 2 == 0) ? CutGroupA : CutGroupB;
+    cut_flow_group[f] = (f % 2 == 0 || f < 8) ? CutGroupA : CutGroupB;
     do begin
       cut_flow_header[f] = hdr_make(int'(make_address(cut_flow_group[f], rand_range(0, 31),
                                                       rand_range(0, 63))),
@@ -133,7 +133,7 @@ task automatic test_link_cut_ordered();
                                     rand_range(0, NUM_SCLASSES - 1), 1'b1);
       cut_flow_pick[f] = cut_live_pick(f);
     end while (f < 8 && cut_flow_pick[f] != CutLink);
-    if (cut_flow_pick[f] < 0) tb_fail($sformatf("flow %0d has no route", f));
+    if (cut_flow_pick[f] < 0) sb_error($sformatf("flow %0d has no route", f));
     if (cut_flow_pick[f] == CutLink) on_link++;
     cut_flow_paused[f] = 1'b0;
   end
@@ -180,7 +180,7 @@ task automatic test_link_cut_ordered();
   tb_wait(CutDownTime);
   int_status_read(int_status);
   if (!int_status[INT_LINK_DEAD] || !int_status[INT_DRAIN_DONE]) begin
-    tb_fail($sformatf("INT_STATUS 0x%05h lacks link dead or drain done", int_status));
+    sb_error($sformatf("INT_STATUS 0x%05h lacks link dead or drain done", int_status));
   end
 
   // Repair, quiesce the ordered flows toward the group behind the link, then re-enable
@@ -212,17 +212,17 @@ task automatic test_link_cut_ordered();
       if (cut_flow_pick[f] != CutLink) begin
         stayed++;
         if (port != cut_flow_pick[f]) begin
-          tb_fail($sformatf("flow %0d on live link %0d: %s left on port %0d", f,
+          sb_error($sformatf("flow %0d on live link %0d: %s left on port %0d", f,
                             cut_flow_pick[f], pkt_text(id), port));
         end
       end else if (pkt_exp_kind[id] == EXP_DROP) begin
         dropped++;
         if (pkt_exp_reason[id] != REASON_ORDERED_DEAD || port >= 0) begin
-          tb_fail($sformatf("flow %0d on the cut link: %s reason %0d left on port %0d", f,
+          sb_error($sformatf("flow %0d on the cut link: %s reason %0d left on port %0d", f,
                             pkt_text(id), pkt_exp_reason[id], port));
         end
       end else if (port != CutLink) begin
-        tb_fail($sformatf("flow %0d: %s left on port %0d", f, pkt_text(id), port));
+        sb_error($sformatf("flow %0d: %s left on port %0d", f, pkt_text(id), port));
       end
     end
   end
@@ -235,5 +235,5 @@ task automatic test_link_cut_ordered();
   $display("link_cut: %0d flow packets stayed, %0d dropped as ordered dead, %0d unordered rerouted",
            stayed, dropped, rerouted);
   tb_figure("link_cut_ordered_dead_drops", real'(dropped), ">", 0.0);
-  if (dropped == 0 || rerouted == 0 || stayed == 0) tb_fail("the run left one class of packets empty");
+  if (dropped == 0 || rerouted == 0 || stayed == 0) sb_error("the run left one class of packets empty");
 endtask

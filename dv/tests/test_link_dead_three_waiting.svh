@@ -158,13 +158,13 @@ task automatic test_link_dead_three_waiting();
            dead_last_activity, dead_irq_cycle, dead_error_tail_cycle, dead_cycle);
   tb_figure("link_dead_irq_after_last_activity", real'(after), "<=", real'(DeadWatchdog + 8));
   if (after < DeadWatchdog || after > DeadWatchdog + 8) begin
-    tb_fail($sformatf("irq for the death %0d cycles after the last credit or flit, watchdog %0d",
+    sb_error($sformatf("irq for the death %0d cycles after the last credit or flit, watchdog %0d",
                       after, DeadWatchdog));
   end
   after = dead_error_tail_cycle - dead_last_activity;
   if (dead_error_tail_cycle < 0 || after < DeadWatchdog || after > DeadWatchdog + DeadTailSlack)
   begin
-    tb_fail($sformatf("error tail on the dead link %0d cycles after the last credit or flit",
+    sb_error($sformatf("error tail on the dead link %0d cycles after the last credit or flit",
                       after));
   end
 
@@ -176,7 +176,7 @@ task automatic test_link_dead_three_waiting();
   ordered_id = pkt_create(waiters[1], 0, header);
   if (pkt_exp_reason[unordered_id] != REASON_UNROUTABLE ||
       pkt_exp_reason[ordered_id] != REASON_ORDERED_DEAD) begin
-    tb_fail("the model does not drop heads toward the dead port");
+    sb_error("the model does not drop heads toward the dead port");
   end
   pkt_send(unordered_id);
   pkt_send(ordered_id);
@@ -203,18 +203,18 @@ task automatic test_link_dead_three_waiting();
            drained_cycle, window_total / baseline_total, ratio);
   tb_figure("link_dead_other_ports_rate", window_total / baseline_total, ">=", 0.95);
   if (window_total / baseline_total < 0.95 || ratio < 0.5) begin
-    tb_fail($sformatf("ports outside the fault slowed to %0.3f (worst %0.3f) of their rate",
+    sb_error($sformatf("ports outside the fault slowed to %0.3f (worst %0.3f) of their rate",
                       window_total / baseline_total, ratio));
   end
   int_status_read(int_status);
   if (!int_status[INT_LINK_DEAD] || !int_status[INT_DRAIN_DONE]) begin
-    tb_fail($sformatf("INT_STATUS 0x%05h lacks link dead or drain done", int_status));
+    sb_error($sformatf("INT_STATUS 0x%05h lacks link dead or drain done", int_status));
   end
   if (!pkt_out_done[feeder_id] || !pkt_out_poison[feeder_id]) begin
-    tb_fail($sformatf("%s on the wire was not ended with an error tail", pkt_text(feeder_id)));
+    sb_error($sformatf("%s on the wire was not ended with an error tail", pkt_text(feeder_id)));
   end
   if (!pkt_out_done[own_id] || !pkt_out_poison[own_id]) begin
-    tb_fail($sformatf("%s open at the dead port's input was not ended with an error tail",
+    sb_error($sformatf("%s open at the dead port's input was not ended with an error tail",
                       pkt_text(own_id)));
   end
 
@@ -222,7 +222,7 @@ task automatic test_link_dead_three_waiting();
   discarded = pkt_flits_sent[feeder_id] - pkt_flits_out[feeder_id];
   for (int k = 0; k < DeadWaiters; k++) begin
     discarded += pkt_flits_sent[waiter_ids[k]];
-    if (pkt_flits_out[waiter_ids[k]] != 0) tb_fail("a waiting packet left on the dead link");
+    if (pkt_flits_out[waiter_ids[k]] != 0) sb_error("a waiting packet left on the dead link");
   end
   exp_drain_discard[dead_port][0] += discarded;
   $display("link_dead: %0d flits discarded at output %0d", discarded, dead_port);
@@ -241,9 +241,9 @@ task automatic test_link_dead_three_waiting();
   link_reenable(dead_port);
   tb_wait(DownSettle);
   port_bits_read(REG_LINK_DEAD_LO, bits);
-  if (bits[dead_port]) tb_fail("LINK_DEAD still set after the re-enable");
+  if (bits[dead_port]) sb_error("LINK_DEAD still set after the re-enable");
   port_bits_read(REG_DRAIN_DONE_LO, bits);
-  if (bits[dead_port]) tb_fail("DRAIN_DONE still set after the re-enable");
+  if (bits[dead_port]) sb_error("DRAIN_DONE still set after the re-enable");
   port_down_mirror(dead_port, 1'b0);
   dead_watch_port = -1;
   @(negedge clk);

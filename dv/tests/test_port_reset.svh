@@ -75,10 +75,10 @@ task automatic reset_wait_done(input int port, input string label,
     return;
   end
   int_status_read(int_status);
-  if (!int_status[INT_RESET_DONE]) tb_fail($sformatf("%s: INT_STATUS lacks reset done", label));
+  if (!int_status[INT_RESET_DONE]) sb_error($sformatf("%s: INT_STATUS lacks reset done", label));
   exp_int_faults[INT_RESET_DONE] = 1'b1;
   exp_int_faults[INT_DRAIN_DONE] = 1'b1;
-  if (ready[port]) tb_fail($sformatf("%s: ready rose before the release", label));
+  if (ready[port]) sb_error($sformatf("%s: ready rose before the release", label));
 endtask
 
 // Timing at the pins and the first cycle after the release
@@ -95,21 +95,21 @@ task automatic reset_check_release(input int port, input int read_vc, input stri
   tb_figure({label, "_ready_rise_after_release"},
             real'(result.high_cycle - result.release_cycle), "<=", 4.0);
   if (result.low_cycle - result.write_cycle < 1 || result.low_cycle - result.write_cycle > 4) begin
-    tb_fail($sformatf("%s: ready fell %0d cycles after pready of the reset write", label,
+    sb_error($sformatf("%s: ready fell %0d cycles after pready of the reset write", label,
                       result.low_cycle - result.write_cycle));
   end
   if (result.high_cycle - result.low_cycle < m_reset_min_time) begin
-    tb_fail($sformatf("%s: ready low for %0d cycles, minimum %0d", label,
+    sb_error($sformatf("%s: ready low for %0d cycles, minimum %0d", label,
                       result.high_cycle - result.low_cycle, m_reset_min_time));
   end
   if (result.high_cycle - result.release_cycle < 1 || result.high_cycle - result.release_cycle > 4)
   begin
-    tb_fail($sformatf("%s: ready rose %0d cycles after pready of the release", label,
+    sb_error($sformatf("%s: ready rose %0d cycles after pready of the release", label,
                       result.high_cycle - result.release_cycle));
   end
-  if (result.first_flit_id == 0) tb_fail($sformatf("%s: no flit in the first cycle", label));
+  if (result.first_flit_id == 0) sb_error($sformatf("%s: no flit in the first cycle", label));
   if (result.first_read_error || result.first_read != 32'(m_allotment[port][read_vc])) begin
-    tb_fail($sformatf("%s: first-cycle read of ALLOTMENT 0x%08h pslverr %b, expected %0d",
+    sb_error($sformatf("%s: first-cycle read of ALLOTMENT 0x%08h pslverr %b, expected %0d",
                       label, result.first_read, result.first_read_error,
                       m_allotment[port][read_vc]));
   end
@@ -147,7 +147,7 @@ task automatic reset_probe_credits(input int port, input int probe_id, input int
   tb_wait(ResetProbeWait);
   sent = flits_out_vc[port][probe_vc] - sent_before;
   if (sent != ResetProbeAllotment + (stray_vc == probe_vc)) begin
-    tb_fail($sformatf("%s: output %0d vc %0d sent %0d flits on %0d fresh credits%s", label, port,
+    sb_error($sformatf("%s: output %0d vc %0d sent %0d flits on %0d fresh credits%s", label, port,
                       probe_vc, sent, ResetProbeAllotment,
                       (stray_vc == probe_vc) ? " and the first-cycle credit" : ""));
   end
@@ -312,7 +312,7 @@ task automatic test_port_reset_rowbuf();
   join_none
   tb_wait(RowbufHoldLow);
   port_bits_read(REG_RESET_DONE_LO, done_bits);
-  if (done_bits[port]) tb_fail("RESET_DONE set while the input still had flits in row buffers");
+  if (done_bits[port]) sb_error("RESET_DONE set while the input still had flits in row buffers");
   @(negedge clk);
   for (int k = 0; k < RowbufTargets; k++) begin
     bfm_return_mode[targets[k]] = RETURN_IDEAL;
@@ -335,13 +335,13 @@ task automatic test_port_reset_rowbuf();
   foreach (ids[i]) begin
     id = ids[i];
     if (pkt_out_head_cycle[id] < 0) vanished++;
-    else if (!pkt_out_done[id]) tb_fail($sformatf("%s was left open on its output", pkt_text(id)));
+    else if (!pkt_out_done[id]) sb_error($sformatf("%s was left open on its output", pkt_text(id)));
     else if (pkt_out_poison[id]) truncated++;
     else complete++;
   end
   $display("port_reset_rowbuf: %0d packets whole, %0d truncated, %0d discarded at the input",
            complete, truncated, vanished);
-  if (truncated == 0) tb_fail("no packet was open in a row buffer at the reset");
+  if (truncated == 0) sb_error("no packet was open in a row buffer at the reset");
 
   // The input's row-bus credits all came back: a new 33-flit packet streams without a gap
   header = hdr_make(terminal_address(targets[0]), terminal_address(port), MAX_PKT_LEN, 0);
@@ -353,7 +353,7 @@ task automatic test_port_reset_rowbuf();
   tail_watch_id = 0;
   tb_figure("rowbuf_stream_cycles", real'(stream_cycles), "<=", real'(MAX_PKT_LEN - 1));
   if (stream_cycles != MAX_PKT_LEN - 1) begin
-    tb_fail($sformatf("a 33-flit packet after the reset took %0d cycles head to tail",
+    sb_error($sformatf("a 33-flit packet after the reset took %0d cycles head to tail",
                       stream_cycles));
   end
 

@@ -130,5 +130,5 @@ task automatic test_table_swap_inflight();
   $display("table_swap: %0d packets checked, %0d by bank 0, %0d by bank 1, %0d heads in the two cycles before a swap",
            checked, by_bank[0], by_bank[1], boundary);
   tb_figure("table_swap_boundary_heads", real'(boundary), ">", 0.0);
-  if (boundary == 0) tb_fail("no head arrived in the two cycles that decide a swap");
+  if (boundary == 0) sb_error("no head arrived in the two cycles that decide a swap");
 endtask
