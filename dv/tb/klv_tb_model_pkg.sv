@@ -362,12 +362,12 @@ package klv_tb_model_pkg;
         if (!ingroup_entry[6] || out_port >= NUM_PORTS || !m_port_valid[out_port]) begin
           return route_drop(REASON_UNROUTABLE);
         end
-        if (m_port_down[out_port]) return down_drop(header);
+        if (m_port_down[out_port]) return route_drop(REASON_UNROUTABLE);
         result.legal[out_port] = 1'b1;
       end else begin
         out_port = dst_terminal(header.dst);
         if (out_port >= NUM_PORTS || !m_port_valid[out_port]) return route_drop(REASON_UNROUTABLE);
-        if (m_port_down[out_port]) return down_drop(header);
+        if (m_port_down[out_port]) return route_drop(REASON_UNROUTABLE);
         result.legal[out_port] = 1'b1;
       end
 
@@ -446,12 +446,6 @@ package klv_tb_model_pkg;
       ROLE_GLOBAL: return clamp_level(1) == level || clamp_level(2) == level;
       default: return 1'b1;
     endcase
-  endfunction
-
-  // The only candidate is down: an ordered packet must not overtake, an unordered one has no
-  // other way
-  function automatic route_t down_drop(header_t header);
-    return route_drop(header.ordered ? REASON_ORDERED_DEAD : REASON_UNROUTABLE);
   endfunction
 
   // Counter kinds 0 to 4 of a port and a VC the build has

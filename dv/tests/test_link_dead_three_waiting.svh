@@ -168,14 +168,15 @@ task automatic test_link_dead_three_waiting();
                       after));
   end
 
-  // A head looked up once the port is down is dropped at its input
+  // A head looked up once the port is down is dropped at its input, ordered or not, because a
+  // terminal route has no other candidate
   tb_wait(DownSettle);
   header = hdr_make(terminal_address(dead_port), terminal_address(waiters[0]), 4, 0);
   unordered_id = pkt_create(waiters[0], 0, header);
   header = hdr_make(terminal_address(dead_port), terminal_address(waiters[1]), 4, 0, 0, 1'b1);
   ordered_id = pkt_create(waiters[1], 0, header);
   if (pkt_exp_reason[unordered_id] != REASON_UNROUTABLE ||
-      pkt_exp_reason[ordered_id] != REASON_ORDERED_DEAD) begin
+      pkt_exp_reason[ordered_id] != REASON_UNROUTABLE) begin
     sb_error("the model does not drop heads toward the dead port");
   end
   pkt_send(unordered_id);
