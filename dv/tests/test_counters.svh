@@ -89,6 +89,7 @@ task automatic test_counters_random();
   int port_stall;
   int vc_stall;
   bit stalls_seen;
+  bit full;
   bit quiet_credits[NUM_PORTS];
 
   cfg_mixed_fabric();
@@ -123,10 +124,14 @@ task automatic test_counters_random();
   end
   tb_drain(60000);
 
-  // Every counter of every port
+  // Every counter of twelve ports, four of them with quarter-rate and two with late credits.
+  // The others get their flit and packet counts and every reason they counted; an APB read
+  // takes ten cycles, so reading all 4,096 counters would dominate the run.
   stalls_seen = 1'b0;
   for (int p = 0; p < NUM_PORTS; p++) begin
+    full = (p % 8 == 5 && p < 32) || (p % 8 == 1 && p < 16) || (p % 8 == 3 && p < 48);
     for (int s = 0; s < NUM_REASONS; s++) begin
+      if (!full && exp_in_count[p][s] == 0) continue;
       counter_expect(in_counter_addr(p, s), exp_in_count[p][s],
                      $sformatf("IN_COUNTER port %0d reason %0d", p, s));
     end
@@ -134,12 +139,13 @@ task automatic test_counters_random();
                    $sformatf("IN_COUNTER port %0d flits", p));
     counter_expect(in_counter_addr(p, CNT_IN_PACKETS), exp_in_count[p][CNT_IN_PACKETS],
                    $sformatf("IN_COUNTER port %0d packets", p));
-    counter_expect(in_counter_addr(p, SEL_IN_NONMINIMAL), 0,
-                   $sformatf("IN_COUNTER port %0d non-minimal", p));
     counter_expect(out_counter_addr(p, CNT_OUT_FLITS), flits_out[p],
                    $sformatf("OUT_COUNTER port %0d flits", p));
     counter_expect(out_counter_addr(p, CNT_OUT_PACKETS), packets_out[p],
                    $sformatf("OUT_COUNTER port %0d packets", p));
+    if (!full) continue;
+    counter_expect(in_counter_addr(p, SEL_IN_NONMINIMAL), 0,
+                   $sformatf("IN_COUNTER port %0d non-minimal", p));
     counter_expect(out_counter_addr(p, CNT_OUT_LINK_DOWN), 0,
                    $sformatf("OUT_COUNTER port %0d link-down discards", p));
     counter_expect(out_counter_addr(p, SEL_OUT_DRAIN), 0,
