@@ -7,6 +7,9 @@ localparam int CountersUnroutable = 5;
 localparam int CountersStream = 1000;
 localparam int CountersLatencyMax = 3;
 
+// An output may count a flit in the cycle before it reaches the pins
+localparam int CountersLatencyMin = -2;
+
 function automatic logic [15:0] in_counter_addr(input int port, input int select);
   return 16'(REG_IN_COUNTER_BASE + 128 * port + 4 * select);
 endfunction
@@ -221,7 +224,7 @@ function automatic int same_latency(input int events[$], input same_access_t acc
                                     input string name);
   int since;
   bit fits;
-  for (int latency = 0; latency <= CountersLatencyMax; latency++) begin
+  for (int latency = CountersLatencyMin; latency <= CountersLatencyMax; latency++) begin
     fits = 1'b1;
     since = -1000000;
     foreach (accesses[i]) begin
@@ -238,9 +241,9 @@ function automatic int same_latency(input int events[$], input same_access_t acc
              name, i, accesses[i].sample, accesses[i].value, accesses[i].clears,
              same_count(events, -1000000, accesses[i].sample));
   end
-  sb_error($sformatf("%s: no latency up to %0d cycles explains the reads", name,
-                     CountersLatencyMax));
-  return -1;
+  sb_error($sformatf("%s: no latency from %0d to %0d cycles explains the reads", name,
+                     CountersLatencyMin, CountersLatencyMax));
+  return CountersLatencyMin - 1;
 endfunction
 
 // Accesses whose sample cycle is the cycle an event reaches the counter
@@ -336,7 +339,7 @@ task automatic test_counters_same_cycle();
   // With read-clear every flit is returned by exactly one read
   total = 0;
   for (int i = 0; i < 12; i++) total += in_accesses[i].value;
-  if (in_latency >= 0 &&
+  if (in_latency >= CountersLatencyMin &&
       total != same_count(same_in_cycles, -1000000, in_accesses[11].sample - in_latency)) begin
     sb_error($sformatf("read-clear reads of IN_COUNTER summed to %0d, %0d flits", total,
                        same_count(same_in_cycles, -1000000, in_accesses[11].sample - in_latency)));
