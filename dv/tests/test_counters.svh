@@ -331,8 +331,8 @@ task automatic test_counters_same_cycle();
   out_latency = same_latency(same_out_cycles, out_accesses, "OUT_COUNTER flits");
   hits = same_hits(same_in_cycles, in_accesses, in_latency) +
       same_hits(same_out_cycles, out_accesses, out_latency);
-  $display("counters_same_cycle: latency %0d in, %0d out; %0d of %0d accesses met an event", in_latency,
-           out_latency, hits, in_accesses.size() + out_accesses.size());
+  $display("counters_same_cycle: latency %0d in, %0d out; %0d of %0d accesses met an event",
+           in_latency, out_latency, hits, in_accesses.size() + out_accesses.size());
   tb_figure("counters_same_cycle_accesses_on_event", real'(hits), ">", 0.0);
   if (hits == 0) sb_error("no access met an event in its sample cycle");
 

@@ -235,5 +235,7 @@ task automatic test_link_cut_ordered();
   $display("link_cut: %0d flow packets stayed, %0d dropped as ordered dead, %0d unordered rerouted",
            stayed, dropped, rerouted);
   tb_figure("link_cut_ordered_dead_drops", real'(dropped), ">", 0.0);
-  if (dropped == 0 || rerouted == 0 || stayed == 0) sb_error("the run left one class of packets empty");
+  if (dropped == 0 || rerouted == 0 || stayed == 0) begin
+    sb_error("the run left one class of packets empty");
+  end
 endtask

@@ -117,18 +117,18 @@ task automatic test_table_swap_inflight();
     checked++;
     by_bank[bank]++;
     foreach (swap_pready[i]) begin
-      if (pkt_head_cycle[id] == swap_pready[i] - 1 || pkt_head_cycle[id] == swap_pready[i] - 2) begin
+      if (pkt_head_cycle[id] == swap_pready[i] - 1 || pkt_head_cycle[id] == swap_pready[i] - 2)
         boundary++;
-      end
     end
-    if (route.kind != ROUTE_OK || pkt_out_port[id] != route.port || pkt_out_vc[id] != route.vc) begin
-      sb_error($sformatf("%s: head in cycle %0d should take bank %0d to port %0d vc %0d, left on %0d vc %0d",
+    if (route.kind != ROUTE_OK || pkt_out_port[id] != route.port ||
+        pkt_out_vc[id] != route.vc) begin
+      sb_error($sformatf("%s: head in cycle %0d takes bank %0d to port %0d vc %0d, left on %0d vc %0d",
                          pkt_text(id), pkt_head_cycle[id], bank, route.port, route.vc,
                          pkt_out_port[id], pkt_out_vc[id]));
     end
   end
-  $display("table_swap: %0d packets checked, %0d by bank 0, %0d by bank 1, %0d heads in the two cycles before a swap",
-           checked, by_bank[0], by_bank[1], boundary);
+  $display("table_swap: %0d packets checked, %0d by bank 0, %0d by bank 1, %0d heads %s", checked,
+           by_bank[0], by_bank[1], boundary, "in the two cycles before a swap");
   tb_figure("table_swap_boundary_heads", real'(boundary), ">", 0.0);
   if (boundary == 0) sb_error("no head arrived in the two cycles that decide a swap");
 endtask
