@@ -161,6 +161,10 @@ task automatic test_link_cut_ordered();
   pkt_live_port[id] = CutLink;
   pkt_send(id);
 
+  // From here every packet on its way to the link may be cut by the death
+  while (pkt_state[id] == PKT_QUEUED) tb_wait(1);
+  void'(release_toward(CutLink));
+
   // The watchdog declares it dead; everything routed to it before is drained
   port_status_wait(REG_LINK_DEAD_LO, CutLink, 1'b1, CutDeclareLimit, waited);
   dead_cycle = int'(cycle);
@@ -169,7 +173,6 @@ task automatic test_link_cut_ordered();
                       CutDeclareLimit));
     return;
   end
-  void'(release_toward(CutLink));
   port_down_mirror(CutLink, 1'b1);
   exp_int_faults[INT_LINK_DEAD] = 1'b1;
   exp_int_faults[INT_DRAIN_DONE] = 1'b1;

@@ -84,10 +84,10 @@ endtask
 // Timing at the pins and the first cycle after the release
 task automatic reset_check_release(input int port, input int read_vc, input string label,
                                    input port_reset_result_t result);
-  $display({"%s: port %0d reset written in %0d, ready low %0d, done seen %0d, release written ",
-            "%0d, ready high %0d, %0d stale flits"}, label, port, result.write_cycle,
-           result.low_cycle, result.done_cycle, result.release_cycle, result.high_cycle,
-           result.stale_flits);
+  $display("%s: port %0d reset written %0d, ready low %0d, done seen %0d", label, port,
+           result.write_cycle, result.low_cycle, result.done_cycle);
+  $display("%s: release written %0d, ready high %0d, %0d stale flits", label,
+           result.release_cycle, result.high_cycle, result.stale_flits);
   tb_figure({label, "_ready_fall_after_write"}, real'(result.low_cycle - result.write_cycle),
             "<=", 4.0);
   tb_figure({label, "_ready_low_cycles"}, real'(result.high_cycle - result.low_cycle), ">=",
@@ -144,6 +144,12 @@ task automatic reset_probe_credits(input int port, input int probe_id, input int
   bfm_return_mode[port] = RETURN_STOPPED;
   sent_before = flits_out_vc[port][probe_vc];
   pkt_send(probe_id);
+  waited = 0;
+  while (flits_out_vc[port][probe_vc] - sent_before < ResetProbeAllotment + (stray_vc == probe_vc)
+         && waited < ResetDoneLimit) begin
+    tb_wait(8);
+    waited += 8;
+  end
   tb_wait(ResetProbeWait);
   sent = flits_out_vc[port][probe_vc] - sent_before;
   if (sent != ResetProbeAllotment + (stray_vc == probe_vc)) begin
