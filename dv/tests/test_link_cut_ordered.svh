@@ -174,6 +174,7 @@ task automatic test_link_cut_ordered();
     return;
   end
   port_down_mirror(CutLink, 1'b1);
+  $display("link_cut: LINK_DEAD of port %0d read as set in cycle %0d", CutLink, dead_cycle);
   exp_int_faults[INT_LINK_DEAD] = 1'b1;
   exp_int_faults[INT_DRAIN_DONE] = 1'b1;
   tb_wait(DownSettle);
