@@ -38,6 +38,29 @@ function automatic int reset_packet_to(input int src, input int port, input int 
   return 0;
 endfunction
 
+// Heads toward a port in reset, ordered and unordered, whose expectation the model gives: a
+// terminal or in-group output is unroutable, a group-table pick is ordered dead or moves on
+task automatic reset_down_packets(input int src, input int port, input int count);
+  logic [HEADER_W-1:0] header;
+  int id;
+  int dst;
+  for (int n = 0; n < count; n++) begin
+    for (int attempt = 0; attempt < 500; attempt++) begin
+      case (int'(m_role[port]))
+        ROLE_TERMINAL: dst = int'(make_address(MIXED_GROUP, MIXED_ROUTER, port));
+        ROLE_LOCAL: dst = int'(make_address(MIXED_GROUP, (port - 2) / 4, rand_range(0, 63)));
+        default: dst = int'(make_address((port - 3) / 4, rand_range(0, 15), rand_range(0, 63)));
+      endcase
+      header = hdr_make(dst, int'(make_address(rand_range(0, 1023), rand_range(0, 15), src)),
+                        rand_range(1, 8), 0, rand_range(0, NUM_SCLASSES - 1), n % 2);
+      id = pkt_create(src, 0, header);
+      if (live_port(id) == port) break;
+    end
+    pkt_live_port[id] = port;
+    pkt_send(id);
+  end
+endtask
+
 // Called in the first half cycle after ready falls, before the partner has seen it. Packets
 // open at the input are truncated with reason link down; a head on the pins now is not taken.
 function automatic void reset_count_open(input int port);
@@ -191,6 +214,7 @@ task automatic port_reset_one(input int port, input int probe_src, input string 
   // While the port is down, heads toward it are dropped or take the next live link
   tb_wait(DownSettle);
   traffic_to[port] = 1'b1;
+  reset_down_packets(probe_src, port, 6);
   reset_wait_done(port, label, result);
 
   // Release with no head toward the port in flight, and fresh credits counted on a small
