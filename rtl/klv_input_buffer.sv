@@ -15,6 +15,7 @@ module klv_input_buffer
     // Input front
     input  logic                    front_buffer_valid,
     input  int_flit_t               front_buffer_flit,
+    input  adapt_side_t             front_buffer_side,
     input  logic                    front_buffer_trunc_valid,
     input  vc_t                     front_buffer_trunc_vc,
     output logic      [NUM_VCS-1:0] buffer_front_release,
@@ -24,6 +25,7 @@ module klv_input_buffer
     output logic      [NUM_QUEUES-1:0]            buffer_arbiter_front_head,
     output logic      [NUM_QUEUES-1:0]            buffer_arbiter_front_tail,
     output logic      [NUM_QUEUES-1:0][COL_W-1:0] buffer_arbiter_front_column,
+    output adapt_side_t [NUM_QUEUES-1:0]          buffer_arbiter_front_side,
     output logic                                  buffer_arbiter_bypass_valid,
     output int_flit_t                             buffer_arbiter_bypass_flit,
     output logic      [   NUM_VCS-1:0]            buffer_arbiter_error_tail,
@@ -47,6 +49,7 @@ module klv_input_buffer
     logic             tail;
     logic             mark;
     logic [COL_W-1:0] column;
+    adapt_side_t      side;
   } slot_info_t;
 
   typedef struct packed {
@@ -117,7 +120,8 @@ module klv_input_buffer
           head: front_buffer_flit.head,
           tail: front_buffer_flit.tail,
           mark: 1'b0,
-          column: COL_W'(front_buffer_flit.out_port)
+          column: COL_W'(front_buffer_flit.out_port),
+          side: front_buffer_side
       };
 
   assign pop = |arbiter_buffer_pop;
@@ -435,6 +439,7 @@ module klv_input_buffer
     assign buffer_arbiter_front_head[q]   = entry_q[q][0].info.head;
     assign buffer_arbiter_front_tail[q]   = entry_q[q][0].info.tail;
     assign buffer_arbiter_front_column[q] = entry_q[q][0].info.column;
+    assign buffer_arbiter_front_side[q]   = entry_q[q][0].info.side;
   end
 
   assign buffer_arbiter_bypass_valid = front_buffer_valid && !entry_valid_q[write_queue][0];

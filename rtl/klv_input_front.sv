@@ -512,6 +512,7 @@ module klv_input_front
     event_now[REASON_HEAD_IN_PACKET] = slot_s4.head_in_packet && truncate_issue;
     event_now[REASON_UNROUTABLE] = route_drop && (route_front_reason_s4 == REASON_UNROUTABLE);
     event_now[REASON_ROUTE_ERROR] = route_drop && (route_front_reason_s4 == REASON_ROUTE_ERROR);
+    event_now[REASON_ORDERED_DEAD] = route_drop && (route_front_reason_s4 == REASON_ORDERED_DEAD);
     event_now[REASON_SHORT_PACKET] = write && slot_s4.short_packet;
     event_now[REASON_LONG_PACKET] = write && slot_s4.long_packet;
     event_now[REASON_POISON_IN] = write && slot_s4.poison_in;

@@ -24,6 +24,11 @@ module klv_input_port
     output logic         [  COUNTER_W-1:0] counter_value,
     output logic         [NUM_REASONS-1:0] reason_event,
 
+    // Adaptive routing
+    input  logic [NUM_PORTS-1:0]             port_dead,
+    input  logic [NUM_PORTS-1:0][CONG_W-1:0] cong_estimate,
+    output logic                             nonminimal_event,
+
     // Row bus
     output logic                                   input_rowbus_valid,
     output int_flit_t                              input_rowbus_flit,
@@ -40,6 +45,7 @@ module klv_input_port
   vc_t                                   route_front_vc_s4;
   logic                                  route_front_drop_s4;
   reason_e                               route_front_reason_s4;
+  adapt_side_t                           route_front_side_s4;
 
   // Front to buffer
   logic                                  front_buffer_valid;
@@ -47,6 +53,7 @@ module klv_input_port
   logic                                  front_buffer_trunc_valid;
   vc_t                                   front_buffer_trunc_vc;
   logic      [   NUM_VCS-1:0]            buffer_front_release;
+  adapt_side_t                           adaptive_buffer_side;
 
   // Buffer and arbiter
   logic      [NUM_QUEUES-1:0]            buffer_arbiter_front_valid;
@@ -60,6 +67,13 @@ module klv_input_port
   int_flit_t                             buffer_arbiter_read_flit;
   logic      [NUM_QUEUES-1:0]            arbiter_buffer_pop;
   logic                                  arbiter_buffer_bypass;
+
+  // Decided fronts
+  adapt_side_t [NUM_QUEUES-1:0]            buffer_adaptive_front_side;
+  logic        [NUM_QUEUES-1:0]            adaptive_arbiter_front_valid;
+  logic        [NUM_QUEUES-1:0][COL_W-1:0] adaptive_arbiter_front_column;
+  int_flit_t                               adaptive_arbiter_bypass_flit;
+  int_flit_t                               adaptive_arbiter_read_flit;
 
   klv_input_front u_input_front (
       .clk                     (clk),
@@ -106,7 +120,10 @@ module klv_input_port
       .route_front_port_s4  (route_front_port_s4),
       .route_front_vc_s4    (route_front_vc_s4),
       .route_front_drop_s4  (route_front_drop_s4),
-      .route_front_reason_s4(route_front_reason_s4)
+      .route_front_reason_s4(route_front_reason_s4),
+      .port_dead            (port_dead),
+      .cong_estimate        (cong_estimate),
+      .route_front_side_s4  (route_front_side_s4)
   );
 
   klv_input_buffer u_input_buffer (
@@ -114,6 +131,7 @@ module klv_input_port
       .rst_n                      (rst_n),
       .front_buffer_valid         (front_buffer_valid),
       .front_buffer_flit          (front_buffer_flit),
+      .front_buffer_side          (adaptive_buffer_side),
       .front_buffer_trunc_valid   (front_buffer_trunc_valid),
       .front_buffer_trunc_vc      (front_buffer_trunc_vc),
       .buffer_front_release       (buffer_front_release),
@@ -121,6 +139,7 @@ module klv_input_port
       .buffer_arbiter_front_head  (buffer_arbiter_front_head),
       .buffer_arbiter_front_tail  (buffer_arbiter_front_tail),
       .buffer_arbiter_front_column(buffer_arbiter_front_column),
+      .buffer_arbiter_front_side  (buffer_adaptive_front_side),
       .buffer_arbiter_bypass_valid(buffer_arbiter_bypass_valid),
       .buffer_arbiter_bypass_flit (buffer_arbiter_bypass_flit),
       .buffer_arbiter_error_tail  (buffer_arbiter_error_tail),
@@ -130,18 +149,44 @@ module klv_input_port
       .arbiter_buffer_bypass      (arbiter_buffer_bypass)
   );
 
+  klv_adaptive_unit u_adaptive_unit (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .cfg_global                   (cfg_global),
+      .cong_estimate                (cong_estimate),
+      .route_front_vc_s4            (route_front_vc_s4),
+      .route_front_side_s4          (route_front_side_s4),
+      .front_buffer_valid           (front_buffer_valid),
+      .front_buffer_flit            (front_buffer_flit),
+      .adaptive_buffer_side         (adaptive_buffer_side),
+      .buffer_adaptive_front_valid  (buffer_arbiter_front_valid),
+      .buffer_adaptive_front_head   (buffer_arbiter_front_head),
+      .buffer_adaptive_front_column (buffer_arbiter_front_column),
+      .buffer_adaptive_front_side   (buffer_adaptive_front_side),
+      .buffer_adaptive_bypass_valid (buffer_arbiter_bypass_valid),
+      .buffer_adaptive_bypass_flit  (buffer_arbiter_bypass_flit),
+      .buffer_adaptive_read_flit    (buffer_arbiter_read_flit),
+      .adaptive_arbiter_front_valid (adaptive_arbiter_front_valid),
+      .adaptive_arbiter_front_column(adaptive_arbiter_front_column),
+      .adaptive_arbiter_bypass_flit (adaptive_arbiter_bypass_flit),
+      .adaptive_arbiter_read_flit   (adaptive_arbiter_read_flit),
+      .arbiter_buffer_pop           (arbiter_buffer_pop),
+      .arbiter_buffer_bypass        (arbiter_buffer_bypass),
+      .nonminimal_event             (nonminimal_event)
+  );
+
   klv_rowbus_arbiter u_rowbus_arbiter (
       .clk                        (clk),
       .rst_n                      (rst_n),
-      .buffer_arbiter_front_valid (buffer_arbiter_front_valid),
+      .buffer_arbiter_front_valid (adaptive_arbiter_front_valid),
       .buffer_arbiter_front_head  (buffer_arbiter_front_head),
       .buffer_arbiter_front_tail  (buffer_arbiter_front_tail),
-      .buffer_arbiter_front_column(buffer_arbiter_front_column),
+      .buffer_arbiter_front_column(adaptive_arbiter_front_column),
       .buffer_arbiter_bypass_valid(buffer_arbiter_bypass_valid),
-      .buffer_arbiter_bypass_flit (buffer_arbiter_bypass_flit),
+      .buffer_arbiter_bypass_flit (adaptive_arbiter_bypass_flit),
       .buffer_arbiter_error_tail  (buffer_arbiter_error_tail),
       .buffer_arbiter_read_valid  (buffer_arbiter_read_valid),
-      .buffer_arbiter_read_flit   (buffer_arbiter_read_flit),
+      .buffer_arbiter_read_flit   (adaptive_arbiter_read_flit),
       .arbiter_buffer_pop         (arbiter_buffer_pop),
       .arbiter_buffer_bypass      (arbiter_buffer_bypass),
       .rowbuf_input_credit        (rowbuf_input_credit),

@@ -28,7 +28,8 @@ module klv_output_port
     output logic                             tx_tail,
     output logic                             tx_poison,
     output vc_t                              tx_vc,
-    output logic [   FLIT_W-1:0]             tx_data
+    output logic [   FLIT_W-1:0]             tx_data,
+    output logic [  NUM_VCS-1:0][ALLOT_W-1:0] port_estimator_credit
 );
 
   localparam int MAX_CREDITS = 256;
@@ -38,6 +39,8 @@ module klv_output_port
   logic [  NUM_VCS-1:0]               credit_in_q;
   logic [  NUM_VCS-1:0][CREDIT_W-1:0] credit_q;
   logic [  NUM_VCS-1:0]               spend;
+
+  assign port_estimator_credit = credit_q;
 
   logic                               flit_valid_s13_q;
   logic                               flit_discard_s13_q;

@@ -72,6 +72,9 @@ package klv_pkg;
   localparam int AGE_W = 16;
   localparam int WATCHDOG_W = 20;
   localparam int RESET_TIME_W = 16;
+  localparam int GROUP_COUNT_W = GT_INDEX_W + 1;
+  localparam int CONG_FRAC_W = 15;
+  localparam int CONG_LOAD_W = $clog2(NUM_VCS * 256 + TILE_ROWS * CBUF_DEPTH + 1);
 
   typedef logic [VC_W-1:0] vc_t;
   typedef logic [PORT_W-1:0] port_t;
@@ -104,6 +107,29 @@ package klv_pkg;
     sclass_t sclass;
     logic [FLIT_W-1:0] data;
   } int_flit_t;
+
+  // Adaptive decision kinds, stored with a head until its queue front
+  typedef enum logic [1:0] {
+    ADAPT_NONE = 2'd0,
+    ADAPT_SOURCE = 2'd1,
+    ADAPT_PROGRESSIVE = 2'd2
+  } adapt_kind_e;
+
+  // Candidates of a head that may take a UGAL decision
+  typedef struct packed {
+    adapt_kind_e kind;
+    port_t min_port;
+    port_t nm_port;
+    logic [GROUP_FIELD_W-1:0] inter_group;
+  } adapt_side_t;
+
+  // Route of a packet after its decision
+  typedef struct packed {
+    port_t port;
+    vc_t vc;
+    logic nonminimal;
+    logic [GROUP_FIELD_W-1:0] inter_group;
+  } adapt_route_t;
 
   // Port roles
   typedef enum logic [1:0] {
@@ -139,6 +165,7 @@ package klv_pkg;
   localparam int CNT_SEL_W = 5;
   localparam int CNT_IN_FLITS = 16;
   localparam int CNT_IN_PACKETS = 17;
+  localparam int CNT_IN_NONMINIMAL = 18;
   localparam int CNT_OUT_FLITS = 0;
   localparam int CNT_OUT_PACKETS = 1;
   localparam int CNT_OUT_LINK_DOWN = 2;
@@ -158,6 +185,7 @@ package klv_pkg;
     logic [CONG_SHIFT_W-1:0] cong_filter_shift;
     logic [CONG_SHIFT_W-1:0] cong_scale;
     logic [BIAS_W-1:0] ugal_bias;
+    logic [GROUP_COUNT_W-1:0] group_count;
     logic [NUM_SCLASSES-1:0][WEIGHT_W-1:0] class_weight;
     logic [AGE_W-1:0] age_threshold;
     logic [WATCHDOG_W-1:0] watchdog_interval;
@@ -252,6 +280,20 @@ package klv_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Header of a head flit with its routing state replaced
+  function automatic logic [FLIT_W-1:0] flit_set_route(input logic [FLIT_W-1:0] data,
+                                                       input logic nonminimal,
+                                                       input logic [GROUP_FIELD_W-1:0] inter_group);
+    header_t header;
+    logic [FLIT_W-1:0] result;
+    header = flit_header(data);
+    header.nonminimal = nonminimal;
+    header.inter_group = inter_group;
+    result = data;
+    result[HEADER_W-1:0] = header;
+    return result;
+  endfunction
+
   // Flow hash, the XOR of the five bytes of {src, dst}
   function automatic logic [7:0] flow_hash(input logic [ADDR_W-1:0] src,
                                            input logic [ADDR_W-1:0] dst);
@@ -275,6 +317,7 @@ package klv_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_PORT_ROLE_BASE = 16'h0040;
   localparam logic [APB_ADDR_W-1:0] REG_CONG_CTRL = 16'h001C;
   localparam logic [APB_ADDR_W-1:0] REG_UGAL_BIAS = 16'h0028;
+  localparam logic [APB_ADDR_W-1:0] REG_GROUP_COUNT = 16'h002C;
   localparam logic [APB_ADDR_W-1:0] REG_CLASS_WEIGHT = 16'h0050;
   localparam logic [APB_ADDR_W-1:0] REG_AGE_THRESHOLD = 16'h0054;
   localparam logic [APB_ADDR_W-1:0] REG_WATCHDOG = 16'h0058;
@@ -304,6 +347,7 @@ package klv_pkg;
   localparam int CONG_FILTER_SHIFT_RESET = 2;
   localparam int CONG_SCALE_RESET = 0;
   localparam int UGAL_BIAS_RESET = 0;
+  localparam int GROUP_COUNT_RESET = GROUP_TABLE_DEPTH;
   localparam int CLASS_WEIGHT_RESET [NUM_SCLASSES] = '{8, 4, 2, 1};
   localparam int AGE_THRESHOLD_RESET = 1024;
   localparam int AGE_THRESHOLD_MIN = 256;

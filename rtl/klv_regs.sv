@@ -630,6 +630,7 @@ module klv_regs
     cfg_global.cong_filter_shift = CONG_SHIFT_W'(2);
     cfg_global.cong_scale        = CONG_SHIFT_W'(0);
     cfg_global.ugal_bias         = '0;
+    cfg_global.group_count       = GROUP_COUNT_W'(GROUP_COUNT_RESET);
     cfg_global.class_weight      = {WEIGHT_W'(1), WEIGHT_W'(2), WEIGHT_W'(4), WEIGHT_W'(8)};
     cfg_global.age_threshold     = '1;
     cfg_global.watchdog_interval = '0;

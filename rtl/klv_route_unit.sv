@@ -4,19 +4,23 @@
 // fixed latency of two cycles. In the request cycle the destination is split
 // by the programmed field widths, the group table of the active bank and the
 // in-group table are read, and the packet's position is found. In the next
-// cycle the output is picked among the group table candidates by the flow
-// hash and the live mask, the output role and level rule are checked, and the
-// result is registered.
+// cycle the minimal output is picked among the group table candidates, by the
+// flow hash or as the least loaded live link, the output role and level rule
+// are checked, and the result is registered with the non-minimal candidate
+// that the adaptive unit compares later. That candidate is drawn ahead of
+// time from the group table in cycles without a head lookup.
 module klv_route_unit
   import klv_pkg::*;
 (
     input  logic         clk,
     input  logic         rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */  // timeout and adaptive enable belong to other units
+    /* verilator lint_off UNUSEDSIGNAL */  // timeouts, weights and filter settings belong to other units
     input  cfg_global_t  cfg_global,
     /* verilator lint_on UNUSEDSIGNAL */
     input  port_t        port_id,
     input  table_write_t table_write,
+    input  logic         [NUM_PORTS-1:0]             port_dead,
+    input  logic         [NUM_PORTS-1:0][CONG_W-1:0] cong_estimate,
     input  logic         front_route_valid_s2,
     input  header_t      front_route_header_s2,
     input  vc_t          front_route_vc_s2,
@@ -24,7 +28,8 @@ module klv_route_unit
     output port_t        route_front_port_s4,
     output vc_t          route_front_vc_s4,
     output logic         route_front_drop_s4,
-    output reason_e      route_front_reason_s4
+    output reason_e      route_front_reason_s4,
+    output adapt_side_t  route_front_side_s4
 );
 
   localparam int NUM_BANKS = 2;
@@ -32,6 +37,9 @@ module klv_route_unit
   localparam int HASH_W = 8;
   localparam int COUNT_W = 6;
   localparam int PRODUCT_W = HASH_W + COUNT_W;
+  localparam int RANDOM_W = 24;
+  localparam int DRAW_W = 16;
+  localparam int DRAW_PRODUCT_W = DRAW_W + GROUP_COUNT_W;
 
   typedef enum logic [1:0] {
     HOP_GROUP_TABLE,
@@ -70,6 +78,27 @@ module klv_route_unit
 
   function automatic logic [ADDR_W-1:0] field_mask(input logic [SHIFT_W-1:0] width);
     return ~({ADDR_W{1'b1}} << width);
+  endfunction
+
+  typedef struct packed {
+    logic              valid;
+    logic [CONG_W-1:0] load;
+    port_t             index;
+  } load_leaf_t;
+
+  // Least loaded valid leaf, the lower index on a tie
+  function automatic load_leaf_t least_loaded(input load_leaf_t [NUM_PORTS-1:0] leaves);
+    load_leaf_t [NUM_PORTS-1:0] level;
+    level = leaves;
+    for (int stride = 1; stride < NUM_PORTS; stride = stride * 2) begin
+      for (int i = 0; i + stride < NUM_PORTS; i = i + 2 * stride) begin
+        if (!level[i].valid || (level[i+stride].valid && (level[i+stride].load < level[i].load)))
+        begin
+          level[i] = level[i+stride];
+        end
+      end
+    end
+    return level[0];
   endfunction
 
   // Stage 2: fields, position, table reads
@@ -131,6 +160,44 @@ module klv_route_unit
   // Group table banks, the active one read and the other written
   logic [NUM_BANKS-1:0][TABLE_ENTRY_W-1:0] group_read_data;
 
+  // Intermediate group draw, registered ahead of its table read
+  logic [     RANDOM_W-1:0] random_value;
+  logic [       DRAW_W-1:0] draw_random;
+  /* verilator lint_off UNUSEDSIGNAL */  // the fraction that the shift drops
+  logic [DRAW_PRODUCT_W-1:0] draw_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [GROUP_COUNT_W-1:0] draw_group_q;
+  logic [       HASH_W-1:0] draw_link_random_q;
+  logic                     draw_read;
+
+  klv_lfsr #(
+      .WIDTH(RANDOM_W),
+      .SEED (24'h872B41)
+  ) u_draw_random (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .advance(1'b1),
+      .value  (random_value)
+  );
+
+  // Every input shares the sequence, so the port number moves each input's
+  // draw to a different group in the same cycle.
+  assign draw_random  = random_value[DRAW_W-1:0] ^ DRAW_W'({port_id, 2'b00, port_id});
+  assign draw_product = DRAW_PRODUCT_W'(draw_random) * DRAW_PRODUCT_W'(cfg_global.group_count);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      draw_group_q <= '0;
+      draw_link_random_q <= '0;
+    end else begin
+      draw_group_q <= draw_product[DRAW_PRODUCT_W-1:DRAW_W];
+      draw_link_random_q <= random_value[RANDOM_W-1-:HASH_W];
+    end
+  end
+
+  assign draw_read = !lookup_group_table && ((draw_group_q >> GT_INDEX_W) == '0) &&
+      (draw_group_q != GROUP_COUNT_W'(cfg_global.group_id));
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_group_bank
     logic bank_active;
     logic bank_write;
@@ -139,8 +206,9 @@ module klv_route_unit
 
     assign bank_active = (cfg_global.active_bank == 1'(bank));
     assign bank_write  = table_write.valid && !table_write.ingroup && !bank_active;
-    assign bank_read   = lookup_group_table && bank_active;
-    assign bank_addr   = bank_write ? table_write.index : group_index;
+    assign bank_read   = (lookup_group_table || draw_read) && bank_active;
+    assign bank_addr   = bank_write ? table_write.index :
+        lookup_group_table ? group_index : draw_group_q[GT_INDEX_W-1:0];
 
     klv_ram_1rw #(
         .DEPTH(GROUP_TABLE_DEPTH),
@@ -195,6 +263,69 @@ module klv_route_unit
     end
   end
 
+  // Held draw. A read without a head lookup returns its entry in the next
+  // cycle, when no head is in stage 3 that needs the table.
+  logic                                 draw_pending_q;
+  logic                                 draw_pending_bank_q;
+  logic             [GT_INDEX_W-1:0]    draw_pending_group_q;
+  logic             [    HASH_W-1:0]    draw_pending_random_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // reserved entry bits
+  group_entry_t                         draw_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                 draw_entry_ok;
+  /* verilator lint_off UNUSEDSIGNAL */  // the fraction that the shift drops
+  logic             [ PRODUCT_W-1:0]    draw_link_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  port_t                                draw_port;
+  logic                                 held_valid_q;
+  logic                                 held_bank_q;
+  logic             [GT_INDEX_W-1:0]    held_group_q;
+  port_t                                held_port_q;
+  logic                                 held_usable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      draw_pending_q <= 1'b0;
+      draw_pending_bank_q <= 1'b0;
+      draw_pending_group_q <= '0;
+      draw_pending_random_q <= '0;
+    end else begin
+      draw_pending_q <= draw_read;
+      if (draw_read) begin
+        draw_pending_bank_q <= cfg_global.active_bank;
+        draw_pending_group_q <= draw_group_q[GT_INDEX_W-1:0];
+        draw_pending_random_q <= draw_link_random_q;
+      end
+    end
+  end
+
+  assign draw_entry = group_entry_t'(group_read_data[draw_pending_bank_q]);
+  assign draw_entry_ok = draw_entry.valid && (draw_entry.count != '0) &&
+      (int'(draw_entry.count) <= NUM_PORTS) && (int'(draw_entry.base) < NUM_PORTS) &&
+      (draw_pending_bank_q == cfg_global.active_bank);
+  assign draw_link_product = PRODUCT_W'(draw_pending_random_q) * PRODUCT_W'(draw_entry.count);
+  assign draw_port = draw_entry.base[PORT_W-1:0] + draw_link_product[PRODUCT_W-1-:PORT_W];
+
+  // A bank swap throws the held draw away
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q <= 1'b0;
+      held_bank_q  <= 1'b0;
+      held_group_q <= '0;
+      held_port_q  <= '0;
+    end else if (draw_pending_q && draw_entry_ok) begin
+      held_valid_q <= 1'b1;
+      held_bank_q  <= draw_pending_bank_q;
+      held_group_q <= draw_pending_group_q;
+      held_port_q  <= draw_port;
+    end else if (held_bank_q != cfg_global.active_bank) begin
+      held_valid_q <= 1'b0;
+    end
+  end
+
+  assign held_usable = held_valid_q && (held_bank_q == cfg_global.active_bank) &&
+      (GROUP_COUNT_W'(held_group_q) < cfg_global.group_count);
+
   // Stage 2 to 3 register
   logic                    valid_s3;
   hop_kind_e               hop_kind_s3;
@@ -207,6 +338,13 @@ module klv_route_unit
   port_role_e              arrival_role_s3;
   level_t                  arrival_level_s3;
   logic                    mclass_s3;
+  logic                    ordered_s3;
+  logic                    nonminimal_s3;
+  logic                    adaptive_s3;
+  logic [GROUP_FIELD_W-1:0] dest_group_s3;
+  logic                    held_valid_s3;
+  logic [   GT_INDEX_W-1:0] held_group_s3;
+  port_t                   held_port_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,6 +366,13 @@ module klv_route_unit
       arrival_role_s3 <= ROLE_DISABLED;
       arrival_level_s3 <= '0;
       mclass_s3 <= 1'b0;
+      ordered_s3 <= 1'b0;
+      nonminimal_s3 <= 1'b0;
+      adaptive_s3 <= 1'b0;
+      dest_group_s3 <= '0;
+      held_valid_s3 <= 1'b0;
+      held_group_s3 <= '0;
+      held_port_s3 <= '0;
     end else if (front_route_valid_s2) begin
       hop_kind_s3 <= hop_kind;
       bank_s3 <= cfg_global.active_bank;
@@ -239,6 +384,13 @@ module klv_route_unit
       arrival_role_s3 <= arrival_role;
       arrival_level_s3 <= vc_level(front_route_vc_s2);
       mclass_s3 <= header.mclass;
+      ordered_s3 <= header.ordered;
+      nonminimal_s3 <= header.nonminimal;
+      adaptive_s3 <= cfg_global.adaptive_enable;
+      dest_group_s3 <= group_field[GROUP_FIELD_W-1:0];
+      held_valid_s3 <= held_usable;
+      held_group_s3 <= held_group_q;
+      held_port_s3 <= held_port_q;
     end
   end
 
@@ -277,36 +429,66 @@ module klv_route_unit
   // Next live candidate at or above the start offset, wrapping within count.
   // Offsets are bit positions of the rotated mask, so the wrap is a second
   // priority pick over the whole window.
+  logic  [NUM_PORTS-1:0] port_live;
   logic  [NUM_PORTS-1:0] window;
   logic  [NUM_PORTS-1:0] at_or_above_start;
   logic  [NUM_PORTS-1:0] live;
   logic  [NUM_PORTS-1:0] live_from_start;
   logic  [NUM_PORTS-1:0] pick;
   logic                  any_live;
+  logic                  hashed_dead;
   port_t                 pick_offset;
+  port_t                 hash_port;
   port_t                 group_port;
   logic                  pick_local;
   logic                  pick_global;
 
+  assign port_live = cfg_global.port_valid & ~port_dead;
   assign window = (int'(entry_count) >= NUM_PORTS) ? '1 : ~({NUM_PORTS{1'b1}} << entry_count);
   assign at_or_above_start = {NUM_PORTS{1'b1}} << start_offset;
-  assign live = rotate_down(cfg_global.port_valid, entry_base) & window;
+  assign live = rotate_down(port_live, entry_base) & window;
   assign live_from_start = live & at_or_above_start;
   assign pick = (|live_from_start) ? lowest_one(live_from_start) : lowest_one(live);
   assign any_live = |live;
+  assign hashed_dead = (int'(start_offset) < NUM_PORTS) &&
+      rotate_down(port_dead, entry_base)[start_offset[PORT_W-1:0]];
   assign pick_offset = one_hot_index(pick);
-  assign group_port = entry_base + pick_offset;
-  assign pick_local = |(pick & rotate_down(port_is_local, entry_base));
-  assign pick_global = |(pick & rotate_down(port_is_global, entry_base));
+  assign hash_port = entry_base + pick_offset;
+
+  // Least loaded live candidate, found over the unrotated port numbers
+  load_leaf_t [NUM_PORTS-1:0] load_leaves;
+  /* verilator lint_off UNUSEDSIGNAL */  // an empty set is caught by any_live
+  load_leaf_t                 least;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       use_least;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_leaf
+    port_t distance;
+
+    assign distance = port_t'(port) - entry_base;
+    assign load_leaves[port] = '{
+            valid: port_live[port] && ((int'(entry_count) >= NUM_PORTS) ||
+                                      (COUNT_W'(distance) < entry_count)),
+            load: cong_estimate[port],
+            index: port_t'(port)
+        };
+  end
+
+  assign least = least_loaded(load_leaves);
+  assign use_least = adaptive_s3 && !ordered_s3;
+  assign group_port = use_least ? least.index : hash_port;
+  assign pick_local = port_is_local[group_port];
+  assign pick_global = port_is_global[group_port];
 
   // In-group and terminal outputs
   port_role_e direct_role;
   logic       direct_live;
 
   assign direct_role = port_role_e'(cfg_global.port_role[direct_port_s3]);
-  assign direct_live = cfg_global.port_valid[direct_port_s3];
+  assign direct_live = port_live[direct_port_s3];
 
   // Roles and level
+  logic   ordered_dead;
   logic   unroutable;
   logic   level_error;
   level_t out_level;
@@ -314,6 +496,7 @@ module klv_route_unit
 
   always_comb begin
     unroutable = (arrival_role_s3 == ROLE_DISABLED);
+    ordered_dead = 1'b0;
     level_error = 1'b0;
     out_level = arrival_level_s3;
     out_port = direct_port_s3;
@@ -324,6 +507,7 @@ module klv_route_unit
         if (!entry_ok || !any_live || !(pick_local || pick_global)) begin
           unroutable = 1'b1;
         end
+        ordered_dead = ordered_s3 && entry_ok && hashed_dead;
         if (intermediate_s3) begin
           out_level = level_t'(2);
         end else if (pick_global) begin
@@ -354,6 +538,39 @@ module klv_route_unit
     end
   end
 
+  // Non-minimal candidate and the kind of decision the head will take
+  logic        drop;
+  reason_e     drop_reason;
+  logic        candidate_usable;
+  adapt_kind_e adapt_kind;
+
+  assign drop = ordered_dead || unroutable || level_error;
+
+  always_comb begin
+    if (ordered_dead && (arrival_role_s3 != ROLE_DISABLED)) begin
+      drop_reason = REASON_ORDERED_DEAD;
+    end else if (unroutable) begin
+      drop_reason = REASON_UNROUTABLE;
+    end else begin
+      drop_reason = REASON_ROUTE_ERROR;
+    end
+  end
+
+  assign candidate_usable = held_valid_s3 && (GROUP_FIELD_W'(held_group_s3) != dest_group_s3) &&
+      port_live[held_port_s3] && (port_is_local[held_port_s3] || port_is_global[held_port_s3]);
+
+  always_comb begin
+    adapt_kind = ADAPT_NONE;
+    if (adaptive_s3 && !ordered_s3 && !nonminimal_s3 && (hop_kind_s3 == HOP_GROUP_TABLE) &&
+        !drop && candidate_usable) begin
+      if (arrival_role_s3 == ROLE_TERMINAL) begin
+        adapt_kind = ADAPT_SOURCE;
+      end else if ((arrival_role_s3 == ROLE_LOCAL) && (arrival_level_s3 == '0)) begin
+        adapt_kind = ADAPT_PROGRESSIVE;
+      end
+    end
+  end
+
   // Result register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -369,11 +586,18 @@ module klv_route_unit
       route_front_vc_s4 <= '0;
       route_front_drop_s4 <= 1'b0;
       route_front_reason_s4 <= REASON_UNROUTABLE;
+      route_front_side_s4 <= '0;
     end else if (valid_s3) begin
       route_front_port_s4 <= out_port;
       route_front_vc_s4 <= vc_encode(mclass_s3, out_level);
-      route_front_drop_s4 <= unroutable || level_error;
-      route_front_reason_s4 <= unroutable ? REASON_UNROUTABLE : REASON_ROUTE_ERROR;
+      route_front_drop_s4 <= drop;
+      route_front_reason_s4 <= drop_reason;
+      route_front_side_s4 <= '{
+          kind: adapt_kind,
+          min_port: out_port,
+          nm_port: held_port_s3,
+          inter_group: GROUP_FIELD_W'(held_group_s3)
+      };
     end
   end
 

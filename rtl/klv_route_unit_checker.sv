@@ -13,7 +13,10 @@ module klv_route_unit_checker
     input port_t   route_front_port_s4,
     input vc_t     route_front_vc_s4,
     input logic    route_front_drop_s4,
-    input reason_e route_front_reason_s4
+    input reason_e route_front_reason_s4,
+    /* verilator lint_off UNUSEDSIGNAL */  // the candidate is checked downstream
+    input adapt_side_t route_front_side_s4
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // A separate net keeps Verilator from flagging rst_n as both a synchronous
@@ -44,7 +47,7 @@ module klv_route_unit_checker
   drop_reason_is_routing :
   assert property (@(posedge clk) disable iff (in_reset)
       route_front_valid_s4 && route_front_drop_s4 |->
-      route_front_reason_s4 inside {REASON_UNROUTABLE, REASON_ROUTE_ERROR})
+      route_front_reason_s4 inside {REASON_UNROUTABLE, REASON_ROUTE_ERROR, REASON_ORDERED_DEAD})
   else $error("route drop with reason %0d", route_front_reason_s4);
 
   routed_result_known :
@@ -84,6 +87,12 @@ module klv_route_unit_checker
   ))
   else $error("output VC %0d changes the message class", route_front_vc_s4);
 
+  candidates_only_for_routed :
+  assert property (@(posedge clk) disable iff (in_reset)
+      route_front_valid_s4 && (route_front_side_s4.kind != ADAPT_NONE) |->
+      !route_front_drop_s4 && (route_front_side_s4.min_port == route_front_port_s4))
+  else $error("adaptive candidates on a dropped head or off its minimal port");
+
 endmodule
 
 bind klv_route_unit klv_route_unit_checker u_route_unit_checker (
@@ -96,5 +105,6 @@ bind klv_route_unit klv_route_unit_checker u_route_unit_checker (
     .route_front_port_s4  (route_front_port_s4),
     .route_front_vc_s4    (route_front_vc_s4),
     .route_front_drop_s4  (route_front_drop_s4),
-    .route_front_reason_s4(route_front_reason_s4)
+    .route_front_reason_s4(route_front_reason_s4),
+    .route_front_side_s4  (route_front_side_s4)
 );

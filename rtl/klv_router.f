@@ -2,6 +2,10 @@ rtl/klv_pkg.sv
 -f rtl/klv_prims.f
 rtl/klv_route_unit.sv
 rtl/klv_route_unit_checker.sv
+rtl/klv_ugal_decide.sv
+rtl/klv_ugal_decide_checker.sv
+rtl/klv_adaptive_unit.sv
+rtl/klv_adaptive_unit_checker.sv
 rtl/klv_input_front.sv
 rtl/klv_input_front_checker.sv
 rtl/klv_input_buffer.sv
@@ -19,9 +23,13 @@ rtl/klv_output_alloc.sv
 rtl/klv_output_alloc_checker.sv
 rtl/klv_output_port.sv
 rtl/klv_output_port_checker.sv
+rtl/klv_congestion_est.sv
+rtl/klv_congestion_est_checker.sv
 rtl/klv_tile_output.sv
 rtl/klv_tile_output_checker.sv
 rtl/klv_regs.sv
 rtl/klv_regs_checker.sv
+rtl/klv_congestion_relay.sv
+rtl/klv_congestion_relay_checker.sv
 rtl/klv_tile.sv
 rtl/klv_router.sv

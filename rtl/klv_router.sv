@@ -62,6 +62,14 @@ module klv_router
   logic [R-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0]     subsw_colch_reqcount [R][C];
   logic [R-1:0][NUM_VCS-1:0]                     colbuf_credit [R][C];
   logic [R-1:0][NUM_VCS-1:0]                     colbuf_blocked [R][C];
+  logic [CONG_W-1:0]                             cong_estimate [R][C];
+  logic [C-1:0][CONG_W-1:0]                      cong_row_out [R][C];
+  /* verilator lint_off UNUSEDSIGNAL */  // not counted until the register block takes events
+  logic [NUM_PORTS-1:0]                          nonminimal_event;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_PORTS-1:0]                          port_dead;
+
+  assign port_dead = '0;
 
   klv_reset_sync u_reset_sync (
     .clk         (clk),
@@ -105,6 +113,8 @@ module klv_router
       logic [R-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] col_colch_reqcount;
       logic [R-1:0][NUM_VCS-1:0]                 own_colbuf_credit;
       logic [R-1:0][NUM_VCS-1:0]                 own_colbuf_blocked;
+      logic [C-1:0][CONG_W-1:0]                  row_cong;
+      logic [R-1:0][C-1:0][CONG_W-1:0]           column_cong;
 
       // Row buses of this row, and credits from each tile of the row
       for (genvar j = 0; j < C; j++) begin : g_row_links
@@ -112,6 +122,7 @@ module klv_router
         assign row_rowbus_flit[j]    = input_rowbus_flit[row][j];
         assign own_rowbuf_credit[j]  = rowbuf_credit[row][j][col];
         assign own_rowbuf_blocked[j] = rowbuf_blocked[row][j][col];
+        assign row_cong[j]           = cong_estimate[row][j];
       end
 
       // Column channels of this column, and credits from each output
@@ -121,6 +132,7 @@ module klv_router
         assign col_colch_reqcount[k] = subsw_colch_reqcount[k][col][row];
         assign own_colbuf_credit[k]  = colbuf_credit[k][col][row];
         assign own_colbuf_blocked[k] = colbuf_blocked[k][col][row];
+        assign column_cong[k]        = cong_row_out[k][col];
       end
 
       klv_tile u_tile (
@@ -168,7 +180,13 @@ module klv_router
         .counter_select        (counter_select),
         .in_counter_value      (in_counter_value[Port]),
         .out_counter_value     (out_counter_value[Port]),
-        .reason_event          (reason_event[Port])
+        .reason_event          (reason_event[Port]),
+        .port_dead             (port_dead),
+        .cong_estimate         (cong_estimate[row][col]),
+        .cong_row_in           (row_cong),
+        .cong_row_out          (cong_row_out[row][col]),
+        .cong_column_in        (column_cong),
+        .nonminimal_event      (nonminimal_event[Port])
       );
     end
   end

@@ -60,7 +60,15 @@ module klv_tile
   input  logic [CNT_SEL_W-1:0]                   counter_select,
   output logic [COUNTER_W-1:0]                   in_counter_value,
   output logic [COUNTER_W-1:0]                   out_counter_value,
-  output logic [NUM_REASONS-1:0]                 reason_event
+  output logic [NUM_REASONS-1:0]                 reason_event,
+
+  // Adaptive routing: dead links, congestion broadcast, non-minimal packets
+  input  logic [NUM_PORTS-1:0]                   port_dead,
+  output logic [CONG_W-1:0]                      cong_estimate,
+  input  logic [TILE_COLS-1:0][CONG_W-1:0]       cong_row_in,
+  output logic [TILE_COLS-1:0][CONG_W-1:0]       cong_row_out,
+  input  logic [TILE_ROWS-1:0][TILE_COLS-1:0][CONG_W-1:0] cong_column_in,
+  output logic                                   nonminimal_event
 );
 
   port_t port_id;
@@ -80,6 +88,17 @@ module klv_tile
 
   assign ready   = ready_q;
   assign link_up = ready_q & partner_ready;
+
+  logic [NUM_PORTS-1:0][CONG_W-1:0] cong_all;
+
+  klv_congestion_relay u_congestion_relay (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cong_row_in    (cong_row_in),
+    .cong_row_out   (cong_row_out),
+    .cong_column_in (cong_column_in),
+    .cong_estimate  (cong_all)
+  );
 
   klv_input_port u_input_port (
     .clk                  (clk),
@@ -102,7 +121,10 @@ module klv_tile
     .input_rowbus_valid   (input_rowbus_valid),
     .input_rowbus_flit    (input_rowbus_flit),
     .rowbuf_input_credit  (rowbuf_input_credit),
-    .rowbuf_input_blocked (rowbuf_input_blocked)
+    .rowbuf_input_blocked (rowbuf_input_blocked),
+    .port_dead            (port_dead),
+    .cong_estimate        (cong_all),
+    .nonminimal_event     (nonminimal_event)
   );
 
   klv_tile_switch u_tile_switch (
@@ -140,7 +162,8 @@ module klv_tile
     .tx_poison      (tx_poison),
     .tx_vc          (tx_vc),
     .tx_data        (tx_data),
-    .tx_credit      (tx_credit)
+    .tx_credit      (tx_credit),
+    .cong_estimate  (cong_estimate)
   );
 
 endmodule

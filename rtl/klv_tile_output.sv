@@ -29,7 +29,8 @@ module klv_tile_output
     output logic                                                     tx_poison,
     output vc_t                                                      tx_vc,
     output logic        [   FLIT_W-1:0]                              tx_data,
-    input  logic        [  NUM_VCS-1:0]                              tx_credit
+    input  logic        [  NUM_VCS-1:0]                              tx_credit,
+    output logic        [   CONG_W-1:0]                              cong_estimate
 );
 
   typedef struct packed {
@@ -52,9 +53,8 @@ module klv_tile_output
   column_meta_t [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_meta;
   logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_head;
   logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_tail;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
   logic         [TILE_ROWS-1:0][NUM_VCS-1:0][CBUF_CNT_W-1:0] occupancy;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [  NUM_VCS-1:0][   ALLOT_W-1:0]              port_estimator_credit;
 
   logic         [TILE_ROWS-1:0]                              read_valid;
   vc_t                                                       read_vc;
@@ -191,7 +191,19 @@ module klv_tile_output
       .tx_tail                     (tx_tail),
       .tx_poison                   (tx_poison),
       .tx_vc                       (tx_vc),
-      .tx_data                     (tx_data)
+      .tx_data                     (tx_data),
+      .port_estimator_credit       (port_estimator_credit)
+  );
+
+  klv_congestion_est u_congestion_est (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .ds_allotment              (cfg_port.ds_allotment),
+      .port_estimator_credit     (port_estimator_credit),
+      .buffer_estimator_occupancy(occupancy),
+      .filter_shift              (cfg_global.cong_filter_shift),
+      .scale                     (cfg_global.cong_scale),
+      .estimate                  (cong_estimate)
   );
 
 endmodule

@@ -94,7 +94,10 @@ module tb_klv_input_front;
       .route_front_port_s4  (route_port_s4),
       .route_front_vc_s4    (route_vc_s4),
       .route_front_drop_s4  (route_drop_s4),
-      .route_front_reason_s4(route_reason_s4)
+      .route_front_reason_s4(route_reason_s4),
+      .port_dead            ('0),
+      .cong_estimate        ('0),
+      .route_front_side_s4  ()
   );
 
   int errors = 0;

@@ -55,7 +55,8 @@ module tb_tile_output;
       .tx_poison     (tx_poison),
       .tx_vc         (tx_vc),
       .tx_data       (tx_data),
-      .tx_credit     (tx_credit)
+      .tx_credit     (tx_credit),
+      .cong_estimate ()
   );
 
   initial clk = 1'b0;
