@@ -44,7 +44,13 @@ Units and files
      - link register, framing and length checks, credit grants, input
        timeout, counters, route result joined to the head
    * - ``klv_route_unit``
-     - double-banked group and in-group tables, routing function, level rule
+     - double-banked group and in-group tables, routing function, level rule,
+       least loaded parallel link, pre-drawn intermediate group
+   * - ``klv_adaptive_unit``
+     - UGAL decision at the queue fronts, route and header rewrite of the
+       flits that go non-minimal, non-minimal packet event
+   * - ``klv_ugal_decide``
+     - the UGAL compare of one head, used twice by the adaptive unit
    * - ``klv_input_buffer``
      - 256-flit 1R1W buffer with 32 linked lists and a free list
    * - ``klv_rowbus_arbiter``
@@ -54,6 +60,10 @@ Units and files
      - row buffers, subswitch allocator and crossbar of one tile
    * - ``klv_tile_output``
      - column buffers, output allocator and output port of one tile
+   * - ``klv_congestion_est``
+     - raw load, low-pass filter and 6-bit estimate of one output
+   * - ``klv_congestion_relay``
+     - the tile's two registers of the estimate broadcast
    * - ``klv_regs``
      - APB4 completer, configuration, table writes, counters, interrupt
    * - primitives
@@ -85,7 +95,9 @@ Input front to route unit
 
 ``klv_route_unit`` ports: ``clk``, ``rst_n``, ``cfg_global``
 (``cfg_global_t``), ``port_id`` (``port_t``), ``table_write``
-(``table_write_t``), and the lookup:
+(``table_write_t``), ``port_dead[NUM_PORTS-1:0]`` (links declared dead),
+``cong_estimate[NUM_PORTS-1:0][CONG_W-1:0]`` (the broadcast estimates), and
+the lookup:
 
 .. list-table::
    :header-rows: 1
@@ -116,7 +128,12 @@ Input front to route unit
      - drop the packet whole
    * - ``route_front_reason_s4``
      - out, registered
-     - ``REASON_UNROUTABLE`` or ``REASON_ROUTE_ERROR``
+     - ``REASON_UNROUTABLE``, ``REASON_ROUTE_ERROR`` or
+       ``REASON_ORDERED_DEAD``
+   * - ``route_front_side_s4``
+     - out, registered
+     - ``adapt_side_t``: decision kind (none, source, progressive), minimal
+       port, non-minimal port and intermediate group
 
 One lookup per cycle, fixed latency two. The group table bank is
 ``cfg_global.active_bank`` in the request cycle. Table writes go to the other
@@ -174,7 +191,10 @@ Input port to the row
 (``cfg_port_t``), ``table_write``, ``counter_select[CNT_SEL_W-1:0]``,
 ``counter_value[COUNTER_W-1:0]`` (registered, the selected input counter one
 cycle after the select), ``reason_event[NUM_REASONS-1:0]`` (one pulse per
-counted event), and:
+counted event), ``port_dead[NUM_PORTS-1:0]``,
+``cong_estimate[NUM_PORTS-1:0][CONG_W-1:0]``, ``nonminimal_event``
+(registered, one pulse per packet that this input's decision sent
+non-minimally), and:
 
 .. list-table::
    :header-rows: 1
@@ -262,8 +282,15 @@ Output slice
 from subswitch output ``tile_row`` of tile ``(k, tile_col)`` for ``k`` = 0
 to ``R - 1``, unregistered), ``colbuf_credit`` and ``colbuf_blocked``
 (outputs, registered, ``[R-1:0][V-1:0]``, to those subswitches), ``tx_valid``,
-``tx_head``, ``tx_tail``, ``tx_poison``, ``tx_vc``, ``tx_data`` (registered)
-and ``tx_credit[V-1:0]``.
+``tx_head``, ``tx_tail``, ``tx_poison``, ``tx_vc``, ``tx_data`` (registered),
+``tx_credit[V-1:0]`` and ``cong_estimate[CONG_W-1:0]`` (registered, this
+output's estimate).
+
+The tile adds ``port_dead[NUM_PORTS-1:0]`` (input, driven to zero by the top
+for now), ``cong_estimate`` (output), ``cong_row_in[C-1:0]`` (input, the
+estimates of the tiles of its row), ``cong_row_out[C-1:0]`` (output,
+registered), ``cong_column_in[R-1:0][C-1:0]`` (input, ``cong_row_out`` of
+the tiles of its column) and ``nonminimal_event`` (output).
 
 The slice registers the column channels on entry. A link VC has one owner
 (column buffer) from head to tail.
@@ -348,6 +375,121 @@ a tail with nobody waiting, the owner stays parked on its VC, and a parked
 owner with nothing queued hands the VC to any row that asks. Without parking
 a row sending alone reached only 0.76 of the link in the unit testbench.
 
+Adaptive routing
+----------------
+
+Adaptive routing adds three pieces to the path above: the route unit finds
+the candidates at lookup, the adaptive unit compares them when the head
+reaches the front of its queue, and each output's estimator feeds a
+broadcast that every input sees.
+
+Candidates at lookup
+~~~~~~~~~~~~~~~~~~~~
+
+The route unit picks the minimal port as before, except that an unordered
+packet with adaptive routing on takes the least loaded live link of its
+group table entry. We find it with a six-level compare tree over all 64
+ports, each leaf valid when the port is live and inside the entry's window.
+The tree works on port numbers rather than offsets from ``base``, so ties go
+to the lowest port number and no rotation sits in front of the tree.
+
+Each input also holds one pre-drawn intermediate group with its table entry
+and one link of it. A 24-bit LFSR runs every cycle. The group is
+``(r1 * GROUP_COUNT) >> 16``, registered, and in any cycle in which the
+group table is not read for a head the unit reads the drawn entry. In the
+next cycle the entry is checked, the link offset ``(r2 * count) >> 8`` is
+added to ``base``, and the result replaces the held draw. The group table
+keeps its single read port, because head lookups always win. A head takes
+the held draw in its lookup cycle, and stage 3 checks it against the
+destination group, the live mask and the port roles. All 64 inputs share one
+LFSR sequence, so each input XORs its port number into ``r1`` to keep the
+inputs from drawing the same group in the same cycle.
+
+The result carries ``adapt_side_t`` (kind, minimal port, non-minimal port,
+intermediate group, 24 bits) next to the minimal route.
+
+Decision at the queue front
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``klv_adaptive_unit`` sits between the input buffer and the row-bus arbiter
+and changes only what the arbiter sees: the front valid and column of each
+queue, the bypass flit and the flit read from the RAM. The arbiter itself is
+unchanged. The buffer stores the candidates of every slot beside its head,
+tail and column bits, so a head that reaches the front behind other packets
+still has them without a RAM read.
+
+A head that is written into an empty queue takes the decision of the write
+cycle's predecessor. The unit compares the route unit's stage 4 result with
+the estimates of that cycle and registers the decision at edge 4, beside the
+buffer write. The bypass then only selects between registered values, and
+the zero-load path keeps its 14 edges.
+
+A head that reaches the front of a non-empty queue is masked from the
+arbiter until it is decided. One shared compare serves the waiting queues
+round robin, and writes the route into the queue's decision register at the
+next edge, so the head can be picked one cycle after it reached the front
+when no other queue waits. Each queue keeps that register for its front
+packet. Body flits of a non-minimal packet, popped or bypassed, take its
+port and VC from there, and the head also gets ``nonminimal`` and
+``inter_group`` rewritten. The read stage muxes in the route captured at the
+pop, so the rewrite adds one 2:1 select after the RAM. A queue that runs
+empty drops its decision, so a flushed queue cannot hand a stale one to the
+next head.
+
+The compare needs ``q * 2`` or ``q * 3`` and ``q * 4`` or ``q * 5`` plus the
+bias. We form them after the two estimates are selected (a shift and one
+small add each, 8 and 10 bits), so the broadcast carries only the 6-bit
+estimates. The waiting-queue compare is the longest new path: round robin
+over 32 queues, a 32-way select of the candidates, two 64-way selects of
+estimates, the small adds and the compare. It ends in the queue decision
+registers and never reaches the arbiter's stage.
+
+Congestion estimate and broadcast
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``klv_congestion_est`` sits in the output slice. It reads the output port's
+credit counters and the occupancy of the eight column buffers, and forms the
+raw load over three stages: credits in use per VC (one subtract) and flits
+per column buffer, then the two sums, then their sum. A fourth register
+holds the load in fraction units, and the filter stage shifts both its own
+value and that input by the programmed shift and adds the three terms. The
+estimate register behind it scales and saturates to 6 bits.
+
+The broadcast runs over the row and column wiring in two registered hops.
+Every tile registers the eight estimates of its row as they arrive, passes
+that row vector down its column, and registers the eight row vectors of its
+column, which hold all 64 estimates. A compare in cycle ``T`` therefore uses
+the filter value of cycle ``T - 3``, against the limit of 8.
+
+.. list-table:: Flops added per tile
+   :header-rows: 1
+
+   * - item
+     - flops
+   * - estimate register (broadcast source)
+     - 6
+   * - row vector register
+     - 48
+   * - all-port estimate register
+     - 384
+   * - estimator pipeline and filter (full build)
+     - 226
+   * - candidates per input buffer slot, 256 slots x 24 bits
+     - 6,144
+   * - queue decision registers, 32 x 20 bits, with decided and take bits
+     - 704
+   * - write and read stage decisions, round-robin pointer, event
+     - 99
+   * - held draw, draw pipeline and LFSR
+     - 81
+   * - candidates in route stages 3 and 4
+     - 54
+
+The broadcast itself is 438 flops per tile, 28,032 in the router. The slot
+candidates are the largest item. They could move into spare bits of the
+data RAM word if the candidates were prefetched with the queue fronts, which
+we have not done.
+
 Zero-load latency budget
 ------------------------
 
@@ -370,8 +512,9 @@ A head that is sampled from the ``rx`` pins by clock edge 1 leaves on the
      - input front, route unit
      - candidate selection, live mask, level
    * - 4
-     - input front
-     - route joined to the head, drop decision, write to the buffer
+     - input front, adaptive unit
+     - route joined to the head, drop decision, adaptive compare, write to
+       the buffer
    * - 5
      - row-bus arbiter
      - zero-load bypass, arbitration, credit check, row bus register

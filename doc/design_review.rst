@@ -41,8 +41,10 @@ otherwise.
        router and leave non-minimally under a terminal hotspot.
      - high
      - Adaptive decisions only for packets whose destination group is not
-       this router's group.
-     - None yet. Adaptive routing is not built.
+       this router's group. The route unit gives a head no candidates unless
+       it takes the group table toward another group.
+     - ``dr3_terminal_hotspot``; ``adaptive_target`` and
+       ``adaptive_progressive`` for the decisions that remain.
    * - DR-4
      - Round robin across rows and across VC owners gives inputs unequal
        shares of a hotspot output (up to 7:1).
@@ -57,8 +59,11 @@ otherwise.
        initialisation, so the congestion estimate reads zero.
      - medium
      - Programmed downstream allotment per output and VC; credits in use are
-       the allotment minus the counter.
-     - None yet. The register exists; the estimator is not built.
+       the allotment minus the counter, floored at zero, plus the column
+       buffer occupancy.
+     - ``dr5_estimate_rises``, ``adaptive_staleness``, ``adaptive_target``;
+       the filter against its model in the ``tb_klv_adaptive`` unit
+       testbench.
    * - DR-6
      - An ordered flow hashed over the live links moves when an unrelated
        parallel link dies or revives, or at a bank swap.
@@ -114,9 +119,16 @@ otherwise.
      - The latency budget had two adds in one stage and shared the row-bus
        wire with the SRAM read-out.
      - medium
-     - Precomputed multiples of the congestion estimate, the head held in a
-       register beside its buffer write, one spare cycle kept.
-     - ``latency``, ``dr13_latency``. Synthesis timing has not been run.
+     - The head is held in a register beside its buffer write, and the
+       adaptive compare of a head written into an empty queue is made in
+       the same stage and registered with the write, so the bypass only
+       selects registered values. The broadcast carries 6-bit estimates and
+       the compare forms the multiples after the two estimates are
+       selected, one shift and one small add each. One spare cycle is kept
+       (14 of 16).
+     - ``latency``, ``dr13_latency``, and ``latency`` with ``+ADAPTIVE
+       +LATENCY_GROUPS`` for heads that take a decision. Synthesis timing
+       has not been run.
    * - SR-1
      - ``ready`` is only an output, so a router cannot see a neighbouring
        router reset, and the link hangs with stale credits at both ends.

@@ -841,7 +841,10 @@ a stride of eight VCs in both builds.
 
 Counters are 32 bits and wrap. Group table entries that no packet looks up
 need not be written, and entries never written read as undefined in a
-lookup. In-group entries reset to not valid in both banks.
+lookup. With adaptive routing on, the draw of intermediate groups looks up
+every entry below ``GROUP_COUNT``, so software must write all of them (an
+invalid entry is a correct way to exclude a group) before it sets
+``CTRL[0]``. In-group entries reset to not valid in both banks.
 
 Tables and bank swap
 ~~~~~~~~~~~~~~~~~~~~

@@ -26,8 +26,8 @@ module klv_congestion_est
   typedef logic [CONG_LOAD_W-1:0] load_t;
 
   // Stage 1: credits in use per VC, flits per column buffer
-  logic [NUM_VCS-1:0][ALLOT_W-1:0] in_use_q;
-  load_t [TILE_ROWS-1:0]           row_flits_q;
+  logic [  NUM_VCS-1:0][   ALLOT_W-1:0] in_use_q;
+  logic [TILE_ROWS-1:0][ROW_LOAD_W-1:0] row_flits_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -44,7 +44,7 @@ module klv_congestion_est
         for (int vc = 0; vc < NUM_VCS; vc++) begin
           sum = sum + ROW_LOAD_W'(buffer_estimator_occupancy[row][vc]);
         end
-        row_flits_q[row] <= load_t'(sum);
+        row_flits_q[row] <= sum;
       end
     end
   end
@@ -66,7 +66,7 @@ module klv_congestion_est
         credit_sum = credit_sum + load_t'(in_use_q[vc]);
       end
       for (int row = 0; row < TILE_ROWS; row++) begin
-        buffer_sum = buffer_sum + row_flits_q[row];
+        buffer_sum = buffer_sum + load_t'(row_flits_q[row]);
       end
       credit_load_q <= credit_sum;
       buffer_load_q <= buffer_sum;

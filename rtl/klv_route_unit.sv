@@ -196,7 +196,7 @@ module klv_route_unit
   end
 
   assign draw_read = !lookup_group_table && ((draw_group_q >> GT_INDEX_W) == '0) &&
-      (draw_group_q != GROUP_COUNT_W'(cfg_global.group_id));
+      (int'(draw_group_q) != int'(cfg_global.group_id));
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_group_bank
     logic bank_active;
@@ -304,7 +304,7 @@ module klv_route_unit
       (int'(draw_entry.count) <= NUM_PORTS) && (int'(draw_entry.base) < NUM_PORTS) &&
       (draw_pending_bank_q == cfg_global.active_bank);
   assign draw_link_product = PRODUCT_W'(draw_pending_random_q) * PRODUCT_W'(draw_entry.count);
-  assign draw_port = draw_entry.base[PORT_W-1:0] + draw_link_product[PRODUCT_W-1-:PORT_W];
+  assign draw_port = draw_entry.base[PORT_W-1:0] + draw_link_product[HASH_W+:PORT_W];
 
   // A bank swap throws the held draw away
   always_ff @(posedge clk or negedge rst_n) begin

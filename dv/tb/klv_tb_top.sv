@@ -166,6 +166,7 @@ module klv_tb_top;
     model_reset();
     model_forget_group_table();
     tb_reset(8);
+    if ($test$plusargs("ADAPTIVE")) reg_write(REG_CTRL, 32'h1);
 
     tb_test_start = 1'b1;
     @(posedge clk);

@@ -1,3 +1,32 @@
+// Zero-load latency of unordered packets from every terminal port of the mixed
+// fabric to the single-link groups, one packet at a time, so that with +ADAPTIVE
+// every head goes through the adaptive decision
+task automatic test_latency_groups();
+  int id;
+  int mclass;
+  int groups;
+
+  cfg_mixed_fabric();
+  groups = 0;
+  for (int g = 0; g < MIXED_GROUPS; g += 2) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (int'(m_role[p]) != ROLE_TERMINAL) continue;
+      mclass = rand_range(0, 1);
+      id = pkt_create(p, mclass * NUM_LEVELS,
+                      hdr_make(int'(make_address(g, 0, 0)), terminal_address(p), 4, mclass,
+                               rand_range(0, 3)));
+      pkt_send(id);
+      tb_drain(2000, 8);
+    end
+    groups++;
+  end
+
+  $display("latency_groups: %0d packets to %0d groups, mean %0.2f, worst %0d", latency_count,
+           groups, real'(latency_sum) / real'(latency_count), latency_max);
+  tb_figure("max_zero_load_latency_groups", real'(latency_max), "<=", 16.0);
+  if (latency_max > 16) tb_fail($sformatf("zero-load latency %0d above 16", latency_max));
+endtask
+
 // Zero-load head latency over every port pair, one permutation per round
 task automatic test_latency();
   int id;
@@ -5,6 +34,11 @@ task automatic test_latency();
   int round_max;
   int worst_in;
   int worst_out;
+
+  if ($test$plusargs("LATENCY_GROUPS")) begin
+    test_latency_groups();
+    return;
+  end
 
   cfg_terminal_fabric();
 
