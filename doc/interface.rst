@@ -434,7 +434,8 @@ output and one non-minimal output when all of the following hold:
 * its minimal route is neither unroutable nor a route error,
 * the input holds a usable non-minimal candidate (below).
 
-Every other packet is routed minimally as in the sections above.
+Every other packet is routed minimally as in the sections above. Whether
+adaptive routing is on is taken in the cycle of the head's lookup.
 
 The non-minimal candidate is drawn before the packet arrives. Each input
 holds one pre-drawn intermediate group ``I`` with its group table entry and
@@ -533,8 +534,8 @@ cycle as
 
 ``F(t + 1) = F(t) - (F(t) >> s) + (L(t - 4) << (15 - s))``
 
-so ``F >> 15`` settles exactly at a constant ``L``, and ``s`` = 0 gives
-``F >> 15 = L`` four cycles late. The estimate is
+so ``F >> 15`` settles exactly at a constant ``L``, and with ``s`` = 0
+``F(t) >> 15 = L(t - 5)``. The estimate is
 
 ``q(t) = min(63, (F(t) >> 15) >> CONG_CTRL[11:8])``
 
