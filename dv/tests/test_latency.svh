@@ -16,7 +16,9 @@ task automatic test_latency_groups();
                       hdr_make(int'(make_address(g, 0, 0)), terminal_address(p), 4, mclass,
                                rand_range(0, 3)));
       pkt_send(id);
-      tb_drain(2000, 8);
+      // The estimate of the last packet's output has to decay to zero, or the
+      // next head may fairly go non-minimal
+      tb_drain(2000, 64);
     end
     groups++;
   end
