@@ -36,7 +36,7 @@ APB4 register block.
 | Subswitch VC and switch allocation, column channels, column buffers | built |
 | Output allocator with link-VC ownership, downstream credit counters | built |
 | APB4 register block, C register header (`sw/klv_regs.h`) | built |
-| UGAL adaptive and progressive non-minimal routing, congestion estimate | not built |
+| UGAL adaptive and progressive non-minimal routing, congestion estimate and broadcast, least loaded parallel link | built; top-level adaptive tests not written yet |
 | Service-class weights and aging at the arbiters | not built |
 | Dead-link watchdog, drain, port reset | not built |
 | Formal proofs, coverage, synthesis and layout runs | not built |
@@ -83,6 +83,7 @@ synthesized, timed or laid out yet.
 | figure | target | measured | test |
 |---|---|---|---|
 | zero-load head latency, worst port pair | at most 16 cycles | 14 cycles | `latency` (`make test`) |
+| zero-load head latency with adaptive routing on, worst port pair | at most 16 cycles | 14 cycles | `latency` and `dr13_latency` with `+ADAPTIVE` (outside `make test`) |
 | uniform random 8-flit traffic, accepted flits per port per cycle | at least 0.87 | 0.813 (missed) | `uniform_random` (`make test`) |
 | owner streaming past a waiting head of the same input (DR-2) | 1 cycle per flit | 1.0 cycle per flit | `dr2_owner_streams` (`make test`) |
 | `rst_n` release to `ready` | at most 3 cycles | 3 cycles | `global_reset` (`make test`) |
@@ -91,14 +92,18 @@ The unit testbenches report their own rates. In `tb_tile_switch` a column
 output and a row input each move 1.0 flit per cycle and eight inputs sharing
 one column VC hand it over 47 times with no idle cycle. In `tb_tile_output`
 back-to-back packets on one link VC from one, two or eight rows leave with no
-idle cycle.
+idle cycle. `tb_klv_adaptive` checks the UGAL compare against the
+specification's decision function on 20,000 random cases and the estimator
+cycle by cycle against a model of its filter, and `tb_klv_adaptive_port`
+checks decisions, header rewrite and queued heads in one input port.
 
 ## Known issues
 
 | issue | reason |
 |---|---|
 | `uniform_random` fails: 0.813 flits per port per cycle against the target of 0.87 | The test keeps all traffic of an input on two VCs and one service class, so one input queue blocks behind a packet whose row buffer is full. A head that waits for a column VC is blocked and holds only its reserved row-buffer slot, so after a handover its body arrives a few cycles behind the head. Neither cause has been measured apart yet. |
-| UGAL adaptive and progressive non-minimal routing, congestion estimator | not built; the `CTRL` adaptive bit has no effect and `DS_ALLOTMENT` is stored only |
+| Adaptive routing at the top level | the tests `adaptive_target`, `adaptive_progressive`, `dr3_terminal_hotspot`, `dr5_estimate_rises` and `adaptive_staleness` are not written yet, so the four-times adaptive target has no figure, and the reference model gives exact ports only with adaptive routing off. With `+ADAPTIVE` the terminal-fabric latency tests pass but make no decision (DR-3) |
+| Adaptive registers | `CONG_CTRL`, `UGAL_BIAS`, `GROUP_COUNT` and `IN_COUNTER` select 18 are specified, but the register block still drives their reset values and does not count the non-minimal event; the dead-link vector of the route unit is tied to zero until the fault controller drives it |
 | Service-class weights, requester-count weighting and aging at the arbiters | not built; every arbiter is plain round robin, so DR-1, DR-4, DR-12 and the hotspot targets have no test yet |
 | Dead-link watchdog, drain and port reset | not built; reasons 13 and 14 are reserved |
 | Formal proofs, coverage, `make synth` and `make pnr` | not built; no timing figure exists. Two estimates from unsized runs of single units put the subswitch switch allocation and the row-bus arbiter loop near 2.2 ns against the 2.22 ns clock, so both are at risk |
