@@ -84,6 +84,8 @@ module klv_route_unit
     logic              valid;
     logic [CONG_W-1:0] load;
     port_t             index;
+    logic              local_role;
+    logic              global_role;
   } load_leaf_t;
 
   // Least loaded valid leaf, the lower index on a tie
@@ -470,15 +472,19 @@ module klv_route_unit
             valid: port_live[port] && ((int'(entry_count) >= NUM_PORTS) ||
                                       (COUNT_W'(distance) < entry_count)),
             load: cong_estimate[port],
-            index: port_t'(port)
+            index: port_t'(port),
+            local_role: port_is_local[port],
+            global_role: port_is_global[port]
         };
   end
 
   assign least = least_loaded(load_leaves);
   assign use_least = adaptive_s3 && !ordered_s3;
+  // Roles travel with the leaves, so no 64-way select follows the tree
   assign group_port = use_least ? least.index : hash_port;
-  assign pick_local = port_is_local[group_port];
-  assign pick_global = port_is_global[group_port];
+  assign pick_local = use_least ? least.local_role : |(pick & rotate_down(port_is_local, entry_base));
+  assign pick_global = use_least ? least.global_role :
+      |(pick & rotate_down(port_is_global, entry_base));
 
   // In-group and terminal outputs
   port_role_e direct_role;
