@@ -494,8 +494,9 @@ The compare is made when the head reaches the front of its queue in the
 input buffer, with the estimates of that moment. For a head written into an
 empty queue it is made in the cycle before the write, three cycles after
 the head is presented on ``rx``. For a head queued behind other packets it is
-made in the cycle after the head reaches the front, or later when several
-queues of one input have a head waiting, one per cycle. The estimates that
+made in the cycle in which the head reaches the front, or later when
+several queues of one input have a head waiting (one compare per cycle),
+and the head can leave from the next cycle on. The estimates that
 a compare in cycle ``T`` uses are the filter values ``F`` of cycle ``T - 3``
 (Congestion estimate, below). The minimal output itself, including the
 least congested choice among parallel links, is fixed at the lookup.
