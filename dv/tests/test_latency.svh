@@ -1,6 +1,7 @@
 // Zero-load latency of unordered packets from every terminal port of the mixed
-// fabric to the single-link groups, one packet at a time, so that with +ADAPTIVE
-// every head goes through the adaptive decision
+// fabric to the single-link groups, one packet at a time. With +ADAPTIVE these
+// heads are the ones the adaptive unit may decide, and at zero load they stay
+// minimal, so the model's exact ports still hold.
 task automatic test_latency_groups();
   int id;
   int mclass;

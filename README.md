@@ -84,6 +84,7 @@ synthesized, timed or laid out yet.
 |---|---|---|---|
 | zero-load head latency, worst port pair | at most 16 cycles | 14 cycles | `latency` (`make test`) |
 | zero-load head latency with adaptive routing on, worst port pair | at most 16 cycles | 14 cycles | `latency` and `dr13_latency` with `+ADAPTIVE` (outside `make test`) |
+| zero-load head latency with adaptive routing on, terminal ports to other groups | at most 16 cycles | 14 cycles | `latency` with `+ADAPTIVE +LATENCY_GROUPS` (outside `make test`) |
 | uniform random 8-flit traffic, accepted flits per port per cycle | at least 0.87 | 0.813 (missed) | `uniform_random` (`make test`) |
 | owner streaming past a waiting head of the same input (DR-2) | 1 cycle per flit | 1.0 cycle per flit | `dr2_owner_streams` (`make test`) |
 | `rst_n` release to `ready` | at most 3 cycles | 3 cycles | `global_reset` (`make test`) |
