@@ -12,16 +12,16 @@
 module klv_adaptive_unit
   import klv_pkg::*;
 (
-    input logic                              clk,
-    input logic                              rst_n,
+    input logic                                    clk,
+    input logic                                    rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // only roles and the bias are used here
-    input cfg_global_t                       cfg_global,
+    input cfg_global_t                             cfg_global,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [NUM_PORTS-1:0][CONG_W-1:0]  cong_estimate,
+    input logic        [NUM_PORTS-1:0][CONG_W-1:0] cong_estimate,
 
     // Route result of the head written in the next cycle
-    input  vc_t         route_front_vc_s4,
-    input  adapt_side_t route_front_side_s4,
+    input vc_t         route_front_vc_s4,
+    input adapt_side_t route_front_side_s4,
 
     // Buffer write, and the candidates stored with it
     input  logic        front_buffer_valid,
@@ -100,19 +100,19 @@ module klv_adaptive_unit
   end
 
   // Heads waiting at a queue front for their decision
-  logic        [NUM_QUEUES-1:0] decided_q;
-  logic        [NUM_QUEUES-1:0] take_q;
+  logic         [NUM_QUEUES-1:0] decided_q;
+  logic         [NUM_QUEUES-1:0] take_q;
   adapt_route_t [NUM_QUEUES-1:0] route_q;
 
-  logic        [NUM_QUEUES-1:0] eligible;
-  logic        [NUM_QUEUES-1:0] waiting;
-  logic        [NUM_QUEUES-1:0] apply_now;
-  logic        [NUM_QUEUES-1:0] decide_grant;
-  logic                         decide_valid;
-  logic        [   QUEUE_W-1:0] decide_queue;
-  adapt_side_t                  decide_side;
-  logic                         front_take;
-  adapt_route_t                 front_route;
+  logic         [NUM_QUEUES-1:0] eligible;
+  logic         [NUM_QUEUES-1:0] waiting;
+  logic         [NUM_QUEUES-1:0] apply_now;
+  logic         [NUM_QUEUES-1:0] decide_grant;
+  logic                          decide_valid;
+  logic         [   QUEUE_W-1:0] decide_queue;
+  adapt_side_t                   decide_side;
+  logic                          front_take;
+  adapt_route_t                  front_route;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_front
     assign eligible[q] = buffer_adaptive_front_head[q] &&
@@ -121,8 +121,9 @@ module klv_adaptive_unit
     assign apply_now[q] = take_q[q] && (!buffer_adaptive_front_head[q] || eligible[q]);
 
     assign adaptive_arbiter_front_valid[q] = buffer_adaptive_front_valid[q] && !waiting[q];
-    assign adaptive_arbiter_front_column[q] = apply_now[q] ? port_column(route_q[q].port) :
-        buffer_adaptive_front_column[q];
+    assign adaptive_arbiter_front_column[q] = apply_now[q] ? port_column(
+        route_q[q].port
+    ) : buffer_adaptive_front_column[q];
   end
 
   klv_rr_arbiter #(
@@ -171,7 +172,7 @@ module klv_adaptive_unit
     logic head_pop;
 
     assign write_here = write_to_empty && (write_queue == QUEUE_W'(q));
-    assign head_pop = arbiter_buffer_pop[q] && buffer_adaptive_front_head[q];
+    assign head_pop   = arbiter_buffer_pop[q] && buffer_adaptive_front_head[q];
 
     // A queue that empties forgets its decision, so a flush cannot leave one
     // behind for the next head
@@ -211,8 +212,9 @@ module klv_adaptive_unit
     end
   end
 
-  assign adaptive_arbiter_bypass_flit = bypass_apply ?
-      apply_route(buffer_adaptive_bypass_flit, bypass_route) : buffer_adaptive_bypass_flit;
+  assign adaptive_arbiter_bypass_flit = bypass_apply ? apply_route(
+      buffer_adaptive_bypass_flit, bypass_route
+  ) : buffer_adaptive_bypass_flit;
 
   // Flit read from the RAM, with the decision of its queue at the pop
   logic         read_apply_q;
@@ -244,8 +246,9 @@ module klv_adaptive_unit
     end
   end
 
-  assign adaptive_arbiter_read_flit = read_apply_q ?
-      apply_route(buffer_adaptive_read_flit, read_route_q) : buffer_adaptive_read_flit;
+  assign adaptive_arbiter_read_flit = read_apply_q ? apply_route(
+      buffer_adaptive_read_flit, read_route_q
+  ) : buffer_adaptive_read_flit;
 
   // One pulse per packet this input sends non-minimally
   always_ff @(posedge clk or negedge rst_n) begin

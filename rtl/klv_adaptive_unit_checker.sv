@@ -2,19 +2,19 @@
 module klv_adaptive_unit_checker
   import klv_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic      [NUM_QUEUES-1:0]       waiting,
-    input logic      [NUM_QUEUES-1:0]       decide_grant,
-    input logic      [NUM_QUEUES-1:0]       arbiter_buffer_pop,
-    input logic      [NUM_QUEUES-1:0]       buffer_adaptive_front_valid,
-    input logic      [NUM_QUEUES-1:0]       adaptive_arbiter_front_valid,
-    input logic                             buffer_adaptive_bypass_valid,
-    input logic                             arbiter_buffer_bypass,
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic      [NUM_QUEUES-1:0] waiting,
+    input logic      [NUM_QUEUES-1:0] decide_grant,
+    input logic      [NUM_QUEUES-1:0] arbiter_buffer_pop,
+    input logic      [NUM_QUEUES-1:0] buffer_adaptive_front_valid,
+    input logic      [NUM_QUEUES-1:0] adaptive_arbiter_front_valid,
+    input logic                       buffer_adaptive_bypass_valid,
+    input logic                       arbiter_buffer_bypass,
     /* verilator lint_off UNUSEDSIGNAL */  // only the header
-    input int_flit_t                        adaptive_arbiter_bypass_flit,
+    input int_flit_t                  adaptive_arbiter_bypass_flit,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                             write_take_q
+    input logic                       write_take_q
 );
 
   localparam int WAIT_W = $clog2(NUM_QUEUES + 2);

@@ -11,9 +11,9 @@ module klv_congestion_est
 (
     input  logic                                                 clk,
     input  logic                                                 rst_n,
-    input  logic [   NUM_VCS-1:0][   ALLOT_W-1:0]                ds_allotment,
-    input  logic [   NUM_VCS-1:0][   ALLOT_W-1:0]                port_estimator_credit,
-    input  logic [ TILE_ROWS-1:0][   NUM_VCS-1:0][CBUF_CNT_W-1:0] buffer_estimator_occupancy,
+    input  logic [     NUM_VCS-1:0][ALLOT_W-1:0]                 ds_allotment,
+    input  logic [     NUM_VCS-1:0][ALLOT_W-1:0]                 port_estimator_credit,
+    input  logic [   TILE_ROWS-1:0][NUM_VCS-1:0][CBUF_CNT_W-1:0] buffer_estimator_occupancy,
     input  logic [CONG_SHIFT_W-1:0]                              filter_shift,
     input  logic [CONG_SHIFT_W-1:0]                              scale,
     output logic [      CONG_W-1:0]                              estimate
@@ -75,14 +75,14 @@ module klv_congestion_est
 
   // Stage 3: raw load; stage 4: the filter's input, in fraction units
   load_t                raw_load_q;
-  logic [FILTER_W-1:0] input_term_q;
+  logic  [FILTER_W-1:0] input_term_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      raw_load_q <= '0;
+      raw_load_q   <= '0;
       input_term_q <= '0;
     end else begin
-      raw_load_q <= credit_load_q + buffer_load_q;
+      raw_load_q   <= credit_load_q + buffer_load_q;
       input_term_q <= FILTER_W'(raw_load_q) << CONG_FRAC_W;
     end
   end

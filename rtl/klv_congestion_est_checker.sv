@@ -2,13 +2,13 @@
 module klv_congestion_est_checker
   import klv_pkg::*;
 (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic [     NUM_VCS-1:0][ALLOT_W-1:0]          ds_allotment,
-    input logic [     NUM_VCS-1:0][ALLOT_W-1:0]          in_use_q,
-    input logic [CONG_SHIFT_W-1:0]                       filter_shift,
-    input logic [CONG_LOAD_W+CONG_FRAC_W-1:0]            input_term_q,
-    input logic [CONG_LOAD_W+CONG_FRAC_W-1:0]            filtered_q
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic [                NUM_VCS-1:0][ALLOT_W-1:0] ds_allotment,
+    input logic [                NUM_VCS-1:0][ALLOT_W-1:0] in_use_q,
+    input logic [           CONG_SHIFT_W-1:0]              filter_shift,
+    input logic [CONG_LOAD_W+CONG_FRAC_W-1:0]              input_term_q,
+    input logic [CONG_LOAD_W+CONG_FRAC_W-1:0]              filtered_q
 );
 
   localparam int LOAD_MAX = NUM_VCS * 256 + TILE_ROWS * CBUF_DEPTH;
@@ -28,8 +28,9 @@ module klv_congestion_est_checker
 
   for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
     in_use_within_allotment :
-    assert property (@(posedge clk) disable iff (in_reset)
-        started_q |-> in_use_q[vc] <= $past(ds_allotment[vc]))
+    assert property (@(posedge clk) disable iff (in_reset) started_q |-> in_use_q[vc] <= $past(
+        ds_allotment[vc]
+    ))
     else $error("VC %0d credits in use above the downstream allotment", vc);
   end
 
@@ -44,8 +45,11 @@ module klv_congestion_est_checker
 
   // With no smoothing the filter follows its input term exactly
   unsmoothed_follows_input :
-  assert property (@(posedge clk) disable iff (in_reset)
-      started_q && ($past(filter_shift) == '0) |-> filtered_q == $past(input_term_q))
+  assert property (@(posedge clk) disable iff (in_reset) started_q && ($past(
+      filter_shift
+  ) == '0) |-> filtered_q == $past(
+      input_term_q
+  ))
   else $error("filter with shift 0 does not follow its input");
 
 endmodule

@@ -8,12 +8,12 @@
 module klv_congestion_relay
   import klv_pkg::*;
 (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  logic [TILE_COLS-1:0][CONG_W-1:0]               cong_row_in,
-    output logic [TILE_COLS-1:0][CONG_W-1:0]               cong_row_out,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic [TILE_COLS-1:0][   CONG_W-1:0]             cong_row_in,
+    output logic [TILE_COLS-1:0][   CONG_W-1:0]             cong_row_out,
     input  logic [TILE_ROWS-1:0][TILE_COLS-1:0][CONG_W-1:0] cong_column_in,
-    output logic [NUM_PORTS-1:0][CONG_W-1:0]               cong_estimate
+    output logic [NUM_PORTS-1:0][   CONG_W-1:0]             cong_estimate
 );
 
   always_ff @(posedge clk or negedge rst_n) begin

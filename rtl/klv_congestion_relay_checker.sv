@@ -4,10 +4,10 @@ module klv_congestion_relay_checker
 (
     input logic                                            clk,
     input logic                                            rst_n,
-    input logic [TILE_COLS-1:0][CONG_W-1:0]                cong_row_in,
-    input logic [TILE_COLS-1:0][CONG_W-1:0]                cong_row_out,
+    input logic [TILE_COLS-1:0][   CONG_W-1:0]             cong_row_in,
+    input logic [TILE_COLS-1:0][   CONG_W-1:0]             cong_row_out,
     input logic [TILE_ROWS-1:0][TILE_COLS-1:0][CONG_W-1:0] cong_column_in,
-    input logic [NUM_PORTS-1:0][CONG_W-1:0]                cong_estimate
+    input logic [NUM_PORTS-1:0][   CONG_W-1:0]             cong_estimate
 );
 
   logic in_reset;
@@ -24,13 +24,15 @@ module klv_congestion_relay_checker
   end
 
   row_one_cycle :
-  assert property (@(posedge clk) disable iff (in_reset) started_q |->
-      cong_row_out == $past(cong_row_in))
+  assert property (@(posedge clk) disable iff (in_reset) started_q |-> cong_row_out == $past(
+      cong_row_in
+  ))
   else $error("row estimates not registered in one cycle");
 
   column_one_cycle :
-  assert property (@(posedge clk) disable iff (in_reset) started_q |->
-      cong_estimate == $past(cong_column_in))
+  assert property (@(posedge clk) disable iff (in_reset) started_q |-> cong_estimate == $past(
+      cong_column_in
+  ))
   else $error("column estimates not registered in one cycle");
 
 endmodule

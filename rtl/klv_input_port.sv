@@ -37,36 +37,36 @@ module klv_input_port
 );
 
   // Route lookup
-  logic                                  front_route_valid_s2;
-  header_t                               front_route_header_s2;
-  vc_t                                   front_route_vc_s2;
-  logic                                  route_front_valid_s4;
-  port_t                                 route_front_port_s4;
-  vc_t                                   route_front_vc_s4;
-  logic                                  route_front_drop_s4;
-  reason_e                               route_front_reason_s4;
-  adapt_side_t                           route_front_side_s4;
+  logic                                    front_route_valid_s2;
+  header_t                                 front_route_header_s2;
+  vc_t                                     front_route_vc_s2;
+  logic                                    route_front_valid_s4;
+  port_t                                   route_front_port_s4;
+  vc_t                                     route_front_vc_s4;
+  logic                                    route_front_drop_s4;
+  reason_e                                 route_front_reason_s4;
+  adapt_side_t                             route_front_side_s4;
 
   // Front to buffer
-  logic                                  front_buffer_valid;
-  int_flit_t                             front_buffer_flit;
-  logic                                  front_buffer_trunc_valid;
-  vc_t                                   front_buffer_trunc_vc;
-  logic      [   NUM_VCS-1:0]            buffer_front_release;
-  adapt_side_t                           adaptive_buffer_side;
+  logic                                    front_buffer_valid;
+  int_flit_t                               front_buffer_flit;
+  logic                                    front_buffer_trunc_valid;
+  vc_t                                     front_buffer_trunc_vc;
+  logic        [   NUM_VCS-1:0]            buffer_front_release;
+  adapt_side_t                             adaptive_buffer_side;
 
   // Buffer and arbiter
-  logic      [NUM_QUEUES-1:0]            buffer_arbiter_front_valid;
-  logic      [NUM_QUEUES-1:0]            buffer_arbiter_front_head;
-  logic      [NUM_QUEUES-1:0]            buffer_arbiter_front_tail;
-  logic      [NUM_QUEUES-1:0][COL_W-1:0] buffer_arbiter_front_column;
-  logic                                  buffer_arbiter_bypass_valid;
-  int_flit_t                             buffer_arbiter_bypass_flit;
-  logic      [   NUM_VCS-1:0]            buffer_arbiter_error_tail;
-  logic                                  buffer_arbiter_read_valid;
-  int_flit_t                             buffer_arbiter_read_flit;
-  logic      [NUM_QUEUES-1:0]            arbiter_buffer_pop;
-  logic                                  arbiter_buffer_bypass;
+  logic        [NUM_QUEUES-1:0]            buffer_arbiter_front_valid;
+  logic        [NUM_QUEUES-1:0]            buffer_arbiter_front_head;
+  logic        [NUM_QUEUES-1:0]            buffer_arbiter_front_tail;
+  logic        [NUM_QUEUES-1:0][COL_W-1:0] buffer_arbiter_front_column;
+  logic                                    buffer_arbiter_bypass_valid;
+  int_flit_t                               buffer_arbiter_bypass_flit;
+  logic        [   NUM_VCS-1:0]            buffer_arbiter_error_tail;
+  logic                                    buffer_arbiter_read_valid;
+  int_flit_t                               buffer_arbiter_read_flit;
+  logic        [NUM_QUEUES-1:0]            arbiter_buffer_pop;
+  logic                                    arbiter_buffer_bypass;
 
   // Decided fronts
   adapt_side_t [NUM_QUEUES-1:0]            buffer_adaptive_front_side;

@@ -8,27 +8,27 @@
 module klv_output_port
   import klv_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             link_up,
-    input  logic [  NUM_VCS-1:0]             tx_credit,
-    input  logic                             alloc_port_grant_valid_s12,
-    input  logic [    ROW_W-1:0]             alloc_port_grant_row_s12,
-    input  vc_t                              alloc_port_grant_vc_s12,
-    input  logic                             alloc_port_grant_discard_s12,
-    input  logic [TILE_ROWS-1:0][FLIT_W-1:0] buffer_port_read_data,
-    input  logic [TILE_ROWS-1:0]             buffer_port_read_head,
-    input  logic [TILE_ROWS-1:0]             buffer_port_read_tail,
-    input  logic [TILE_ROWS-1:0]             buffer_port_read_poison,
-    output logic [  NUM_VCS-1:0]             port_alloc_credit_ok,
-    input  logic [CNT_SEL_W-1:0]             counter_select,
-    output logic [COUNTER_W-1:0]             counter_value,
-    output logic                             tx_valid,
-    output logic                             tx_head,
-    output logic                             tx_tail,
-    output logic                             tx_poison,
-    output vc_t                              tx_vc,
-    output logic [   FLIT_W-1:0]             tx_data,
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              link_up,
+    input  logic [  NUM_VCS-1:0]              tx_credit,
+    input  logic                              alloc_port_grant_valid_s12,
+    input  logic [    ROW_W-1:0]              alloc_port_grant_row_s12,
+    input  vc_t                               alloc_port_grant_vc_s12,
+    input  logic                              alloc_port_grant_discard_s12,
+    input  logic [TILE_ROWS-1:0][ FLIT_W-1:0] buffer_port_read_data,
+    input  logic [TILE_ROWS-1:0]              buffer_port_read_head,
+    input  logic [TILE_ROWS-1:0]              buffer_port_read_tail,
+    input  logic [TILE_ROWS-1:0]              buffer_port_read_poison,
+    output logic [  NUM_VCS-1:0]              port_alloc_credit_ok,
+    input  logic [CNT_SEL_W-1:0]              counter_select,
+    output logic [COUNTER_W-1:0]              counter_value,
+    output logic                              tx_valid,
+    output logic                              tx_head,
+    output logic                              tx_tail,
+    output logic                              tx_poison,
+    output vc_t                               tx_vc,
+    output logic [   FLIT_W-1:0]              tx_data,
     output logic [  NUM_VCS-1:0][ALLOT_W-1:0] port_estimator_credit
 );
 
@@ -36,26 +36,26 @@ module klv_output_port
   localparam int CREDIT_W = $clog2(MAX_CREDITS + 1);
   localparam logic [CREDIT_W-1:0] ONE_CREDIT = CREDIT_W'(1);
 
-  logic [  NUM_VCS-1:0]               credit_in_q;
-  logic [  NUM_VCS-1:0][CREDIT_W-1:0] credit_q;
-  logic [  NUM_VCS-1:0]               spend;
+  logic [NUM_VCS-1:0]               credit_in_q;
+  logic [NUM_VCS-1:0][CREDIT_W-1:0] credit_q;
+  logic [NUM_VCS-1:0]               spend;
 
   assign port_estimator_credit = credit_q;
 
-  logic                               flit_valid_s13_q;
-  logic                               flit_discard_s13_q;
-  logic                               flit_head_s13_q;
-  logic                               flit_tail_s13_q;
-  logic                               flit_poison_s13_q;
-  vc_t                                flit_vc_s13_q;
-  logic [   FLIT_W-1:0]               flit_data_s13_q;
+  logic                 flit_valid_s13_q;
+  logic                 flit_discard_s13_q;
+  logic                 flit_head_s13_q;
+  logic                 flit_tail_s13_q;
+  logic                 flit_poison_s13_q;
+  vc_t                  flit_vc_s13_q;
+  logic [   FLIT_W-1:0] flit_data_s13_q;
 
-  logic                               send;
-  logic                               drop;
+  logic                 send;
+  logic                 drop;
 
-  logic [COUNTER_W-1:0]               flits_sent_q;
-  logic [COUNTER_W-1:0]               packets_sent_q;
-  logic [COUNTER_W-1:0]               link_down_drops_q;
+  logic [COUNTER_W-1:0] flits_sent_q;
+  logic [COUNTER_W-1:0] packets_sent_q;
+  logic [COUNTER_W-1:0] link_down_drops_q;
 
   // Credit pulses from the pins
   always_ff @(posedge clk or negedge rst_n) begin

@@ -12,24 +12,24 @@
 module klv_route_unit
   import klv_pkg::*;
 (
-    input  logic         clk,
-    input  logic         rst_n,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // timeouts, weights and filter settings belong to other units
-    input  cfg_global_t  cfg_global,
+    input  cfg_global_t                              cfg_global,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  port_t        port_id,
-    input  table_write_t table_write,
+    input  port_t                                    port_id,
+    input  table_write_t                             table_write,
     input  logic         [NUM_PORTS-1:0]             port_dead,
     input  logic         [NUM_PORTS-1:0][CONG_W-1:0] cong_estimate,
-    input  logic         front_route_valid_s2,
-    input  header_t      front_route_header_s2,
-    input  vc_t          front_route_vc_s2,
-    output logic         route_front_valid_s4,
-    output port_t        route_front_port_s4,
-    output vc_t          route_front_vc_s4,
-    output logic         route_front_drop_s4,
-    output reason_e      route_front_reason_s4,
-    output adapt_side_t  route_front_side_s4
+    input  logic                                     front_route_valid_s2,
+    input  header_t                                  front_route_header_s2,
+    input  vc_t                                      front_route_vc_s2,
+    output logic                                     route_front_valid_s4,
+    output port_t                                    route_front_port_s4,
+    output vc_t                                      route_front_vc_s4,
+    output logic                                     route_front_drop_s4,
+    output reason_e                                  route_front_reason_s4,
+    output adapt_side_t                              route_front_side_s4
 );
 
   localparam int NUM_BANKS = 2;
@@ -160,17 +160,17 @@ module klv_route_unit
   assign arrival_role = port_role_e'(cfg_global.port_role[port_id]);
 
   // Group table banks, the active one read and the other written
-  logic [NUM_BANKS-1:0][TABLE_ENTRY_W-1:0] group_read_data;
+  logic [     NUM_BANKS-1:0][TABLE_ENTRY_W-1:0] group_read_data;
 
   // Intermediate group draw, registered ahead of its table read
-  logic [     RANDOM_W-1:0] random_value;
-  logic [       DRAW_W-1:0] draw_random;
+  logic [      RANDOM_W-1:0]                    random_value;
+  logic [        DRAW_W-1:0]                    draw_random;
   /* verilator lint_off UNUSEDSIGNAL */  // the fraction that the shift drops
-  logic [DRAW_PRODUCT_W-1:0] draw_product;
+  logic [DRAW_PRODUCT_W-1:0]                    draw_product;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [GROUP_COUNT_W-1:0] draw_group_q;
-  logic [       HASH_W-1:0] draw_link_random_q;
-  logic                     draw_read;
+  logic [ GROUP_COUNT_W-1:0]                    draw_group_q;
+  logic [        HASH_W-1:0]                    draw_link_random_q;
+  logic                                         draw_read;
 
   klv_lfsr #(
       .WIDTH(RANDOM_W),
@@ -207,8 +207,8 @@ module klv_route_unit
     logic [GT_INDEX_W-1:0] bank_addr;
 
     assign bank_active = (cfg_global.active_bank == 1'(bank));
-    assign bank_write  = table_write.valid && !table_write.ingroup && !bank_active;
-    assign bank_read   = (lookup_group_table || draw_read) && bank_active;
+    assign bank_write = table_write.valid && !table_write.ingroup && !bank_active;
+    assign bank_read = (lookup_group_table || draw_read) && bank_active;
     assign bank_addr   = bank_write ? table_write.index :
         lookup_group_table ? group_index : draw_group_q[GT_INDEX_W-1:0];
 
@@ -267,23 +267,23 @@ module klv_route_unit
 
   // Held draw. A read without a head lookup returns its entry in the next
   // cycle, when no head is in stage 3 that needs the table.
-  logic                                 draw_pending_q;
-  logic                                 draw_pending_bank_q;
-  logic             [GT_INDEX_W-1:0]    draw_pending_group_q;
-  logic             [    HASH_W-1:0]    draw_pending_random_q;
+  logic                          draw_pending_q;
+  logic                          draw_pending_bank_q;
+  logic         [GT_INDEX_W-1:0] draw_pending_group_q;
+  logic         [    HASH_W-1:0] draw_pending_random_q;
   /* verilator lint_off UNUSEDSIGNAL */  // reserved entry bits
-  group_entry_t                         draw_entry;
+  group_entry_t                  draw_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 draw_entry_ok;
+  logic                          draw_entry_ok;
   /* verilator lint_off UNUSEDSIGNAL */  // the fraction that the shift drops
-  logic             [ PRODUCT_W-1:0]    draw_link_product;
+  logic         [ PRODUCT_W-1:0] draw_link_product;
   /* verilator lint_on UNUSEDSIGNAL */
-  port_t                                draw_port;
-  logic                                 held_valid_q;
-  logic                                 held_bank_q;
-  logic             [GT_INDEX_W-1:0]    held_group_q;
-  port_t                                held_port_q;
-  logic                                 held_usable;
+  port_t                         draw_port;
+  logic                          held_valid_q;
+  logic                          held_bank_q;
+  logic         [GT_INDEX_W-1:0] held_group_q;
+  port_t                         held_port_q;
+  logic                          held_usable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,8 +294,8 @@ module klv_route_unit
     end else begin
       draw_pending_q <= draw_read;
       if (draw_read) begin
-        draw_pending_bank_q <= cfg_global.active_bank;
-        draw_pending_group_q <= draw_group_q[GT_INDEX_W-1:0];
+        draw_pending_bank_q   <= cfg_global.active_bank;
+        draw_pending_group_q  <= draw_group_q[GT_INDEX_W-1:0];
         draw_pending_random_q <= draw_link_random_q;
       end
     end
@@ -329,24 +329,24 @@ module klv_route_unit
       (GROUP_COUNT_W'(held_group_q) < cfg_global.group_count);
 
   // Stage 2 to 3 register
-  logic                    valid_s3;
-  hop_kind_e               hop_kind_s3;
-  logic                    bank_s3;
-  logic                    group_index_ok_s3;
-  port_t                   direct_port_s3;
-  logic                    direct_port_ok_s3;
-  logic       [HASH_W-1:0] hash_s3;
-  logic                    intermediate_s3;
-  port_role_e              arrival_role_s3;
-  level_t                  arrival_level_s3;
-  logic                    mclass_s3;
-  logic                    ordered_s3;
-  logic                    nonminimal_s3;
-  logic                    adaptive_s3;
-  logic [GROUP_FIELD_W-1:0] dest_group_s3;
-  logic                    held_valid_s3;
-  logic [   GT_INDEX_W-1:0] held_group_s3;
-  port_t                   held_port_s3;
+  logic                           valid_s3;
+  hop_kind_e                      hop_kind_s3;
+  logic                           bank_s3;
+  logic                           group_index_ok_s3;
+  port_t                          direct_port_s3;
+  logic                           direct_port_ok_s3;
+  logic       [       HASH_W-1:0] hash_s3;
+  logic                           intermediate_s3;
+  port_role_e                     arrival_role_s3;
+  level_t                         arrival_level_s3;
+  logic                           mclass_s3;
+  logic                           ordered_s3;
+  logic                           nonminimal_s3;
+  logic                           adaptive_s3;
+  logic       [GROUP_FIELD_W-1:0] dest_group_s3;
+  logic                           held_valid_s3;
+  logic       [   GT_INDEX_W-1:0] held_group_s3;
+  port_t                          held_port_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -452,8 +452,9 @@ module klv_route_unit
   assign live_from_start = live & at_or_above_start;
   assign pick = (|live_from_start) ? lowest_one(live_from_start) : lowest_one(live);
   assign any_live = |live;
-  assign hashed_dead = (int'(start_offset) < NUM_PORTS) &&
-      rotate_down(port_dead, entry_base)[start_offset[PORT_W-1:0]];
+  assign hashed_dead = (int'(start_offset) < NUM_PORTS) && rotate_down(
+      port_dead, entry_base
+  ) [start_offset[PORT_W-1:0]];
   assign pick_offset = one_hot_index(pick);
   assign hash_port = entry_base + pick_offset;
 
@@ -469,8 +470,11 @@ module klv_route_unit
 
     assign distance = port_t'(port) - entry_base;
     assign load_leaves[port] = '{
-            valid: port_live[port] && ((int'(entry_count) >= NUM_PORTS) ||
-                                      (COUNT_W'(distance) < entry_count)),
+            valid:
+            port_live[port]
+            && (
+            (int'(entry_count) >= NUM_PORTS) || (COUNT_W'(distance) < entry_count)
+            ),
             load: cong_estimate[port],
             index: port_t'(port),
             local_role: port_is_local[port],
@@ -482,9 +486,12 @@ module klv_route_unit
   assign use_least = adaptive_s3 && !ordered_s3;
   // Roles travel with the leaves, so no 64-way select follows the tree
   assign group_port = use_least ? least.index : hash_port;
-  assign pick_local = use_least ? least.local_role : |(pick & rotate_down(port_is_local, entry_base));
-  assign pick_global = use_least ? least.global_role :
-      |(pick & rotate_down(port_is_global, entry_base));
+  assign pick_local = use_least ? least.local_role : |(pick & rotate_down(
+      port_is_local, entry_base
+  ));
+  assign pick_global = use_least ? least.global_role : |(pick & rotate_down(
+      port_is_global, entry_base
+  ));
 
   // In-group and terminal outputs
   port_role_e direct_role;

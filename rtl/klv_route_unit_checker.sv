@@ -2,18 +2,18 @@
 module klv_route_unit_checker
   import klv_pkg::*;
 (
-    input logic    clk,
-    input logic    rst_n,
-    input logic    front_route_valid_s2,
+    input logic        clk,
+    input logic        rst_n,
+    input logic        front_route_valid_s2,
     /* verilator lint_off UNUSEDSIGNAL */  // only the message class is checked
-    input header_t front_route_header_s2,
+    input header_t     front_route_header_s2,
     /* verilator lint_on UNUSEDSIGNAL */
-    input vc_t     front_route_vc_s2,
-    input logic    route_front_valid_s4,
-    input port_t   route_front_port_s4,
-    input vc_t     route_front_vc_s4,
-    input logic    route_front_drop_s4,
-    input reason_e route_front_reason_s4,
+    input vc_t         front_route_vc_s2,
+    input logic        route_front_valid_s4,
+    input port_t       route_front_port_s4,
+    input vc_t         route_front_vc_s4,
+    input logic        route_front_drop_s4,
+    input reason_e     route_front_reason_s4,
     /* verilator lint_off UNUSEDSIGNAL */  // the candidate is checked downstream
     input adapt_side_t route_front_side_s4
     /* verilator lint_on UNUSEDSIGNAL */

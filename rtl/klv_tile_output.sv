@@ -54,7 +54,7 @@ module klv_tile_output
   logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_head;
   logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_tail;
   logic         [TILE_ROWS-1:0][NUM_VCS-1:0][CBUF_CNT_W-1:0] occupancy;
-  logic         [  NUM_VCS-1:0][   ALLOT_W-1:0]              port_estimator_credit;
+  logic         [  NUM_VCS-1:0][ALLOT_W-1:0]                 port_estimator_credit;
 
   logic         [TILE_ROWS-1:0]                              read_valid;
   vc_t                                                       read_vc;

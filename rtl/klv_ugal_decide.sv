@@ -9,9 +9,9 @@ module klv_ugal_decide
 (
     input  adapt_side_t                              side,
     input  logic                                     mclass,
-    input  logic        [NUM_PORTS-1:0][CONG_W-1:0]  cong_estimate,
-    input  logic        [NUM_PORTS-1:0][      1:0]   port_role,
-    input  logic        [   BIAS_W-1:0]              ugal_bias,
+    input  logic         [NUM_PORTS-1:0][CONG_W-1:0] cong_estimate,
+    input  logic         [NUM_PORTS-1:0][       1:0] port_role,
+    input  logic         [   BIAS_W-1:0]             ugal_bias,
     output logic                                     take_nonminimal,
     output adapt_route_t                             route
 );
@@ -19,18 +19,18 @@ module klv_ugal_decide
   localparam int WEIGHT_MIN_W = CONG_W + 2;
   localparam int WEIGHT_NM_W = CONG_W + 4;
 
-  logic [      CONG_W-1:0] load_min;
-  logic [      CONG_W-1:0] load_nm;
-  logic                    min_global;
-  logic                    nm_global;
-  logic [WEIGHT_MIN_W-1:0] weight_min;
-  logic [ WEIGHT_NM_W-1:0] weight_nm;
-  level_t                  level_nm;
+  logic   [      CONG_W-1:0] load_min;
+  logic   [      CONG_W-1:0] load_nm;
+  logic                      min_global;
+  logic                      nm_global;
+  logic   [WEIGHT_MIN_W-1:0] weight_min;
+  logic   [ WEIGHT_NM_W-1:0] weight_nm;
+  level_t                    level_nm;
 
-  assign load_min   = cong_estimate[side.min_port];
-  assign load_nm    = cong_estimate[side.nm_port];
+  assign load_min = cong_estimate[side.min_port];
+  assign load_nm = cong_estimate[side.nm_port];
   assign min_global = (port_role_e'(port_role[side.min_port]) == ROLE_GLOBAL);
-  assign nm_global  = (port_role_e'(port_role[side.nm_port]) == ROLE_GLOBAL);
+  assign nm_global = (port_role_e'(port_role[side.nm_port]) == ROLE_GLOBAL);
 
   // 2q or 3q against 4q or 5q plus bias
   assign weight_min = (WEIGHT_MIN_W'(load_min) << 1) + (min_global ? '0 : WEIGHT_MIN_W'(load_min));
