@@ -114,6 +114,6 @@ checks decisions, header rewrite and queued heads in one input port.
 | Register block | has no unit testbench of its own; it is exercised by every top-level test through the APB model |
 | Bound checkers at time zero | in simulation, with `rst_n` low from time zero and no falling edge, some checkers fire in the first cycle from random initial state; the testbench drives a reset edge at 0.5 ns, and the checkers should be disabled on the raw reset |
 | Arrival order across service classes | packets of different service classes on one input VC may pass each other, as the interface specification now states; `+ORDER_PER_VC` makes the scoreboard check the stricter order and shows it |
-| `link_dead_three_waiting`, `port_reset_terminal`, `port_reset_local`, `port_reset_global`, `port_reset_rowbuf` fail | The watchdog, drain mode and port reset, the interrupt causes 16 to 18 and `VC_COUNTER` are not all in the RTL yet. Run against the fault controller without the new register block, the tests fail only on `INT_STATUS` bits 16 to 18, `irq` and `VC_COUNTER` reads, and `port_reset_global` also on the ordered-dead rule below. |
-| `link_cut_ordered` fails | An ordered packet whose hashed group-table candidate is down leaves on the next live link instead of being dropped whole as ordered dead (reason 14), both after a link death and during a port reset of a global port. |
-| `counters_random` and `counters_same_cycle` fail | They need the counter RAM and `VC_COUNTER`; run against that register block alone, both pass. |
+| `link_dead_three_waiting`, `port_reset_terminal`, `port_reset_local`, `port_reset_global`, `port_reset_rowbuf` fail | The watchdog, drain mode and port reset, the interrupt causes 16 to 18 and `VC_COUNTER` are not all in the RTL yet. Against the fault controller without the new register block, the tests fail only on `INT_STATUS` bits 16 to 18, `irq` and `VC_COUNTER`. With the fault controller merged onto the adaptive route unit, `DRAIN_DONE` of the dead port in `link_dead_three_waiting` is never set. |
+| `link_cut_ordered` fails | The interrupt causes 16 and 17 are not in the RTL yet. With the fault controller's own route unit, an ordered packet whose hashed group-table candidate is down left on the next live link instead of being dropped as ordered dead (reason 14), after a death and during a port reset of a global port; with the adaptive route unit the rule holds. |
+| `counters_random` and `counters_same_cycle` fail | They need the counter RAM and `VC_COUNTER`; against that register block alone both pass. |
