@@ -42,7 +42,7 @@ Units and files
        arbiter
    * - ``klv_input_front``
      - link register, framing and length checks, credit grants, input
-       timeout, counters, route result joined to the head
+       timeout, counter events, route result joined to the head
    * - ``klv_route_unit``
      - double-banked group and in-group tables, routing function, level rule
    * - ``klv_input_buffer``
@@ -55,7 +55,12 @@ Units and files
    * - ``klv_tile_output``
      - column buffers, output allocator and output port of one tile
    * - ``klv_regs``
-     - APB4 completer, configuration, table writes, counters, interrupt
+     - APB4 completer, configuration, table writes, counter accesses
+   * - ``klv_regs_status``
+     - interrupt status and enable, port reset and re-enable, port status
+   * - ``klv_counter_bank``
+     - the counters of one tile in a RAM, with pending counts and a retire
+       scan
    * - primitives
      - ``klv_rr_arbiter``, ``klv_prio_arbiter``, ``klv_wrr_arbiter``,
        ``klv_wait_counter``, ``klv_fifo``, ``klv_ram_1r1w``,
@@ -171,10 +176,8 @@ Input port to the row
 ``klv_input_port`` ports: ``clk``, ``rst_n``, ``port_id``, ``link_up``,
 ``rx_valid``, ``rx_head``, ``rx_tail``, ``rx_poison``, ``rx_vc``,
 ``rx_data``, ``rx_credit[V-1:0]``, ``cfg_global``, ``cfg_port``
-(``cfg_port_t``), ``table_write``, ``counter_select[CNT_SEL_W-1:0]``,
-``counter_value[COUNTER_W-1:0]`` (registered, the selected input counter one
-cycle after the select), ``reason_event[NUM_REASONS-1:0]`` (one pulse per
-counted event), and:
+(``cfg_port_t``), ``table_write``, ``input_event`` (``in_event_t``,
+registered, one pulse per counted event), and:
 
 .. list-table::
    :header-rows: 1
@@ -257,7 +260,7 @@ Output slice
 ~~~~~~~~~~~~
 
 ``klv_tile_output`` ports: ``clk``, ``rst_n``, ``link_up``, ``cfg_global``,
-``cfg_port``, ``counter_select``, ``counter_value`` (registered),
+``cfg_port``, ``output_event`` (``out_event_t``, registered),
 ``colch_valid``, ``colch_flit``, ``colch_reqcount`` (inputs, ``[R-1:0]``,
 from subswitch output ``tile_row`` of tile ``(k, tile_col)`` for ``k`` = 0
 to ``R - 1``, unregistered), ``colbuf_credit`` and ``colbuf_blocked``
@@ -274,13 +277,48 @@ Register block
 ``klv_regs`` ports: ``clk``, ``rst_n`` (synchronized), the APB4 signals as
 at the top, ``irq``, ``cfg_global`` (``cfg_global_t``), ``cfg_port``
 (``cfg_port_t [NUM_PORTS-1:0]``), ``table_write`` (``table_write_t``),
-``counter_select`` (``[CNT_SEL_W-1:0]``, broadcast),
-``in_counter_value`` and ``out_counter_value``
-(``[NUM_PORTS-1:0][COUNTER_W-1:0]``, inputs), and ``reason_event``
-(``[NUM_PORTS-1:0][NUM_REASONS-1:0]``, input).
+``port_ctrl`` (``port_ctrl_t [NUM_PORTS-1:0]``, registered) and
+``port_status`` (``port_status_t [NUM_PORTS-1:0]``, input),
+``counter_request`` (``counter_request_t``, registered, broadcast),
+``counter_value`` (``[NUM_PORTS-1:0][COUNTER_W-1:0]``, input) and
+``reason_event`` (``[NUM_PORTS-1:0][NUM_REASONS-1:0]``, input).
 
-A counter read drives ``counter_select``, waits for the registered
-``counter_value`` of every tile and then selects the port.
+Every transfer takes the same eight cycles. A counter access leaves as a
+one-cycle ``counter_request`` at the end of decode. The tile whose port
+matches registers it, its counter bank samples the counter in the next cycle
+and registers the sum, and the block picks that tile's ``counter_value`` in
+two mux levels. Nothing in the sequence waits on the tile, so the read
+latency is fixed.
+
+Counter bank
+~~~~~~~~~~~~
+
+Each tile keeps its port's 64 counters (34 in the reduced build) in one
+``klv_ram_1r1w`` of 32-bit words instead of 64 incrementers. The tile maps
+``input_event`` and ``output_event`` onto one event bit per counter, and a
+cycle can carry many of them at once, for example a flit, a packet, a
+discard and stalls on all eight VCs. Every counter therefore owns a 7-bit
+pending count in flops that takes its event every cycle. A scan visits one
+counter per cycle, reads its word, adds the pending count and writes the sum
+back two cycles later, and the pending count restarts from the event of the
+visit cycle, so no event is lost or taken twice.
+
+A register access takes the scan's slot for one cycle and goes down the same
+read, add and write-back pipeline, with the sum also sent to the register
+block and a zero written back for a clear. Two write-back registers forward
+sums that are not in the RAM yet to a later access of the same word. Words
+are not cleared after reset: a stale bit per word, set by the reset and
+cleared by the first write-back, makes the old contents read as zero.
+
+At 2,048 bits the RAM is below the 4,096 bits from which the wrapper uses an
+ASAP7 macro, so today it is a flop array with one write port. What it saves
+over plain counters is 63 of the 64 incrementers and their enables.
+
+The scan comes back to a counter within 64 slots plus the ones taken by
+register accesses, at most one in eight cycles, so a pending count never
+exceeds 84 of its 127. The bound checker asserts this and the access
+spacing. The bank runs on the global reset only, so a port reset keeps the
+counts.
 
 Flow control inside the router
 ------------------------------

@@ -570,9 +570,10 @@ Register map
 
 ``p`` is a port number and ``v`` a VC number. Per-port per-VC registers keep
 a stride of eight VCs in both builds. Registers that hold one bit per port
-take ports 31:0 at the lower address and ports 63:32 at the higher one. In
-the reduced build the higher word reads 0 and ignores writes. Bits that a
-register does not name read 0 and ignore writes.
+take ports 31:0 at the lower address and ports 63:32 at the higher one. The
+reduced build has no higher word, so an access to it completes with
+``apb_pslverr``. Bits that a register does not name read 0 and ignore
+writes.
 
 .. list-table:: Registers
    :header-rows: 1

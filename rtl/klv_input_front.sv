@@ -10,37 +10,35 @@
 module klv_input_front
   import klv_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  port_t                         port_id,
-    input  logic                          link_up,
-    input  logic                          rx_valid,
-    input  logic                          rx_head,
-    input  logic                          rx_tail,
-    input  logic                          rx_poison,
-    input  vc_t                           rx_vc,
-    input  logic        [     FLIT_W-1:0] rx_data,
-    output logic        [    NUM_VCS-1:0] rx_credit,
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  port_t                     port_id,
+    input  logic                      link_up,
+    input  logic                      rx_valid,
+    input  logic                      rx_head,
+    input  logic                      rx_tail,
+    input  logic                      rx_poison,
+    input  vc_t                       rx_vc,
+    input  logic        [ FLIT_W-1:0] rx_data,
+    output logic        [NUM_VCS-1:0] rx_credit,
     /* verilator lint_off UNUSEDSIGNAL */  // routing fields belong to the route unit
-    input  cfg_global_t                   cfg_global,
-    input  cfg_port_t                     cfg_port,
+    input  cfg_global_t               cfg_global,
+    input  cfg_port_t                 cfg_port,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                          front_route_valid_s2,
-    output header_t                       front_route_header_s2,
-    output vc_t                           front_route_vc_s2,
-    input  logic                          route_front_valid_s4,
-    input  port_t                         route_front_port_s4,
-    input  vc_t                           route_front_vc_s4,
-    input  logic                          route_front_drop_s4,
-    input  reason_e                       route_front_reason_s4,
-    output logic                          front_buffer_valid,
-    output int_flit_t                     front_buffer_flit,
-    output logic                          front_buffer_trunc_valid,
-    output vc_t                           front_buffer_trunc_vc,
-    input  logic        [    NUM_VCS-1:0] buffer_front_release,
-    input  logic        [  CNT_SEL_W-1:0] counter_select,
-    output logic        [  COUNTER_W-1:0] counter_value,
-    output logic        [NUM_REASONS-1:0] reason_event
+    output logic                      front_route_valid_s2,
+    output header_t                   front_route_header_s2,
+    output vc_t                       front_route_vc_s2,
+    input  logic                      route_front_valid_s4,
+    input  port_t                     route_front_port_s4,
+    input  vc_t                       route_front_vc_s4,
+    input  logic                      route_front_drop_s4,
+    input  reason_e                   route_front_reason_s4,
+    output logic                      front_buffer_valid,
+    output int_flit_t                 front_buffer_flit,
+    output logic                      front_buffer_trunc_valid,
+    output vc_t                       front_buffer_trunc_vc,
+    input  logic        [NUM_VCS-1:0] buffer_front_release,
+    output in_event_t                 front_event
 );
 
   localparam int SUM_W = ALLOT_W + VC_W;
@@ -48,7 +46,6 @@ module klv_input_front
   localparam int NUM_PAIRS = NUM_VCS / 2;
   localparam int FREED_W = 2;
   localparam int EXCESS_W = 2;
-  localparam int NUM_COUNTERS = NUM_REASONS + 2;
 
   typedef enum logic [1:0] {
     PACKET_IDLE,
@@ -497,10 +494,8 @@ module klv_input_front
     front_buffer_flit.data = write_data_q;
   end
 
-  // Events and counters
+  // Counter events
   logic [NUM_REASONS-1:0] event_now;
-  logic                   flit_event_q;
-  logic                   packet_event_q;
 
   always_comb begin
     event_now = '0;
@@ -521,41 +516,57 @@ module klv_input_front
         pending_down_now[truncate_vc];
   end
 
+  // A flit dropped in stage 2 is counted when its slot reaches stage 4, so at
+  // most one discard per cycle reaches the per-VC counters.
+  logic drop_s3;
+  logic drop_s4;
+  vc_t  drop_vc_s3;
+  vc_t  drop_vc_s4;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reason_event   <= '0;
+      drop_s3    <= 1'b0;
+      drop_s4    <= 1'b0;
+      drop_vc_s3 <= '0;
+      drop_vc_s4 <= '0;
+    end else begin
+      drop_s3    <= link_valid_s2 && !forward;
+      drop_s4    <= drop_s3;
+      drop_vc_s3 <= link_vc_s2;
+      drop_vc_s4 <= drop_vc_s3;
+    end
+  end
+
+  logic [NUM_REASONS-1:0] reason_event_q;
+  logic                   drop_event_q;
+  vc_t                    drop_vc_q;
+  logic                   flit_event_q;
+  logic                   packet_event_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reason_event_q <= '0;
+      drop_event_q   <= 1'b0;
+      drop_vc_q      <= '0;
       flit_event_q   <= 1'b0;
       packet_event_q <= 1'b0;
     end else begin
-      reason_event   <= event_now;
+      reason_event_q <= event_now;
+      drop_event_q   <= drop_s4 || (slot_s4.forward && flit_drop);
+      drop_vc_q      <= drop_s4 ? drop_vc_s4 : slot_vc;
       flit_event_q   <= link_valid_s2;
       packet_event_q <= write && slot_s4.head;
     end
   end
 
-  logic [NUM_COUNTERS-1:0]                count_event;
-  logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] counter_q;
-
-  assign count_event = {packet_event_q, flit_event_q, reason_event};
-
-  for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_counter
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        counter_q[i] <= '0;
-      end else if (count_event[i]) begin
-        counter_q[i] <= counter_q[i] + COUNTER_W'(1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      counter_value <= '0;
-    end else if (int'(counter_select) < NUM_COUNTERS) begin
-      counter_value <= counter_q[counter_select];
-    end else begin
-      counter_value <= '0;
-    end
+  // The adaptive unit reports its own non-minimal decisions
+  always_comb begin
+    front_event.reason     = reason_event_q;
+    front_event.drop       = drop_event_q;
+    front_event.drop_vc    = drop_vc_q;
+    front_event.flit       = flit_event_q;
+    front_event.packet     = packet_event_q;
+    front_event.nonminimal = 1'b0;
   end
 
   // Credit returns per VC

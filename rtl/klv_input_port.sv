@@ -17,12 +17,10 @@ module klv_input_port
     output logic [NUM_VCS-1:0] rx_credit,
 
     // Configuration and counters
-    input  cfg_global_t                    cfg_global,
-    input  cfg_port_t                      cfg_port,
-    input  table_write_t                   table_write,
-    input  logic         [  CNT_SEL_W-1:0] counter_select,
-    output logic         [  COUNTER_W-1:0] counter_value,
-    output logic         [NUM_REASONS-1:0] reason_event,
+    input  cfg_global_t  cfg_global,
+    input  cfg_port_t    cfg_port,
+    input  table_write_t table_write,
+    output in_event_t    input_event,
 
     // Row bus
     output logic                                   input_rowbus_valid,
@@ -75,9 +73,7 @@ module klv_input_port
       .rx_credit               (rx_credit),
       .cfg_global              (cfg_global),
       .cfg_port                (cfg_port),
-      .counter_select          (counter_select),
-      .counter_value           (counter_value),
-      .reason_event            (reason_event),
+      .front_event             (input_event),
       .front_route_valid_s2    (front_route_valid_s2),
       .front_route_header_s2   (front_route_header_s2),
       .front_route_vc_s2       (front_route_vc_s2),

@@ -8,51 +8,47 @@
 module klv_output_port
   import klv_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             link_up,
-    input  logic [  NUM_VCS-1:0]             tx_credit,
-    input  logic                             alloc_port_grant_valid_s12,
-    input  logic [    ROW_W-1:0]             alloc_port_grant_row_s12,
-    input  vc_t                              alloc_port_grant_vc_s12,
-    input  logic                             alloc_port_grant_discard_s12,
-    input  logic [TILE_ROWS-1:0][FLIT_W-1:0] buffer_port_read_data,
-    input  logic [TILE_ROWS-1:0]             buffer_port_read_head,
-    input  logic [TILE_ROWS-1:0]             buffer_port_read_tail,
-    input  logic [TILE_ROWS-1:0]             buffer_port_read_poison,
-    output logic [  NUM_VCS-1:0]             port_alloc_credit_ok,
-    input  logic [CNT_SEL_W-1:0]             counter_select,
-    output logic [COUNTER_W-1:0]             counter_value,
-    output logic                             tx_valid,
-    output logic                             tx_head,
-    output logic                             tx_tail,
-    output logic                             tx_poison,
-    output vc_t                              tx_vc,
-    output logic [   FLIT_W-1:0]             tx_data
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   link_up,
+    input  logic       [  NUM_VCS-1:0]             tx_credit,
+    input  logic                                   alloc_port_grant_valid_s12,
+    input  logic       [    ROW_W-1:0]             alloc_port_grant_row_s12,
+    input  vc_t                                    alloc_port_grant_vc_s12,
+    input  logic                                   alloc_port_grant_discard_s12,
+    input  logic       [TILE_ROWS-1:0][FLIT_W-1:0] buffer_port_read_data,
+    input  logic       [TILE_ROWS-1:0]             buffer_port_read_head,
+    input  logic       [TILE_ROWS-1:0]             buffer_port_read_tail,
+    input  logic       [TILE_ROWS-1:0]             buffer_port_read_poison,
+    output logic       [  NUM_VCS-1:0]             port_alloc_credit_ok,
+    input  logic       [  NUM_VCS-1:0]             buffer_port_waiting,
+    output out_event_t                             port_event,
+    output logic                                   tx_valid,
+    output logic                                   tx_head,
+    output logic                                   tx_tail,
+    output logic                                   tx_poison,
+    output vc_t                                    tx_vc,
+    output logic       [   FLIT_W-1:0]             tx_data
 );
 
   localparam int MAX_CREDITS = 256;
   localparam int CREDIT_W = $clog2(MAX_CREDITS + 1);
   localparam logic [CREDIT_W-1:0] ONE_CREDIT = CREDIT_W'(1);
 
-  logic [  NUM_VCS-1:0]               credit_in_q;
-  logic [  NUM_VCS-1:0][CREDIT_W-1:0] credit_q;
-  logic [  NUM_VCS-1:0]               spend;
+  logic [NUM_VCS-1:0]               credit_in_q;
+  logic [NUM_VCS-1:0][CREDIT_W-1:0] credit_q;
+  logic [NUM_VCS-1:0]               spend;
 
-  logic                               flit_valid_s13_q;
-  logic                               flit_discard_s13_q;
-  logic                               flit_head_s13_q;
-  logic                               flit_tail_s13_q;
-  logic                               flit_poison_s13_q;
-  vc_t                                flit_vc_s13_q;
-  logic [   FLIT_W-1:0]               flit_data_s13_q;
+  logic                             flit_valid_s13_q;
+  logic                             flit_discard_s13_q;
+  logic                             flit_head_s13_q;
+  logic                             flit_tail_s13_q;
+  logic                             flit_poison_s13_q;
+  vc_t                              flit_vc_s13_q;
+  logic [ FLIT_W-1:0]               flit_data_s13_q;
 
-  logic                               send;
-  logic                               drop;
-
-  logic [COUNTER_W-1:0]               flits_sent_q;
-  logic [COUNTER_W-1:0]               packets_sent_q;
-  logic [COUNTER_W-1:0]               link_down_drops_q;
+  logic                             send;
+  logic                             drop;
 
   // Credit pulses from the pins
   always_ff @(posedge clk or negedge rst_n) begin
@@ -145,42 +141,24 @@ module klv_output_port
     end
   end
 
-  // Counters
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flits_sent_q <= '0;
-    end else if (send) begin
-      flits_sent_q <= flits_sent_q + COUNTER_W'(1);
-    end
-  end
+  // Counter events. A VC stalls while a flit waits for it at the front of a
+  // column buffer and its credit counter is at zero.
+  out_event_t port_event_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      packets_sent_q <= '0;
-    end else if (send && flit_head_s13_q) begin
-      packets_sent_q <= packets_sent_q + COUNTER_W'(1);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      link_down_drops_q <= '0;
-    end else if (drop) begin
-      link_down_drops_q <= link_down_drops_q + COUNTER_W'(1);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      counter_value <= '0;
+      port_event_q <= '0;
     end else begin
-      unique case (int'(counter_select))
-        CNT_OUT_FLITS:     counter_value <= flits_sent_q;
-        CNT_OUT_PACKETS:   counter_value <= packets_sent_q;
-        CNT_OUT_LINK_DOWN: counter_value <= link_down_drops_q;
-        default:           counter_value <= '0;
-      endcase
+      for (int w = 0; w < NUM_VCS; w++) begin
+        port_event_q.flit[w] <= send && (flit_vc_s13_q == vc_t'(w));
+        port_event_q.packet[w] <= send && flit_head_s13_q && (flit_vc_s13_q == vc_t'(w));
+        port_event_q.stall[w] <= link_up && buffer_port_waiting[w] && (credit_q[w] == '0);
+        port_event_q.link_down_discard[w] <= drop && (flit_vc_s13_q == vc_t'(w));
+        port_event_q.drain_discard[w] <= 1'b0;
+      end
     end
   end
+
+  assign port_event = port_event_q;
 
 endmodule

@@ -135,13 +135,34 @@ package klv_pkg;
     REASON_RESERVED = 4'd15
   } reason_e;
 
-  // Counter selects beyond the reasons
-  localparam int CNT_SEL_W = 5;
+  // Input counter selects beyond the reasons
   localparam int CNT_IN_FLITS = 16;
   localparam int CNT_IN_PACKETS = 17;
+  localparam int CNT_IN_NONMINIMAL = 18;
+  localparam int NUM_IN_COUNTERS = 19;
+
+  // Output counter selects
   localparam int CNT_OUT_FLITS = 0;
   localparam int CNT_OUT_PACKETS = 1;
   localparam int CNT_OUT_LINK_DOWN = 2;
+  localparam int CNT_OUT_DRAIN = 3;
+  localparam int CNT_OUT_STALL = 4;
+  localparam int NUM_OUT_COUNTERS = 5;
+
+  // Per-VC counter kinds
+  localparam int CNT_VC_IN_DISCARD = 0;
+  localparam int CNT_VC_OUT_FLITS = 1;
+  localparam int CNT_VC_OUT_PACKETS = 2;
+  localparam int CNT_VC_OUT_STALL = 3;
+  localparam int CNT_VC_OUT_DISCARD = 4;
+  localparam int NUM_VC_COUNTER_KINDS = 5;
+
+  // Counter bank of one tile: input selects, then output selects, then the
+  // per-VC kinds with the VC in the low bits
+  localparam int BANK_OUT_BASE = NUM_IN_COUNTERS;
+  localparam int BANK_VC_BASE = NUM_IN_COUNTERS + NUM_OUT_COUNTERS;
+  localparam int NUM_BANK_COUNTERS = BANK_VC_BASE + NUM_VC_COUNTER_KINDS * NUM_VCS;
+  localparam int BANK_INDEX_W = $clog2(NUM_BANK_COUNTERS);
 
   // Configuration seen by every tile
   typedef struct packed {
@@ -195,6 +216,14 @@ package klv_pkg;
     logic [NUM_VCS-1:0] link_down_discard;
     logic [NUM_VCS-1:0] drain_discard;
   } out_event_t;
+
+  // Counter read or clear, broadcast from the register block to every tile
+  typedef struct packed {
+    logic valid;
+    logic clear;
+    port_t port;
+    logic [BANK_INDEX_W-1:0] index;
+  } counter_request_t;
 
   // Configuration of one port
   typedef struct packed {
@@ -294,6 +323,7 @@ package klv_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_INGROUP_TABLE_BASE = 16'h6000;
   localparam logic [APB_ADDR_W-1:0] REG_IN_COUNTER_BASE = 16'h8000;
   localparam logic [APB_ADDR_W-1:0] REG_OUT_COUNTER_BASE = 16'hA000;
+  localparam logic [APB_ADDR_W-1:0] REG_VC_COUNTER_BASE = 16'hC000;
   localparam logic [31:0] KLV_ID_VALUE = 32'h4B4C_5652;
 
   // Reset values

@@ -1,53 +1,57 @@
 // APB4 register block
 //
 // Every APB transfer runs through the same fixed sequence, one step per
-// cycle: capture, decode, fetch, select, sum, commit and respond, so each
-// step holds at most one narrow add or one wide mux. The per-port counters
-// live in the tiles and are read by broadcasting counter_select and picking
-// the port from their registered values. apb_pready comes from a flop that
-// is clear in reset, which holds off any transfer until the block is out of
+// cycle: capture, decode, fetch, select, sum, gather, commit and respond, so
+// each step holds at most one narrow add or one wide mux. A counter access is
+// sent to the counter bank of its tile at the end of decode, and the bank's
+// reply comes back in time for gather. apb_pready comes from a flop that is
+// clear in reset, which holds off any transfer until the block is out of
 // reset.
 module klv_regs
   import klv_pkg::*;
 (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
     // APB4 completer
-    input  logic                                             apb_psel,
-    input  logic                                             apb_penable,
-    input  logic                                             apb_pwrite,
-    input  logic         [  APB_ADDR_W-1:0]                  apb_paddr,
-    input  logic         [  APB_DATA_W-1:0]                  apb_pwdata,
-    input  logic         [APB_DATA_W/8-1:0]                  apb_pstrb,
+    input  logic                                                 apb_psel,
+    input  logic                                                 apb_penable,
+    input  logic                                                 apb_pwrite,
+    input  logic             [  APB_ADDR_W-1:0]                  apb_paddr,
+    input  logic             [  APB_DATA_W-1:0]                  apb_pwdata,
+    input  logic             [APB_DATA_W/8-1:0]                  apb_pstrb,
     /* verilator lint_off UNUSEDSIGNAL */  // protection type is ignored
-    input  logic         [             2:0]                  apb_pprot,
+    input  logic             [             2:0]                  apb_pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic         [  APB_DATA_W-1:0]                  apb_prdata,
-    output logic                                             apb_pready,
-    output logic                                             apb_pslverr,
-    output logic                                             irq,
+    output logic             [  APB_DATA_W-1:0]                  apb_prdata,
+    output logic                                                 apb_pready,
+    output logic                                                 apb_pslverr,
+    output logic                                                 irq,
     // Configuration
-    output cfg_global_t                                      cfg_global,
-    output cfg_port_t    [   NUM_PORTS-1:0]                  cfg_port,
-    output table_write_t                                     table_write,
+    output cfg_global_t                                          cfg_global,
+    output cfg_port_t        [   NUM_PORTS-1:0]                  cfg_port,
+    output table_write_t                                         table_write,
+    // Port control and status
+    output port_ctrl_t       [   NUM_PORTS-1:0]                  port_ctrl,
+    input  port_status_t     [   NUM_PORTS-1:0]                  port_status,
     // Counters and events from the tiles
-    output logic         [   CNT_SEL_W-1:0]                  counter_select,
-    input  logic         [   NUM_PORTS-1:0][  COUNTER_W-1:0] in_counter_value,
-    input  logic         [   NUM_PORTS-1:0][  COUNTER_W-1:0] out_counter_value,
-    input  logic         [   NUM_PORTS-1:0][NUM_REASONS-1:0] reason_event
+    output counter_request_t                                     counter_request,
+    input  logic             [   NUM_PORTS-1:0][  COUNTER_W-1:0] counter_value,
+    input  logic             [   NUM_PORTS-1:0][NUM_REASONS-1:0] reason_event
 );
 
   // Address layout
   localparam int WORD_LSB = 2;
   localparam int PORT_VC_REGION_W = 11;
   localparam int COUNTER_REGION_W = 13;
+  localparam int VC_COUNTER_REGION_W = 14;
   localparam int COUNTER_STRIDE_W = 7;
+  localparam int VC_COUNTER_STRIDE_W = 8;
+  localparam int COUNTER_SEL_W = 5;
+  localparam int KIND_SEL_W = 3;
   localparam int VC_FIELD_W = $clog2(VC_STRIDE);
   localparam int PORT_FIELD_W = 6;
-  localparam int NUM_IN_COUNTERS = 18;
-  localparam int NUM_OUT_COUNTERS = 3;
-  localparam int VALID_WORD_PORTS = 32;
-  localparam int VALID_WORDS = 2;
+  localparam int PORT_WORD_BITS = 32;
+  localparam int PORT_WORDS = 2;
   localparam int ROLE_WORD_PORTS = 16;
   localparam int ROLE_WORDS = 4;
   localparam int STROBE_W = APB_DATA_W / 8;
@@ -75,17 +79,26 @@ module klv_regs
     KIND_ROUTER_ID,
     KIND_FIELD_WIDTHS,
     KIND_INPUT_TIMEOUT,
+    KIND_CONG_CTRL,
     KIND_INT_STATUS,
     KIND_INT_ENABLE,
+    KIND_UGAL_BIAS,
     KIND_PORT_VALID,
     KIND_PORT_ROLE,
+    KIND_CLASS_WEIGHT,
+    KIND_AGE_THRESHOLD,
+    KIND_WATCHDOG,
+    KIND_RESET_MIN_TIME,
+    KIND_PORT_RESET,
+    KIND_LINK_DEAD,
+    KIND_DRAIN_DONE,
+    KIND_RESET_DONE,
     KIND_ALLOTMENT,
     KIND_RESERVATION,
     KIND_DS_ALLOTMENT,
     KIND_GROUP_TABLE,
     KIND_INGROUP_TABLE,
-    KIND_IN_COUNTER,
-    KIND_OUT_COUNTER
+    KIND_COUNTER
   } access_kind_e;
 
   typedef enum logic [2:0] {
@@ -94,58 +107,64 @@ module klv_regs
     STEP_FETCH,
     STEP_SELECT,
     STEP_SUM,
+    STEP_GATHER,
     STEP_COMMIT,
     STEP_RESPOND
   } step_e;
 
   // Configuration state
-  logic                                              adaptive_enable_q;
-  logic                                              active_bank_q;
-  logic         [GROUP_FIELD_W-1:0]                  group_id_q;
-  logic         [              5:0]                  router_id_q;
-  logic         [              2:0]                  terminal_width_q;
-  logic         [              2:0]                  router_width_q;
-  logic         [              3:0]                  group_width_q;
-  logic         [    TIMEOUT_W-1:0]                  input_timeout_q;
-  logic         [  NUM_REASONS-1:0]                  int_status_q;
-  logic         [  NUM_REASONS-1:0]                  int_enable_q;
-  logic         [    NUM_PORTS-1:0]                  port_valid_q;
-  logic         [    NUM_PORTS-1:0][            1:0] port_role_q;
-  allot_t       [    NUM_PORTS-1:0][    NUM_VCS-1:0] allotment_q;
-  allot_t       [    NUM_PORTS-1:0][    NUM_VCS-1:0] reservation_q;
-  allot_t       [    NUM_PORTS-1:0][    NUM_VCS-1:0] ds_allotment_q;
-  table_write_t                                      table_write_q;
-  logic         [  NUM_REASONS-1:0]                  event_any_q;
+  logic                                                  adaptive_enable_q;
+  logic                                                  read_clears_q;
+  logic                                                  active_bank_q;
+  logic             [GROUP_FIELD_W-1:0]                  group_id_q;
+  logic             [              5:0]                  router_id_q;
+  logic             [              2:0]                  terminal_width_q;
+  logic             [              2:0]                  router_width_q;
+  logic             [              3:0]                  group_width_q;
+  logic             [    TIMEOUT_W-1:0]                  input_timeout_q;
+  logic             [ CONG_SHIFT_W-1:0]                  cong_filter_shift_q;
+  logic             [ CONG_SHIFT_W-1:0]                  cong_scale_q;
+  logic             [       BIAS_W-1:0]                  ugal_bias_q;
+  logic             [ NUM_SCLASSES-1:0][   WEIGHT_W-1:0] class_weight_q;
+  logic             [        AGE_W-1:0]                  age_threshold_q;
+  logic             [   WATCHDOG_W-1:0]                  watchdog_q;
+  logic             [ RESET_TIME_W-1:0]                  reset_min_time_q;
+  logic             [    NUM_PORTS-1:0]                  port_valid_q;
+  logic             [    NUM_PORTS-1:0][            1:0] port_role_q;
+  allot_t           [    NUM_PORTS-1:0][    NUM_VCS-1:0] allotment_q;
+  allot_t           [    NUM_PORTS-1:0][    NUM_VCS-1:0] reservation_q;
+  allot_t           [    NUM_PORTS-1:0][    NUM_VCS-1:0] ds_allotment_q;
+  table_write_t                                          table_write_q;
 
   // Transfer state
-  step_e                                             step_q;
-  logic         [   APB_ADDR_W-1:0]                  request_addr_q;
-  logic         [   APB_DATA_W-1:0]                  request_data_q;
-  logic                                              request_write_q;
-  logic                                              request_strobe_ok_q;
-  access_kind_e                                      kind_q;
-  logic         [       PORT_W-1:0]                  port_q;
-  vc_t                                               vc_q;
-  logic         [              1:0]                  word_q;
-  logic         [   GT_INDEX_W-1:0]                  table_index_q;
-  logic                                              decode_error_q;
-  logic                                              value_ok_q;
-  logic         [    CNT_SEL_W-1:0]                  counter_select_q;
-  logic         [   APB_DATA_W-1:0]                  global_read_q;
-  allot_t       [      NUM_VCS-1:0]                  allotment_row_q;
-  allot_t       [      NUM_VCS-1:0]                  other_row_q;
-  allot_t                                            field_read_q;
-  logic         [    NUM_PAIRS-1:0][ALLOT_SUM_W-1:0] pair_sum_q;
-  logic         [  ALLOT_SUM_W-1:0]                  allotment_sum_q;
-  logic         [   APB_DATA_W-1:0]                  prdata_q;
-  logic                                              pready_q;
-  logic                                              pslverr_q;
+  step_e                                                 step_q;
+  logic             [   APB_ADDR_W-1:0]                  request_addr_q;
+  logic             [   APB_DATA_W-1:0]                  request_data_q;
+  logic                                                  request_write_q;
+  logic                                                  request_strobe_ok_q;
+  access_kind_e                                          kind_q;
+  logic             [       PORT_W-1:0]                  port_q;
+  vc_t                                                   vc_q;
+  logic             [              1:0]                  word_q;
+  logic             [   GT_INDEX_W-1:0]                  table_index_q;
+  logic                                                  decode_error_q;
+  logic                                                  value_ok_q;
+  counter_request_t                                      counter_request_q;
+  logic             [   APB_DATA_W-1:0]                  global_read_q;
+  allot_t           [      NUM_VCS-1:0]                  allotment_row_q;
+  allot_t           [      NUM_VCS-1:0]                  other_row_q;
+  allot_t                                                field_read_q;
+  logic             [    NUM_PAIRS-1:0][ALLOT_SUM_W-1:0] pair_sum_q;
+  logic             [  ALLOT_SUM_W-1:0]                  allotment_sum_q;
+  logic             [   APB_DATA_W-1:0]                  prdata_q;
+  logic                                                  pready_q;
+  logic                                                  pslverr_q;
 
   // Sequence
-  logic                                              start;
-  logic                                              commit;
-  logic                                              commit_write;
-  logic                                              refused;
+  logic                                                  start;
+  logic                                                  commit;
+  logic                                                  commit_write;
+  logic                                                  refused;
 
   assign start = (step_q == STEP_IDLE) && apb_psel && apb_penable;
 
@@ -158,7 +177,8 @@ module klv_regs
         STEP_DECODE:  step_q <= STEP_FETCH;
         STEP_FETCH:   step_q <= STEP_SELECT;
         STEP_SELECT:  step_q <= STEP_SUM;
-        STEP_SUM:     step_q <= STEP_COMMIT;
+        STEP_SUM:     step_q <= STEP_GATHER;
+        STEP_GATHER:  step_q <= STEP_COMMIT;
         STEP_COMMIT:  step_q <= STEP_RESPOND;
         STEP_RESPOND: step_q <= STEP_IDLE;
         default:      step_q <= STEP_IDLE;
@@ -182,27 +202,38 @@ module klv_regs
   end
 
   // Decode
-  access_kind_e                    decode_kind;
-  logic         [PORT_FIELD_W-1:0] addr_port_field;
-  logic         [PORT_FIELD_W-1:0] addr_counter_port_field;
-  logic         [  VC_FIELD_W-1:0] addr_vc_field;
-  logic         [   CNT_SEL_W-1:0] addr_counter_field;
-  logic                            decode_exists;
-  logic                            decode_read_only;
-  logic                            decode_value_ok;
-  allot_t                          write_allot;
-  logic         [             2:0] write_terminal_width;
-  logic         [             2:0] write_router_width;
-  logic         [             3:0] write_group_width;
+  access_kind_e                     decode_kind;
+  logic         [ PORT_FIELD_W-1:0] addr_port_field;
+  logic         [ PORT_FIELD_W-1:0] addr_counter_port_field;
+  logic         [ PORT_FIELD_W-1:0] addr_vc_counter_port_field;
+  logic         [   VC_FIELD_W-1:0] addr_vc_field;
+  logic         [COUNTER_SEL_W-1:0] addr_counter_field;
+  logic         [   KIND_SEL_W-1:0] addr_kind_field;
+  logic                             decode_exists;
+  logic                             decode_read_only;
+  logic                             decode_value_ok;
+  logic                             decode_error;
+  port_t                            decode_counter_port;
+  logic         [ BANK_INDEX_W-1:0] decode_counter_index;
+  allot_t                           write_allot;
+  logic         [              2:0] write_terminal_width;
+  logic         [              2:0] write_router_width;
+  logic         [              3:0] write_group_width;
 
   assign addr_vc_field = request_addr_q[WORD_LSB+:VC_FIELD_W];
   assign addr_port_field = request_addr_q[WORD_LSB+VC_FIELD_W+:PORT_FIELD_W];
-  assign addr_counter_field = request_addr_q[WORD_LSB+:CNT_SEL_W];
+  assign addr_counter_field = request_addr_q[WORD_LSB+:COUNTER_SEL_W];
   assign addr_counter_port_field = request_addr_q[COUNTER_STRIDE_W+:PORT_FIELD_W];
+  assign addr_kind_field = request_addr_q[WORD_LSB+VC_FIELD_W+:KIND_SEL_W];
+  assign addr_vc_counter_port_field = request_addr_q[VC_COUNTER_STRIDE_W+:PORT_FIELD_W];
 
   function automatic logic in_region(input logic [APB_ADDR_W-1:0] addr,
                                      input logic [APB_ADDR_W-1:0] base, input int region_w);
     return (addr >> region_w) == (base >> region_w);
+  endfunction
+
+  function automatic logic port_word_exists(input logic [APB_ADDR_W-1:0] addr);
+    return int'(addr[WORD_LSB]) * PORT_WORD_BITS < NUM_PORTS;
   endfunction
 
   always_comb begin
@@ -216,12 +247,33 @@ module klv_regs
       REG_ROUTER_ID: decode_kind = KIND_ROUTER_ID;
       REG_FIELD_WIDTHS: decode_kind = KIND_FIELD_WIDTHS;
       REG_INPUT_TIMEOUT: decode_kind = KIND_INPUT_TIMEOUT;
+      REG_CONG_CTRL: decode_kind = KIND_CONG_CTRL;
       REG_INT_STATUS: decode_kind = KIND_INT_STATUS;
       REG_INT_ENABLE: decode_kind = KIND_INT_ENABLE;
-      REG_PORT_VALID_LO: decode_kind = KIND_PORT_VALID;
-      REG_PORT_VALID_HI: begin
+      REG_UGAL_BIAS: decode_kind = KIND_UGAL_BIAS;
+      REG_CLASS_WEIGHT: decode_kind = KIND_CLASS_WEIGHT;
+      REG_AGE_THRESHOLD: decode_kind = KIND_AGE_THRESHOLD;
+      REG_WATCHDOG: decode_kind = KIND_WATCHDOG;
+      REG_RESET_MIN_TIME: decode_kind = KIND_RESET_MIN_TIME;
+      REG_PORT_VALID_LO, REG_PORT_VALID_HI: begin
         decode_kind   = KIND_PORT_VALID;
-        decode_exists = NUM_PORTS > VALID_WORD_PORTS;
+        decode_exists = port_word_exists(request_addr_q);
+      end
+      REG_PORT_RESET_LO, REG_PORT_RESET_HI: begin
+        decode_kind   = KIND_PORT_RESET;
+        decode_exists = port_word_exists(request_addr_q);
+      end
+      REG_LINK_DEAD_LO, REG_LINK_DEAD_HI: begin
+        decode_kind   = KIND_LINK_DEAD;
+        decode_exists = port_word_exists(request_addr_q);
+      end
+      REG_DRAIN_DONE_LO, REG_DRAIN_DONE_HI: begin
+        decode_kind   = KIND_DRAIN_DONE;
+        decode_exists = port_word_exists(request_addr_q);
+      end
+      REG_RESET_DONE_LO, REG_RESET_DONE_HI: begin
+        decode_kind   = KIND_RESET_DONE;
+        decode_exists = port_word_exists(request_addr_q);
       end
       REG_PORT_ROLE_BASE, REG_PORT_ROLE_BASE + 16'h4, REG_PORT_ROLE_BASE + 16'h8,
           REG_PORT_ROLE_BASE + 16'hC: begin
@@ -240,25 +292,45 @@ module klv_regs
         end else if (in_region(request_addr_q, REG_INGROUP_TABLE_BASE, IG_INDEX_W + WORD_LSB)) begin
           decode_kind = KIND_INGROUP_TABLE;
         end else if (in_region(request_addr_q, REG_IN_COUNTER_BASE, COUNTER_REGION_W)) begin
-          decode_kind = KIND_IN_COUNTER;
+          decode_kind = KIND_COUNTER;
+          decode_exists = (int'(addr_counter_port_field) < NUM_PORTS) &&
+              (int'(addr_counter_field) < NUM_IN_COUNTERS);
         end else if (in_region(request_addr_q, REG_OUT_COUNTER_BASE, COUNTER_REGION_W)) begin
-          decode_kind = KIND_OUT_COUNTER;
+          decode_kind = KIND_COUNTER;
+          decode_exists = (int'(addr_counter_port_field) < NUM_PORTS) &&
+              (int'(addr_counter_field) < NUM_OUT_COUNTERS);
+        end else if (in_region(request_addr_q, REG_VC_COUNTER_BASE, VC_COUNTER_REGION_W)) begin
+          decode_kind = KIND_COUNTER;
+          decode_exists = (int'(addr_vc_counter_port_field) < NUM_PORTS) &&
+              (int'(addr_kind_field) < NUM_VC_COUNTER_KINDS) && (int'(addr_vc_field) < NUM_VCS);
         end
         if (decode_kind inside {KIND_ALLOTMENT, KIND_RESERVATION, KIND_DS_ALLOTMENT}) begin
           decode_exists = (int'(addr_port_field) < NUM_PORTS) && (int'(addr_vc_field) < NUM_VCS);
-        end else if (decode_kind == KIND_IN_COUNTER) begin
-          decode_exists = (int'(addr_counter_port_field) < NUM_PORTS) &&
-              (int'(addr_counter_field) < NUM_IN_COUNTERS);
-        end else if (decode_kind == KIND_OUT_COUNTER) begin
-          decode_exists = (int'(addr_counter_port_field) < NUM_PORTS) &&
-              (int'(addr_counter_field) < NUM_OUT_COUNTERS);
         end
       end
     endcase
   end
 
   assign decode_read_only = decode_kind inside {KIND_ID, KIND_PARAMS, KIND_STATUS,
-      KIND_IN_COUNTER, KIND_OUT_COUNTER};
+      KIND_DRAIN_DONE, KIND_RESET_DONE};
+
+  assign decode_error = (decode_kind == KIND_NONE) || !decode_exists ||
+      (request_write_q && (decode_read_only || !request_strobe_ok_q));
+
+  // Counter address to the bank index of its tile
+  always_comb begin
+    if (in_region(request_addr_q, REG_VC_COUNTER_BASE, VC_COUNTER_REGION_W)) begin
+      decode_counter_port = PORT_W'(addr_vc_counter_port_field);
+      decode_counter_index = BANK_INDEX_W'(BANK_VC_BASE) +
+          BANK_INDEX_W'(int'(addr_kind_field) * NUM_VCS + int'(addr_vc_field));
+    end else if (in_region(request_addr_q, REG_OUT_COUNTER_BASE, COUNTER_REGION_W)) begin
+      decode_counter_port  = PORT_W'(addr_counter_port_field);
+      decode_counter_index = BANK_INDEX_W'(BANK_OUT_BASE) + BANK_INDEX_W'(addr_counter_field);
+    end else begin
+      decode_counter_port  = PORT_W'(addr_counter_port_field);
+      decode_counter_index = BANK_INDEX_W'(addr_counter_field);
+    end
+  end
 
   // Write value checks, except the allotment sum
   assign write_allot = request_data_q[ALLOT_W-1:0];
@@ -278,6 +350,10 @@ module klv_regs
       decode_value_ok = (int'(write_allot) >= ALLOT_MIN) && (int'(write_allot) <= IBUF_DEPTH);
       KIND_RESERVATION: decode_value_ok = int'(write_allot) <= IBUF_DEPTH;
       KIND_DS_ALLOTMENT: decode_value_ok = int'(write_allot) <= DS_ALLOT_MAX;
+      KIND_CLASS_WEIGHT:
+      decode_value_ok = (request_data_q[7:0] != '0) && (request_data_q[15:8] != '0) &&
+          (request_data_q[23:16] != '0) && (request_data_q[31:24] != '0);
+      KIND_AGE_THRESHOLD: decode_value_ok = int'(request_data_q[AGE_W-1:0]) >= AGE_THRESHOLD_MIN;
       default: decode_value_ok = 1'b1;
     endcase
   end
@@ -293,54 +369,80 @@ module klv_regs
       value_ok_q     <= 1'b0;
     end else if (step_q == STEP_DECODE) begin
       kind_q <= decode_kind;
-      port_q <= (decode_kind inside {KIND_IN_COUNTER, KIND_OUT_COUNTER}) ?
-          PORT_W'(addr_counter_port_field) : PORT_W'(addr_port_field);
+      port_q <= (decode_kind == KIND_COUNTER) ? decode_counter_port : PORT_W'(addr_port_field);
       vc_q <= VC_W'(addr_vc_field);
       word_q <= request_addr_q[WORD_LSB+:2];
       table_index_q <= request_addr_q[WORD_LSB+:GT_INDEX_W];
-      decode_error_q <= (decode_kind == KIND_NONE) || !decode_exists ||
-          (request_write_q && (decode_read_only || !request_strobe_ok_q));
+      decode_error_q <= decode_error;
       value_ok_q <= decode_value_ok;
     end
   end
 
-  // The select changes at the end of decode, the tiles register their
-  // counter one cycle later, and we take it at the end of sum, one cycle
-  // after that. The spare cycle leaves room for a pipeline register in the
-  // broadcast to the tiles.
+  // The request leaves at the end of decode, the tile registers it at the end
+  // of fetch, its bank samples the counter in select and registers the sum at
+  // the end of sum, and we pick the port in gather and commit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      counter_select_q <= '0;
-    end else if (step_q == STEP_DECODE &&
-                 decode_kind inside {KIND_IN_COUNTER, KIND_OUT_COUNTER}) begin
-      counter_select_q <= addr_counter_field;
+      counter_request_q <= '0;
+    end else begin
+      counter_request_q.valid <= (step_q == STEP_DECODE) && (decode_kind == KIND_COUNTER) &&
+          !decode_error;
+      if (step_q == STEP_DECODE && decode_kind == KIND_COUNTER) begin
+        counter_request_q.clear <= request_write_q || read_clears_q;
+        counter_request_q.port  <= decode_counter_port;
+        counter_request_q.index <= decode_counter_index;
+      end
     end
   end
 
-  assign counter_select = counter_select_q;
+  assign counter_request = counter_request_q;
 
   // Fetch
-  logic [VALID_WORDS*APB_DATA_W-1:0] port_valid_padded;
   logic [ROLE_WORDS*APB_DATA_W-1:0] port_role_padded;
+  logic [NUM_PORTS-1:0] port_bits;
+  logic [PORT_WORDS*APB_DATA_W-1:0] port_bits_padded;
   logic [APB_DATA_W-1:0] global_read;
+  logic [NUM_INT_CAUSES-1:0] int_status;
+  logic [NUM_INT_CAUSES-1:0] int_enable;
+  logic [NUM_PORTS-1:0] port_reset;
+  logic [NUM_PORTS-1:0] link_dead;
+  logic [NUM_PORTS-1:0] drain_done;
+  logic [NUM_PORTS-1:0] reset_done;
 
-  assign port_valid_padded = (VALID_WORDS * APB_DATA_W)'(port_valid_q);
-  assign port_role_padded  = (ROLE_WORDS * APB_DATA_W)'(port_role_q);
+  assign port_role_padded = (ROLE_WORDS * APB_DATA_W)'(port_role_q);
+  assign port_bits_padded = (PORT_WORDS * APB_DATA_W)'(port_bits);
+
+  always_comb begin
+    unique case (kind_q)
+      KIND_PORT_RESET: port_bits = port_reset;
+      KIND_LINK_DEAD:  port_bits = link_dead;
+      KIND_DRAIN_DONE: port_bits = drain_done;
+      KIND_RESET_DONE: port_bits = reset_done;
+      default:         port_bits = port_valid_q;
+    endcase
+  end
 
   always_comb begin
     global_read = '0;
     unique case (kind_q)
       KIND_ID: global_read = KLV_ID_VALUE;
       KIND_PARAMS: global_read = {16'(IBUF_DEPTH), 8'(NUM_VCS), 8'(NUM_PORTS)};
-      KIND_CTRL: global_read = APB_DATA_W'(adaptive_enable_q);
+      KIND_CTRL: global_read = APB_DATA_W'({read_clears_q, adaptive_enable_q});
       KIND_STATUS: global_read = APB_DATA_W'(active_bank_q);
       KIND_ROUTER_ID: global_read = {10'd0, router_id_q, 6'd0, group_id_q};
       KIND_FIELD_WIDTHS:
       global_read = {12'd0, group_width_q, 5'd0, router_width_q, 5'd0, terminal_width_q};
       KIND_INPUT_TIMEOUT: global_read = APB_DATA_W'(input_timeout_q);
-      KIND_INT_STATUS: global_read = APB_DATA_W'(int_status_q);
-      KIND_INT_ENABLE: global_read = APB_DATA_W'(int_enable_q);
-      KIND_PORT_VALID: global_read = port_valid_padded[word_q[0]*APB_DATA_W+:APB_DATA_W];
+      KIND_CONG_CTRL: global_read = APB_DATA_W'({cong_scale_q, 4'd0, cong_filter_shift_q});
+      KIND_INT_STATUS: global_read = APB_DATA_W'(int_status);
+      KIND_INT_ENABLE: global_read = APB_DATA_W'(int_enable);
+      KIND_UGAL_BIAS: global_read = APB_DATA_W'(ugal_bias_q);
+      KIND_CLASS_WEIGHT: global_read = APB_DATA_W'(class_weight_q);
+      KIND_AGE_THRESHOLD: global_read = APB_DATA_W'(age_threshold_q);
+      KIND_WATCHDOG: global_read = APB_DATA_W'(watchdog_q);
+      KIND_RESET_MIN_TIME: global_read = APB_DATA_W'(reset_min_time_q);
+      KIND_PORT_VALID, KIND_PORT_RESET, KIND_LINK_DEAD, KIND_DRAIN_DONE, KIND_RESET_DONE:
+      global_read = port_bits_padded[word_q[0]*APB_DATA_W+:APB_DATA_W];
       KIND_PORT_ROLE: global_read = port_role_padded[word_q*APB_DATA_W+:APB_DATA_W];
       default: global_read = '0;
     endcase
@@ -381,13 +483,7 @@ module klv_regs
     end
   end
 
-  // Sum as a balanced tree, and the counter read in two mux levels
-  localparam int MUX_LOW_W = (PORT_W > 3) ? 3 : PORT_W;
-  localparam int MUX_GROUPS = NUM_PORTS >> MUX_LOW_W;
-
-  logic [MUX_GROUPS-1:0][COUNTER_W-1:0] counter_group_q;
-  logic [APB_DATA_W-1:0] counter_read;
-
+  // Sum as a balanced tree
   function automatic logic [ALLOT_SUM_W-1:0] tree_sum(
       input logic [NUM_PAIRS-1:0][ALLOT_SUM_W-1:0] terms);
     for (int span = 1; span < NUM_PAIRS; span = span * 2) begin
@@ -398,23 +494,34 @@ module klv_regs
     return terms[0];
   endfunction
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allotment_sum_q <= '0;
+    end else if (step_q == STEP_SUM) begin
+      allotment_sum_q <= tree_sum(pair_sum_q);
+    end
+  end
+
+  // Gather the counter reply in two mux levels
+  localparam int MUX_LOW_W = (PORT_W > 3) ? 3 : PORT_W;
+  localparam int MUX_GROUPS = NUM_PORTS >> MUX_LOW_W;
+
   logic [MUX_GROUPS-1:0][COUNTER_W-1:0] counter_group;
+  logic [MUX_GROUPS-1:0][COUNTER_W-1:0] counter_group_q;
+  logic [APB_DATA_W-1:0] counter_read;
 
   always_comb begin
     for (int group = 0; group < MUX_GROUPS; group++) begin
       logic [PORT_W-1:0] port;
       port = PORT_W'(group << MUX_LOW_W) | PORT_W'(port_q[MUX_LOW_W-1:0]);
-      counter_group[group] = (kind_q == KIND_OUT_COUNTER) ? out_counter_value[port] :
-          in_counter_value[port];
+      counter_group[group] = counter_value[port];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      allotment_sum_q <= '0;
       counter_group_q <= '0;
-    end else if (step_q == STEP_SUM) begin
-      allotment_sum_q <= tree_sum(pair_sum_q);
+    end else if (step_q == STEP_GATHER) begin
       counter_group_q <= counter_group;
     end
   end
@@ -441,7 +548,7 @@ module klv_regs
       pslverr_q <= decode_error_q || (request_write_q && refused);
       if (request_write_q || decode_error_q) begin
         prdata_q <= '0;
-      end else if (kind_q inside {KIND_IN_COUNTER, KIND_OUT_COUNTER}) begin
+      end else if (kind_q == KIND_COUNTER) begin
         prdata_q <= counter_read;
       end else if (kind_q inside {KIND_ALLOTMENT, KIND_RESERVATION, KIND_DS_ALLOTMENT}) begin
         prdata_q <= APB_DATA_W'(field_read_q);
@@ -462,9 +569,11 @@ module klv_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adaptive_enable_q <= 1'b0;
+      read_clears_q     <= 1'b0;
       active_bank_q     <= 1'b0;
     end else if (commit_write && kind_q == KIND_CTRL) begin
       adaptive_enable_q <= request_data_q[0];
+      read_clears_q     <= request_data_q[1];
       active_bank_q     <= active_bank_q ^ request_data_q[8];
     end
   end
@@ -499,48 +608,83 @@ module klv_regs
     end
   end
 
+  // Routing, arbitration and fault registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      int_enable_q <= '0;
-    end else if (commit_write && kind_q == KIND_INT_ENABLE) begin
-      int_enable_q <= request_data_q[NUM_REASONS-1:0];
+      cong_filter_shift_q <= CONG_SHIFT_W'(CONG_FILTER_SHIFT_RESET);
+      cong_scale_q        <= CONG_SHIFT_W'(CONG_SCALE_RESET);
+    end else if (commit_write && kind_q == KIND_CONG_CTRL) begin
+      cong_filter_shift_q <= request_data_q[CONG_SHIFT_W-1:0];
+      cong_scale_q        <= request_data_q[8+:CONG_SHIFT_W];
     end
   end
 
-  // Interrupt status, where a new event wins over a clear in the same cycle
-  logic [NUM_REASONS-1:0] event_any;
-  logic [NUM_REASONS-1:0] int_clear;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ugal_bias_q <= BIAS_W'(UGAL_BIAS_RESET);
+    end else if (commit_write && kind_q == KIND_UGAL_BIAS) begin
+      ugal_bias_q <= request_data_q[BIAS_W-1:0];
+    end
+  end
 
-  always_comb begin
-    for (int reason = 0; reason < NUM_REASONS; reason++) begin
-      logic [NUM_PORTS-1:0] reason_ports;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        reason_ports[port] = reason_event[port][reason];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int class_index = 0; class_index < NUM_SCLASSES; class_index++) begin
+        class_weight_q[class_index] <= WEIGHT_W'(CLASS_WEIGHT_RESET[class_index]);
       end
-      event_any[reason] = |reason_ports;
+    end else if (commit_write && kind_q == KIND_CLASS_WEIGHT) begin
+      for (int class_index = 0; class_index < NUM_SCLASSES; class_index++) begin
+        class_weight_q[class_index] <= request_data_q[class_index*8+:WEIGHT_W];
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_any_q <= '0;
-    end else begin
-      event_any_q <= event_any;
+      age_threshold_q <= AGE_W'(AGE_THRESHOLD_RESET);
+    end else if (commit_write && kind_q == KIND_AGE_THRESHOLD) begin
+      age_threshold_q <= request_data_q[AGE_W-1:0];
     end
   end
-
-  assign int_clear = (commit_write && kind_q == KIND_INT_STATUS) ?
-      request_data_q[NUM_REASONS-1:0] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      int_status_q <= '0;
-    end else if ((|event_any_q) || (|int_clear)) begin
-      int_status_q <= (int_status_q & ~int_clear) | event_any_q;
+      watchdog_q <= WATCHDOG_W'(WATCHDOG_RESET);
+    end else if (commit_write && kind_q == KIND_WATCHDOG) begin
+      watchdog_q <= request_data_q[WATCHDOG_W-1:0];
     end
   end
 
-  assign irq = |(int_status_q & int_enable_q);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_min_time_q <= RESET_TIME_W'(RESET_MIN_TIME_RESET);
+    end else if (commit_write && kind_q == KIND_RESET_MIN_TIME) begin
+      reset_min_time_q <= request_data_q[RESET_TIME_W-1:0];
+    end
+  end
+
+  // Interrupt, port control and port status
+  klv_regs_status u_status (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .write_valid     (commit_write),
+      .write_int_status(kind_q == KIND_INT_STATUS),
+      .write_int_enable(kind_q == KIND_INT_ENABLE),
+      .write_port_reset(kind_q == KIND_PORT_RESET),
+      .write_link_dead (kind_q == KIND_LINK_DEAD),
+      .write_word      (word_q[0]),
+      .write_data      (request_data_q),
+      .reason_event    (reason_event),
+      .port_status     (port_status),
+      .port_ctrl       (port_ctrl),
+      .int_status      (int_status),
+      .int_enable      (int_enable),
+      .port_reset      (port_reset),
+      .link_dead       (link_dead),
+      .drain_done      (drain_done),
+      .reset_done      (reset_done),
+      .irq             (irq)
+  );
 
   // Port valid mask and roles
   always_ff @(posedge clk or negedge rst_n) begin
@@ -549,8 +693,8 @@ module klv_regs
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (commit_write && kind_q == KIND_PORT_VALID &&
-            int'(word_q[0]) == port / VALID_WORD_PORTS) begin
-          port_valid_q[port] <= request_data_q[port%VALID_WORD_PORTS];
+            int'(word_q[0]) == port / PORT_WORD_BITS) begin
+          port_valid_q[port] <= request_data_q[port%PORT_WORD_BITS];
         end
       end
     end
@@ -617,23 +761,23 @@ module klv_regs
 
   // Configuration outputs
   always_comb begin
-    cfg_global.group_id        = group_id_q;
-    cfg_global.router_id       = router_id_q;
-    cfg_global.terminal_width  = terminal_width_q;
-    cfg_global.router_width    = router_width_q;
-    cfg_global.group_width     = group_width_q;
-    cfg_global.adaptive_enable = adaptive_enable_q;
-    cfg_global.active_bank     = active_bank_q;
-    cfg_global.input_timeout   = input_timeout_q;
-    cfg_global.port_role       = port_role_q;
-    cfg_global.port_valid      = port_valid_q;
-    cfg_global.cong_filter_shift = CONG_SHIFT_W'(2);
-    cfg_global.cong_scale        = CONG_SHIFT_W'(0);
-    cfg_global.ugal_bias         = '0;
-    cfg_global.class_weight      = {WEIGHT_W'(1), WEIGHT_W'(2), WEIGHT_W'(4), WEIGHT_W'(8)};
-    cfg_global.age_threshold     = '1;
-    cfg_global.watchdog_interval = '0;
-    cfg_global.reset_min_time    = '1;
+    cfg_global.group_id          = group_id_q;
+    cfg_global.router_id         = router_id_q;
+    cfg_global.terminal_width    = terminal_width_q;
+    cfg_global.router_width      = router_width_q;
+    cfg_global.group_width       = group_width_q;
+    cfg_global.adaptive_enable   = adaptive_enable_q;
+    cfg_global.active_bank       = active_bank_q;
+    cfg_global.input_timeout     = input_timeout_q;
+    cfg_global.port_role         = port_role_q;
+    cfg_global.port_valid        = port_valid_q;
+    cfg_global.cong_filter_shift = cong_filter_shift_q;
+    cfg_global.cong_scale        = cong_scale_q;
+    cfg_global.ugal_bias         = ugal_bias_q;
+    cfg_global.class_weight      = class_weight_q;
+    cfg_global.age_threshold     = age_threshold_q;
+    cfg_global.watchdog_interval = watchdog_q;
+    cfg_global.reset_min_time    = reset_min_time_q;
     for (int port = 0; port < NUM_PORTS; port++) begin
       cfg_port[port].allotment    = allotment_q[port];
       cfg_port[port].reservation  = reservation_q[port];

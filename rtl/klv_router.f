@@ -21,7 +21,10 @@ rtl/klv_output_port.sv
 rtl/klv_output_port_checker.sv
 rtl/klv_tile_output.sv
 rtl/klv_tile_output_checker.sv
+rtl/klv_regs_status.sv
 rtl/klv_regs.sv
 rtl/klv_regs_checker.sv
+rtl/klv_counter_bank.sv
+rtl/klv_counter_bank_checker.sv
 rtl/klv_tile.sv
 rtl/klv_router.sv

@@ -47,9 +47,8 @@ module klv_router
   cfg_global_t                                   cfg_global;
   cfg_port_t [NUM_PORTS-1:0]                     cfg_port;
   table_write_t                                  table_write;
-  logic [CNT_SEL_W-1:0]                          counter_select;
-  logic [NUM_PORTS-1:0][COUNTER_W-1:0]           in_counter_value;
-  logic [NUM_PORTS-1:0][COUNTER_W-1:0]           out_counter_value;
+  counter_request_t                              counter_request;
+  logic [NUM_PORTS-1:0][COUNTER_W-1:0]           counter_value;
   logic [NUM_PORTS-1:0][NUM_REASONS-1:0]         reason_event;
 
   // Tile-to-tile wiring, indexed [row][column] of the tile that drives it
@@ -62,6 +61,15 @@ module klv_router
   logic [R-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0]     subsw_colch_reqcount [R][C];
   logic [R-1:0][NUM_VCS-1:0]                     colbuf_credit [R][C];
   logic [R-1:0][NUM_VCS-1:0]                     colbuf_blocked [R][C];
+
+  // Port control and status stay unconnected until the tiles have the fault
+  // and drain controller
+  /* verilator lint_off UNUSEDSIGNAL */
+  port_ctrl_t [NUM_PORTS-1:0]                    port_ctrl;
+  /* verilator lint_on UNUSEDSIGNAL */
+  port_status_t [NUM_PORTS-1:0]                  port_status;
+
+  assign port_status = '0;
 
   klv_reset_sync u_reset_sync (
     .clk         (clk),
@@ -86,9 +94,10 @@ module klv_router
     .cfg_global        (cfg_global),
     .cfg_port          (cfg_port),
     .table_write       (table_write),
-    .counter_select    (counter_select),
-    .in_counter_value  (in_counter_value),
-    .out_counter_value (out_counter_value),
+    .port_ctrl         (port_ctrl),
+    .port_status       (port_status),
+    .counter_request   (counter_request),
+    .counter_value     (counter_value),
     .reason_event      (reason_event)
   );
 
@@ -165,9 +174,8 @@ module klv_router
         .cfg_global            (cfg_global),
         .cfg_port              (cfg_port[Port]),
         .table_write           (table_write),
-        .counter_select        (counter_select),
-        .in_counter_value      (in_counter_value[Port]),
-        .out_counter_value     (out_counter_value[Port]),
+        .counter_request       (counter_request),
+        .counter_value         (counter_value[Port]),
         .reason_event          (reason_event[Port])
       );
     end

@@ -57,15 +57,16 @@ module klv_tile
   input  cfg_global_t                            cfg_global,
   input  cfg_port_t                              cfg_port,
   input  table_write_t                           table_write,
-  input  logic [CNT_SEL_W-1:0]                   counter_select,
-  output logic [COUNTER_W-1:0]                   in_counter_value,
-  output logic [COUNTER_W-1:0]                   out_counter_value,
+  input  counter_request_t                       counter_request,
+  output logic [COUNTER_W-1:0]                   counter_value,
   output logic [NUM_REASONS-1:0]                 reason_event
 );
 
-  port_t port_id;
-  logic  ready_q;
-  logic  link_up;
+  port_t      port_id;
+  logic       ready_q;
+  logic       link_up;
+  in_event_t  input_event;
+  out_event_t output_event;
 
   assign port_id = port_t'({tile_row, tile_col});
 
@@ -96,9 +97,7 @@ module klv_tile
     .cfg_global           (cfg_global),
     .cfg_port             (cfg_port),
     .table_write          (table_write),
-    .counter_select       (counter_select),
-    .counter_value        (in_counter_value),
-    .reason_event         (reason_event),
+    .input_event          (input_event),
     .input_rowbus_valid   (input_rowbus_valid),
     .input_rowbus_flit    (input_rowbus_flit),
     .rowbuf_input_credit  (rowbuf_input_credit),
@@ -127,8 +126,7 @@ module klv_tile
     .link_up        (link_up),
     .cfg_global     (cfg_global),
     .cfg_port       (cfg_port),
-    .counter_select (counter_select),
-    .counter_value  (out_counter_value),
+    .output_event   (output_event),
     .colch_valid    (colbuf_colch_valid),
     .colch_flit     (colbuf_colch_flit),
     .colch_reqcount (colbuf_colch_reqcount),
@@ -141,6 +139,42 @@ module klv_tile
     .tx_vc          (tx_vc),
     .tx_data        (tx_data),
     .tx_credit      (tx_credit)
+  );
+
+  // Counter events of the port, in the bank order of the package
+  logic [NUM_BANK_COUNTERS-1:0] count_event;
+
+  always_comb begin
+    count_event = '0;
+    count_event[NUM_REASONS-1:0] = input_event.reason;
+    count_event[CNT_IN_FLITS] = input_event.flit;
+    count_event[CNT_IN_PACKETS] = input_event.packet;
+    count_event[CNT_IN_NONMINIMAL] = input_event.nonminimal;
+    count_event[BANK_OUT_BASE+CNT_OUT_FLITS] = |output_event.flit;
+    count_event[BANK_OUT_BASE+CNT_OUT_PACKETS] = |output_event.packet;
+    count_event[BANK_OUT_BASE+CNT_OUT_LINK_DOWN] = |output_event.link_down_discard;
+    count_event[BANK_OUT_BASE+CNT_OUT_DRAIN] = |output_event.drain_discard;
+    count_event[BANK_OUT_BASE+CNT_OUT_STALL] = |output_event.stall;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      count_event[BANK_VC_BASE+CNT_VC_IN_DISCARD*NUM_VCS+v] =
+          input_event.drop && (input_event.drop_vc == vc_t'(v));
+      count_event[BANK_VC_BASE+CNT_VC_OUT_FLITS*NUM_VCS+v] = output_event.flit[v];
+      count_event[BANK_VC_BASE+CNT_VC_OUT_PACKETS*NUM_VCS+v] = output_event.packet[v];
+      count_event[BANK_VC_BASE+CNT_VC_OUT_STALL*NUM_VCS+v] = output_event.stall[v];
+      count_event[BANK_VC_BASE+CNT_VC_OUT_DISCARD*NUM_VCS+v] =
+          output_event.link_down_discard[v] || output_event.drain_discard[v];
+    end
+  end
+
+  assign reason_event = input_event.reason;
+
+  klv_counter_bank u_counter_bank (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .port_id         (port_id),
+    .counter_request (counter_request),
+    .count_event     (count_event),
+    .counter_value   (counter_value)
   );
 
 endmodule

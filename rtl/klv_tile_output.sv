@@ -14,8 +14,7 @@ module klv_tile_output
     input  cfg_global_t                                              cfg_global,
     input  cfg_port_t                                                cfg_port,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [CNT_SEL_W-1:0]                              counter_select,
-    output logic        [COUNTER_W-1:0]                              counter_value,
+    output out_event_t                                               output_event,
     input  logic        [TILE_ROWS-1:0]                              colch_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // class and reqcount wait for the weights
     input  int_flit_t   [TILE_ROWS-1:0]                              colch_flit,
@@ -170,6 +169,16 @@ module klv_tile_output
       .alloc_colbuf_blocked        (colbuf_blocked)
   );
 
+  // Link VCs with a flit at the front of any column buffer
+  logic [NUM_VCS-1:0] waiting;
+
+  always_comb begin
+    waiting = '0;
+    for (int k = 0; k < TILE_ROWS; k++) begin
+      waiting = waiting | front_valid[k];
+    end
+  end
+
   klv_output_port u_output_port (
       .clk                         (clk),
       .rst_n                       (rst_n),
@@ -184,8 +193,8 @@ module klv_tile_output
       .buffer_port_read_tail       (read_tail),
       .buffer_port_read_poison     (read_poison),
       .port_alloc_credit_ok        (credit_ok),
-      .counter_select              (counter_select),
-      .counter_value               (counter_value),
+      .buffer_port_waiting         (waiting),
+      .port_event                  (output_event),
       .tx_valid                    (tx_valid),
       .tx_head                     (tx_head),
       .tx_tail                     (tx_tail),

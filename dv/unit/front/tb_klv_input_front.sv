@@ -45,9 +45,7 @@ module tb_klv_input_front;
   logic                           trunc_valid;
   vc_t                            trunc_vc;
   logic         [    NUM_VCS-1:0] release_vc;
-  logic         [  CNT_SEL_W-1:0] counter_select;
-  logic         [  COUNTER_W-1:0] counter_value;
-  logic         [NUM_REASONS-1:0] reason_event;
+  in_event_t                      front_event;
 
   klv_input_front u_front (
       .clk                     (clk),
@@ -76,9 +74,7 @@ module tb_klv_input_front;
       .front_buffer_trunc_valid(trunc_valid),
       .front_buffer_trunc_vc   (trunc_vc),
       .buffer_front_release    (release_vc),
-      .counter_select          (counter_select),
-      .counter_value           (counter_value),
-      .reason_event            (reason_event)
+      .front_event             (front_event)
   );
 
   klv_route_unit u_route (
@@ -182,13 +178,26 @@ module tb_klv_input_front;
   int      expected_counts[NUM_COUNTERS];
   longint  counts_before  [NUM_COUNTERS];
 
+  // Event totals in input counter order, cleared by the reset like the
+  // counters of the tile
+  longint event_total[NUM_COUNTERS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NUM_COUNTERS; i++) event_total[i] = 0;
+    end else begin
+      for (int r = 0; r < NUM_REASONS; r++) event_total[r] += longint'(front_event.reason[r]);
+      event_total[CNT_IN_FLITS] += longint'(front_event.flit);
+      event_total[CNT_IN_PACKETS] += longint'(front_event.packet);
+    end
+  end
+
   task automatic read_counters(output longint values[NUM_COUNTERS]);
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       @(negedge clk);
-      counter_select = CNT_SEL_W'(i);
       @(negedge clk);
       @(negedge clk);
-      values[i] = longint'(counter_value);
+      values[i] = event_total[i];
     end
   endtask
 
@@ -1124,7 +1133,6 @@ module tb_klv_input_front;
     rx_vc = '0;
     rx_data = '0;
     release_vc = '0;
-    counter_select = '0;
     for (int v = 0; v < NUM_VCS; v++) begin
       credits[v] = 0;
     end

@@ -21,8 +21,7 @@ module tb_tile_output;
   logic                                               link_up;
   cfg_global_t                                        cfg_global;
   cfg_port_t                                          cfg_port;
-  logic        [CNT_SEL_W-1:0]                        counter_select;
-  logic        [COUNTER_W-1:0]                        counter_value;
+  out_event_t                                         output_event;
   logic        [        R-1:0]                        colch_valid;
   int_flit_t   [        R-1:0]                        colch_flit;
   logic        [        R-1:0][V-1:0][REQCOUNT_W-1:0] colch_reqcount;
@@ -42,8 +41,7 @@ module tb_tile_output;
       .link_up       (link_up),
       .cfg_global    (cfg_global),
       .cfg_port      (cfg_port),
-      .counter_select(counter_select),
-      .counter_value (counter_value),
+      .output_event  (output_event),
       .colch_valid   (colch_valid),
       .colch_flit    (colch_flit),
       .colch_reqcount(colch_reqcount),
@@ -420,12 +418,25 @@ module tb_tile_output;
     end
   endtask
 
+  // Event totals in output counter order, cleared by the reset like the
+  // counters of the tile
+  int event_total[3];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_total = '{0, 0, 0};
+    end else begin
+      event_total[CNT_OUT_FLITS] += int'(|output_event.flit);
+      event_total[CNT_OUT_PACKETS] += int'(|output_event.packet);
+      event_total[CNT_OUT_LINK_DOWN] += int'(|output_event.link_down_discard);
+    end
+  end
+
   task automatic read_counter(int select, output int value);
     @(negedge clk);
-    counter_select = CNT_SEL_W'(select);
     step();
     @(negedge clk);
-    value = int'(counter_value);
+    value = event_total[select];
     step();
   endtask
 
@@ -617,7 +628,6 @@ module tb_tile_output;
     inject_percent = 100;
     cfg_global = '0;
     cfg_port = '0;
-    counter_select = '0;
     colch_reqcount = '0;
     colch_valid = '0;
     colch_flit = '0;

@@ -36,6 +36,8 @@ APB4 register block.
 | Subswitch VC and switch allocation, column channels, column buffers | built |
 | Output allocator with link-VC ownership, downstream credit counters | built |
 | APB4 register block, C register header (`sw/klv_regs.h`) | built |
+| Per-port and per-VC flit, packet, stall, discard and non-minimal counters in a RAM bank per tile, read-clear mode | unit-tested (`make unit`), no top-level test yet |
+| Interrupt causes for link dead, drain done and reset done, port reset and re-enable registers | unit-tested (`make unit`), no top-level test yet |
 | UGAL adaptive and progressive non-minimal routing, congestion estimate | not built |
 | Service-class weights and aging at the arbiters | not built |
 | Dead-link watchdog, drain, port reset | not built |
@@ -105,6 +107,6 @@ idle cycle.
 | Mutants | the table of 30 deliberate test bugs is drawn and committed in `dv/mutants/mutants.tsv`, and `make mutants` runs it, but it has not been run and is not part of CI |
 | Full-size lint and elaboration | Verilator `-Wall` and Yosys run on one full-size tile and on the whole router in the reduced build, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB, so CI does not run them |
 | Input bypass handover | one idle row-bus cycle can appear when an input switches from the zero-load bypass to reading its buffer |
-| Register block | has no unit testbench of its own; it is exercised by every top-level test through the APB model |
+| Counters without a source yet | `IN_COUNTER` select 18 (non-minimal packets) reads 0 until the adaptive unit reports its decisions, and `OUT_COUNTER` select 3 and the drain part of `VC_COUNTER` kind 4 read 0 until the drain is built |
 | Bound checkers at time zero | in simulation, with `rst_n` low from time zero and no falling edge, some checkers fire in the first cycle from random initial state; the testbench drives a reset edge at 0.5 ns, and the checkers should be disabled on the raw reset |
 | Arrival order across service classes | packets of different service classes on one input VC may pass each other, as the interface specification now states; `+ORDER_PER_VC` makes the scoreboard check the stricter order and shows it |
