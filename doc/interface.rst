@@ -301,10 +301,13 @@ disabled port is dropped as unroutable.
 Routing function
 ----------------
 
-Routing is decided once per packet, from the head, at the input. With
-adaptive routing off, which is the only mode built today, the output port
-and VC are a function of the header, the arrival port and VC, the registers
-and the active table bank.
+Routing is decided per packet, from the head, at the input. With adaptive
+routing off (``CTRL[0]`` = 0) the output port and VC are a function of the
+header, the arrival port and VC, the registers, the dead-link vector and the
+active table bank. With adaptive routing on, the output of some packets also
+depends on the congestion estimates and on a random intermediate group, and
+the reference model checks the packet against its set of legal outputs
+(Adaptive routing, below).
 
 Where the packet is
 ~~~~~~~~~~~~~~~~~~~
@@ -353,17 +356,50 @@ Candidate ports
 Choice among the candidates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+A port is live when its bit in ``PORT_VALID`` is set and its bit in the
+dead-link vector (``LINK_DEAD``) is clear. Ports that are not live are never
+chosen, neither as minimal nor as non-minimal candidates.
+
 The flow hash ``h`` is the XOR of the five bytes of the 40-bit value
-``{src, dst}``. The picked offset is ``k0 = (h * count) >> 8``. The output is
-the first candidate ``(base + ((k0 + j) mod count)) mod NUM_PORTS``, for
-``j`` = 0, 1, and so on, whose bit in ``PORT_VALID`` is set. A flow on a live
-link therefore never moves when another link of the entry dies or revives.
-The packet is unroutable when no candidate is valid. An in-group or terminal
-output whose ``PORT_VALID`` bit is clear is unroutable too.
+``{src, dst}``. The picked offset is ``k0 = (h * count) >> 8``. Ordered
+packets, and every packet while adaptive routing is off, take the first
+candidate ``(base + ((k0 + j) mod count)) mod NUM_PORTS``, for ``j`` = 0, 1,
+and so on, that is live. A flow on a live link therefore never moves when
+another link of the entry dies or revives. An ordered packet whose hashed
+candidate (``j`` = 0) has its ``LINK_DEAD`` bit set is dropped whole with
+reason ordered dead instead, because the next live link would let it overtake
+older packets of its flow held beyond the dead link. A candidate whose
+``PORT_VALID`` bit alone is clear is skipped as before.
+
+An unordered packet with adaptive routing on takes the live candidate with
+the lowest congestion estimate, and among equal estimates the one with the
+lowest port number. The estimates are those of the cycle of the table lookup.
+
+The packet is unroutable when no candidate is live. An in-group or terminal
+output that is not live is unroutable too.
 
 The chosen port's role must fit the hop: a group table candidate must be a
 local or global port, an in-group port a local port, and a terminal output a
 terminal port. Any other role makes the packet unroutable.
+
+Ports that are down
+~~~~~~~~~~~~~~~~~~~
+
+A port is down while its ``LINK_DEAD`` bit is set, and while it is in a port
+reset, from the cycle its ``ready`` falls to the cycle it rises again. A down
+port is treated as if its ``PORT_VALID`` bit were clear, with one exception
+for ordered packets. An ordered packet whose picked candidate (``j`` = 0 above,
+or the only candidate of an in-group or terminal route) is down is dropped
+whole with reason ordered dead. Taking the next live link would let it
+overtake older packets of its flow that are still held beyond the down port.
+Unordered packets take the next live candidate, and an unordered packet whose
+in-group or terminal output is down is unroutable. Ordered flows whose pick
+is live are not affected.
+
+A port's down state reaches the route lookup of every input at most 4 cycles
+after ``LINK_DEAD`` is set or ``ready`` falls. A head looked up before that
+can still be routed to the port, and its packet is discarded at the output in
+drain mode.
 
 Output VC
 ~~~~~~~~~
@@ -401,6 +437,132 @@ The output level comes from the hop:
 A packet whose output level, after clamping, is below its arrival level is
 dropped with reason route error. The output VC is ``mclass * NUM_LEVELS +
 level`` with the header's ``mclass``.
+
+Adaptive routing
+~~~~~~~~~~~~~~~~
+
+With adaptive routing on, a packet takes a UGAL decision between its minimal
+output and one non-minimal output when all of the following hold:
+
+* ``ordered`` and ``nonminimal`` are clear,
+* the packet is not in its destination group (``dg != g``), so intra-group
+  and same-router packets always stay minimal,
+* it arrived on a terminal port (the source router), or on a local port at
+  level 0 (the first local hop of the source group, the progressive
+  re-evaluation),
+* its minimal route is neither unroutable nor a route error,
+* the input holds a usable non-minimal candidate (below).
+
+Every other packet is routed minimally as in the sections above.
+
+The non-minimal candidate is drawn before the packet arrives. Each input
+holds one pre-drawn intermediate group ``I`` with its group table entry and
+one link of that entry. It draws a new one in every cycle in which it makes
+no table lookup for a head. From two 16-bit pseudo-random values ``r1`` and
+``r2``, ``I = (r1 * GROUP_COUNT) >> 16`` and the link offset is
+``k = (r2[7:0] * count) >> 8``, giving port ``pn = (base + k) mod
+NUM_PORTS``. A draw that gives ``I == g`` or an entry that fails the checks
+of the group table is thrown away. A bank swap throws away the held draw.
+A head uses the draw held in the cycle of its lookup, and the candidate is
+usable when the draw is from the head's bank, ``I != dg``, ``pn`` is live,
+and the role of ``pn`` is local or global. The model cannot predict ``I``,
+so it accepts any ``I`` below ``GROUP_COUNT`` other than ``g`` and ``dg``
+whose entry contains the output port.
+
+The decision compares hop-weighted estimates. Let ``pm`` be the minimal
+output (chosen as in the previous section), ``qm`` and ``qn`` the estimates
+of ``pm`` and ``pn``, and
+
+* ``Hm`` = 2 when ``pm`` is a global port and 3 when it is local,
+* ``Hn`` = 4 when ``pn`` is a global port and 5 when it is local.
+
+The packet goes non-minimal when ``qm * Hm > qn * Hn + UGAL_BIAS``, and
+stays minimal otherwise (a tie stays minimal). A packet that goes
+non-minimal leaves on ``pn`` with ``nonminimal`` set and ``inter_group`` =
+``I`` in its header, all other header bits unchanged. Its output level is 1,
+except at the source router toward a local ``pn``, where it is 0. It then
+follows the level table, so that its later hops are routed toward ``I``
+while it is in the source group.
+
+At the first local hop the minimal output is a global port, because a second
+local hop is a route error for a minimal packet. A progressive switch there
+may leave on a local ``pn`` at level 1, the one second local hop that the
+level table allows.
+
+The compare is made when the head reaches the front of its queue in the
+input buffer, with the estimates of that moment. For a head written into an
+empty queue it is made in the cycle before the write, three cycles after
+the head is presented on ``rx``. For a head queued behind other packets it is
+made in the cycle after the head reaches the front, or later when several
+queues of one input have a head waiting, one per cycle. The estimates that
+a compare in cycle ``T`` uses are the filter values ``F`` of cycle ``T - 3``
+(Congestion estimate, below). The minimal output itself, including the
+least congested choice among parallel links, is fixed at the lookup.
+
+Each input counts the packets that it sent non-minimally after a decision
+of its own in ``IN_COUNTER`` select 18. Packets that arrive with
+``nonminimal`` set are not counted.
+
+.. list-table:: Examples (``UGAL_BIAS`` = 0)
+   :header-rows: 1
+
+   * - arrival
+     - ``pm``, ``qm``
+     - ``pn``, ``qn``
+     - compare
+     - output
+   * - terminal, level 0
+     - global, 40
+     - global, 10
+     - 80 > 40
+     - ``pn`` at level 1, non-minimal
+   * - terminal, level 0
+     - local, 20
+     - local, 12
+     - 60 > 60 fails
+     - ``pm`` at level 0
+   * - local, level 0, minimal
+     - global, 63
+     - local, 20
+     - 126 > 100
+     - ``pn`` at level 1, non-minimal
+   * - local, level 0, ordered
+     - global, 63
+     - any
+     - not made
+     - ``pm`` at level 1
+
+Congestion estimate
+~~~~~~~~~~~~~~~~~~~
+
+Every output ``o`` has a 6-bit estimate ``q(o)`` of its load, seen by every
+input. The raw load in cycle ``t`` is
+
+``L(t) = sum over v of max(0, DS_ALLOTMENT(o, v) - C(o, v)) + B(o)``
+
+where ``C(o, v)`` is the output's credit counter for VC ``v`` and ``B(o)``
+the number of flits held in the output's column buffers. A credit pulse on
+``tx_credit`` in cycle ``t`` is in ``C`` from cycle ``t + 2``, and a flit
+sent on ``tx`` in cycle ``t`` has left ``C`` in cycle ``t - 1``. With the link down
+``C`` is 0, so an output whose link is down reads as fully loaded.
+
+A first-order low-pass filter with shift ``s = CONG_CTRL[3:0]`` keeps a
+value ``F`` with 15 fraction bits. It is 0 after reset and is updated every
+cycle as
+
+``F(t + 1) = F(t) - (F(t) >> s) + (L(t - 4) << (15 - s))``
+
+so ``F >> 15`` settles exactly at a constant ``L``, and ``s`` = 0 gives
+``F >> 15 = L`` four cycles late. The estimate is
+
+``q(t) = min(63, (F(t) >> 15) >> CONG_CTRL[11:8])``
+
+A compare in cycle ``T`` uses ``q(T - 3)`` for every output, so a change of
+load reaches a decision at most 8 cycles after it enters ``F``, as required,
+and in fact after 3. Estimates are not visible at the pins or over APB. A
+test reads them through decisions: with ``s`` = 0, ``UGAL_BIAS`` = 0 and
+scale 0, a raw load step in cycle ``t`` changes the decisions compared from
+cycle ``t + 8`` on.
 
 Ordering
 ~~~~~~~~
@@ -491,14 +653,13 @@ that VC, which is then taken as a new packet.
      - truncated
    * - 13
      - drain discard
-     - reserved for the dead-link drain, not built
-     -
+     - flit that reaches an output in drain mode, counted per output and VC
+       at the output (see Link faults and port reset)
+     - flit discarded
    * - 14
      - ordered dead
-     - ordered packet whose flow hash picks a dead link (not built)
-     - dropped whole, until software has quiesced the flow and restored
-       its path; the next live link would let it overtake older packets
-       held beyond the dead link
+     - ordered packet whose flow hash picks a port that is down
+     - packet dropped whole
 
 For one head, the checks in order are bad length, bad VC, class mismatch,
 then the route checks; the first failing one is counted. A one-flit packet
@@ -526,9 +687,126 @@ while the total or the shared count is within ``NUM_VCS`` of
 a link-down.
 
 Outputs send what the inputs forward. An output never drops a flit while its
-link is up. When its link goes down with a packet open on an output VC, the
-output discards that packet's remaining flits as they arrive, counted in
-``OUT_COUNTER`` select 2, and frees the VC.
+link is up and it is not in drain mode. When its link goes down with a packet
+open on an output VC, the output discards that packet's remaining flits as
+they arrive, counted in ``OUT_COUNTER`` select 2, and frees the VC. Drain
+mode, entered at a link death or a port reset, is described under Link faults
+and port reset.
+
+Sharing an output
+-----------------
+
+Every place where packets of several inputs or service classes meet is an
+arbitration point: the input's row bus, the subswitch that hands out a
+column VC, and the output port. All three follow the rules below, so the
+shares seen at an output are set by the class weights and by the number of
+inputs competing, not by where the inputs sit in the tile array. A packet
+that wins a VC at any point holds it until its tail.
+
+Service classes and weights
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The header's 2-bit ``sclass`` names one of four service classes. Class
+``c`` has the weight ``W[c]``, byte ``c`` of ``CLASS_WEIGHT``, in flits. The
+reset weights are 8, 4, 2 and 1 for classes 0 to 3. A weight of 0 is served
+as 1.
+
+Each arbitration point keeps a deficit ``D[c]`` per class, in flits, which
+is 0 after reset. The deficit rule is:
+
+#. Every flit of class ``c`` that passes the point subtracts 1 from
+   ``D[c]``, head and tail included.
+#. Among heads that compete for one VC, or for one output, a head of a class
+   with ``D[c] > 0`` goes before a head of a class with ``D[c] <= 0``.
+   Among heads of equal standing the choice is round robin.
+#. Whenever heads are waiting and none of their classes has ``D[c] > 0``,
+   every class with a waiting head adds ``W[c]`` to ``D[c]``, and every
+   class without one drops a positive ``D[c]`` to 0, so an idle class saves
+   up nothing.
+
+A packet that has started keeps its VC to the tail even when its class runs
+out of deficit, so ``D[c]`` can fall to -32. What it overdraws is paid back
+in the next rounds. For example, with weights 8 and 1 and 8-flit packets on
+both classes, class 0 starts one packet per round and class 1 one packet in
+eight rounds, which is 8:1 over time.
+
+The result at an output is this. While flits of a set ``S`` of classes are
+waiting for the output, class ``c`` in ``S`` receives ``W[c] / (sum of W
+over S)`` of the flits the output sends. Within a class, every input that
+keeps packets waiting for the output receives an equal share, whatever row,
+column, arrival VC or output VC it uses. Over 100,000 cycles of a backlogged
+hotspot each share is within 5% of these values, relative.
+
+The router can only weight what the link partner hands it. Credits are per
+VC, so a partner that filled a VC's credits with low-class packets would
+hold back its own high class. The partner therefore keeps one queue per VC
+and class, and chooses the next packet for a VC by the same deficit rule
+with the weights programmed in the router it sends to (see "Rules that bind
+the link partner").
+
+Wait and escalation
+~~~~~~~~~~~~~~~~~~~
+
+A packet waits at up to three arbitration points on its way: in its input
+queue (input, arrival VC and service class), in its row-buffer queue (input,
+tile and arrival VC) and in its column-buffer queue (row, output and output
+VC). At each point its head's wait runs from the cycle it reaches the front
+of that queue until it is granted there, whatever it waits for: a buffer
+slot, a VC held by another packet, a downstream credit or a lost
+arbitration.
+
+When the wait at a point reaches ``AGE_THRESHOLD`` cycles the head is
+escalated there. An escalated head goes before every request that is not
+escalated, whatever the class deficits and shares, and escalated heads among
+themselves are served round robin. The packet that holds the VC the
+escalated head waits for (the input's lock on its arrival VC, the column VC
+or the output VC) is lifted to the same standing at that point until its
+tail. Flits of escalated and lifted packets are charged to their class like
+any other.
+
+The wait of a head as a whole runs from reaching the front of its input
+queue to leaving on ``tx``. With ``AGE_THRESHOLD`` at or above the longest
+wait of fair service, and the output's downstream returning credits without
+stalling, no head waits more than ``AGE_THRESHOLD + 64`` cycles as a whole.
+Escalation cannot bound a wait that fair service already exceeds. With a
+lower threshold many heads would be escalated at once and would wait for
+each other in round robin, so the register refuses any value below
+``AGE_THRESHOLD_MIN``.
+
+``AGE_THRESHOLD_MIN`` is the longest fair-share wait of one service class
+at one output with 33-flit packets, rounded up to a multiple of 64:
+
+.. list-table:: Derivation of ``AGE_THRESHOLD_MIN``
+   :header-rows: 1
+
+   * - term
+     - cycles
+   * - one 33-flit packet of each of the other 62 inputs
+     - 2,046
+   * - the rest of this input's own previous packet, still in the router
+     - 33
+   * - lead that the flit deficits with carry-over allow another row, one
+       packet
+     - 33
+   * - pipeline from the queue front to ``tx`` at zero load, at most
+     - 16
+   * - total
+     - 2,128
+   * - ``AGE_THRESHOLD_MIN``, rounded up
+     - 2,176
+
+When several classes wait for one output, class ``c`` is served at
+``W[c] / (sum of W)`` of the link, and its fair-share wait stretches by the
+inverse of that fraction. Software that wants the class weights to hold
+under heavy load sets ``AGE_THRESHOLD`` to at least
+``2,128 x (sum of W) / W[c]`` for the lowest-weight class in use. The reset
+value, 32,768, covers the reset weights (2,128 x 15 = 31,920).
+
+The tests measure the wait at the pins, from the later of the head's
+arrival on ``rx`` and the departure on ``tx`` of the tail of the previous
+packet of the same input, arrival VC and class, to the head's departure on
+``tx``. That start is never earlier than the true one, so the measured wait
+never exceeds the true wait.
 
 Performance
 -----------
@@ -547,6 +825,14 @@ a latency of ``n`` cycles.
    * - uniform random 8-flit packets on all 64 ports, ideal downstream
        credits
      - at least 0.87 flits accepted per port per cycle
+   * - 63-to-1 hotspot over 100,000 cycles, share of each input
+     - within 5% of 1/63, relative
+   * - the same with every input offering the four classes, weights 8:4:2:1,
+       share of each class
+     - within 5% of its weight over the sum of the weights, relative
+   * - longest wait of any head, at the reset ``AGE_THRESHOLD`` and at
+       ``AGE_THRESHOLD_MIN``
+     - at most ``AGE_THRESHOLD + 64`` cycles
 
 Every stage moves one flit per cycle per input and per output, and a head
 can follow a tail on the next cycle on one output VC.
@@ -626,7 +912,8 @@ writes.
      - ``CONG_CTRL``
      - RW
      - ``0x00000002``
-     - ``[3:0]`` congestion filter shift, ``[11:8]`` congestion scale
+     - ``[3:0]`` filter shift ``s``, ``[11:8]`` scale, the right shift from
+       load to estimate
    * - ``0x0020``
      - ``INT_STATUS``
      - W1C
@@ -642,6 +929,13 @@ writes.
      - RW
      - 0
      - ``[7:0]`` bias added to the non-minimal side of the UGAL compare
+   * - ``0x002C``
+     - ``GROUP_COUNT``
+     - RW
+     - 1024 (16)
+     - ``[10:0]`` number of groups over which intermediate groups are
+       drawn, 2 to the group table size; a write outside that range is
+       refused
    * - ``0x0030``, ``0x0034``
      - ``PORT_VALID``
      - RW
@@ -656,14 +950,15 @@ writes.
      - ``CLASS_WEIGHT``
      - RW
      - ``0x01020408``
-     - weight in flits of service class ``c`` in bits ``[8c+7:8c]``. A write
-       with any weight of 0 is refused.
+     - byte ``c`` is the weight of service class ``c`` in flits, 0 served
+       as 1
    * - ``0x0054``
      - ``AGE_THRESHOLD``
      - RW
-     - 1024
-     - ``[15:0]`` cycles a head waits at the front of its queue before it is
-       escalated. A write below 256 is refused.
+     - 32,768
+     - ``[15:0]`` cycles of wait before a head is escalated,
+       ``AGE_THRESHOLD_MIN`` (2,176) to 65,535; a write below the minimum is
+       refused
    * - ``0x0058``
      - ``WATCHDOG``
      - RW
@@ -847,6 +1142,15 @@ active bank for all inputs on one cycle. A head takes the bank that is
 active in the cycle of its lookup, and every lookup for that packet uses it.
 Writes and the swap take effect in the order of their APB transfers.
 
+The swap takes effect at a fixed cycle, seen at the pins. Let ``P`` be the
+cycle in which ``apb_pready`` is high for the write that sets ``CTRL[8]``. A
+head flit presented on ``rx`` in cycle ``P - 1`` or later is routed by the new
+bank, and one presented in cycle ``P - 2`` or earlier by the old bank. Every
+other flit of a packet follows its head. A head that is dropped at the input
+by its own checks is not looked up at all. For example, with a transfer whose
+access phase starts in cycle 100, the completer holds ``apb_pready`` high in
+cycle 105, and heads on ``rx`` from cycle 104 on take the new bank.
+
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
 
@@ -870,6 +1174,18 @@ Where requests meet
      - takes effect for the next grant decision; credits already granted
        stay valid, and the buffer never overflows because of the total
        check
+   * - heads of several inputs or classes for one VC or one output
+     - the deficit rule decides between classes, and the inputs of one
+       class get equal shares over time; the order of any two packets is
+       free
+   * - two escalated heads for one VC or one output
+     - served round robin; the order between them is free
+   * - a ``CLASS_WEIGHT`` write under traffic
+     - the new weights are added at the next refill of each point; deficits
+       already held are kept
+   * - an ``AGE_THRESHOLD`` write under traffic
+     - waits already counted are kept and compared with the new value from
+       the next cycle, so a lower value can escalate waiting heads at once
    * - ``INT_STATUS`` write-one-to-clear in the cycle a new event sets
        the same bit
      - the bit stays set
@@ -914,6 +1230,230 @@ Software finds the port from ``LINK_DEAD``, ``DRAIN_DONE`` or
 ``RESET_DONE``. A reason reaches ``INT_STATUS`` within two cycles of being
 counted, and a status bit within four cycles of changing.
 
+Link faults and port reset
+--------------------------
+
+Each port has a fault and drain controller. It watches the output for a
+link that has stopped returning credits, takes a dead link out of service,
+and runs the port reset that software requests. Both cases use the same
+drain mode at the output, so nothing queued toward the port stays stuck
+behind it.
+
+.. list-table:: Port status seen by software
+   :header-rows: 1
+
+   * - bit of port ``p``
+     - set when
+     - cleared when
+   * - ``LINK_DEAD[p]``
+     - the watchdog declares the link dead
+     - software writes 1 to it
+   * - ``DRAIN_DONE[p]``
+     - the port is dead or in reset and its drain is complete
+     - the port leaves drain mode (dead bit cleared, or ``ready`` rises)
+   * - ``RESET_DONE[p]``
+     - the port reset is complete and the port waits for release
+     - ``ready[p]`` rises
+
+A rising bit in any of the three registers sets ``INT_STATUS[16]``,
+``INT_STATUS[17]`` or ``INT_STATUS[18]`` respectively.
+
+Watchdog and dead link
+~~~~~~~~~~~~~~~~~~~~~~
+
+A cycle is starved when a flit for output ``p`` waits at the front of one of
+its column buffers on some VC ``w`` while the output holds no credit for
+``w``. The watchdog counts starved cycles and clears on every cycle in which
+a credit pulse arrives on ``tx_credit[p]`` or a flit is sent on ``tx[p]``.
+Cycles that are neither starved nor clearing leave the count as it is. The
+count also runs while ``partner_ready[p]`` is low, because a partner that
+never comes back must not hold traffic forever. When the count reaches
+``WATCHDOG`` the link is declared dead. ``WATCHDOG`` = 0 turns the watchdog
+off. It does not count while the port is dead or in a port reset.
+
+Seen at the pins, a port whose partner stops returning credits while traffic
+waits is declared dead between ``WATCHDOG`` and ``WATCHDOG + 4`` cycles after
+its last credit pulse or sent flit, whichever is later. ``LINK_DEAD[p]``
+reads 1 from then on. For example, with ``WATCHDOG`` = 1000 and the last
+credit pulse in cycle 5000, the port is dead by cycle 6004.
+
+A declaration has three effects, all within 4 cycles:
+
+#. The port is down (see Ports that are down), so the inputs stop routing to
+   it.
+#. The output enters drain mode.
+#. Input ``p`` ends every packet it has open with an error tail, counted as
+   link down (reason 12), and discards the rest of each such packet up to its
+   tail. The input otherwise keeps working: it grants credits and takes new
+   packets from its partner as before.
+
+Drain mode
+~~~~~~~~~~
+
+In drain mode the output sends nothing more, except the error tails below,
+and discards every flit that reaches it.
+
+* Flits that the output had picked before it entered drain mode still go out,
+  at most 3 of them.
+* A packet open on the wire, whose head was sent and whose tail was not, is
+  ended with an error tail: a flit with ``tail`` and ``poison`` set, ``head``
+  clear, all-zero data and the packet's VC. Open VCs get one error tail each,
+  on consecutive cycles, lowest VC first. An error tail is sent whether or
+  not the output holds a credit for its VC and takes one if it does. A
+  downstream router that receives it without a credit drops it as no credit,
+  which also ends its open packet on that VC. No error tail is sent while the
+  link is down, because the partner then ends its open packets itself.
+* Every other flit that reaches the output is discarded and counted as a
+  drain discard (reason 13) for the output and its VC. The flits of a packet
+  that the output began to discard are discarded up to its tail, even if
+  drain mode ends in between, so the link never carries a packet without its
+  head.
+* Credit pulses from the partner are counted as usual while the link is up.
+
+The drain is complete when no input buffer, row buffer, subswitch, column
+buffer or output stage holds a flit of a packet for output ``p`` or a packet
+for ``p`` whose tail has not passed, and at least 32 cycles have passed since
+drain mode began. ``DRAIN_DONE[p]`` is then set. Because port ``p`` is down,
+no new packet is routed to it, so the drain ends even under full traffic on
+the other ports.
+
+Outcome of a link death
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - packet
+     - outcome
+   * - on the wire of output ``p`` at the declaration
+     - ends with an error tail on ``tx[p]``; its remaining flits are drain
+       discards
+   * - queued anywhere in the router for output ``p``, head not yet sent
+     - every flit is a drain discard at output ``p``
+   * - head arriving at an input after ``p`` is down, ordered, flow hash
+       picks ``p``
+     - dropped whole at the input, reason ordered dead (14)
+   * - head arriving after ``p`` is down, any other packet that could use
+       ``p``
+     - routed to the next live candidate, or unroutable when there is none
+   * - open on input ``p`` at the declaration
+     - ended with an error tail, reason link down; the rest of it is
+       discarded at input ``p``
+   * - any packet of a flow between two live ports
+     - not affected
+
+Every flit still returns its credit upstream, so the inputs that fed output
+``p`` keep balanced credits with their partners.
+
+Re-enable
+~~~~~~~~~
+
+A dead port stays dead, drained and down until software re-enables it. The
+sequence is:
+
+#. Repair the link, so that the partner returns credits again.
+#. Quiesce ordered traffic toward the groups that reach through port ``p``
+   (see Ordering), since re-enabling the port moves flows back onto it.
+#. If the partner may have lost its link state, hold port ``p`` in reset
+   (next section) and wait for ``RESET_DONE[p]``.
+#. Write 1 to bit ``p`` of ``LINK_DEAD``. The dead bit and ``DRAIN_DONE[p]``
+   clear, the watchdog restarts from 0, and port ``p`` is no longer down. The
+   output sends again from the next packet on each VC.
+#. Release the port reset if it was held in step 3.
+
+The output's credit counters keep counting the partner's credits while the
+port is dead, so step 3 is not needed when the partner kept its state.
+Writing 1 to the ``LINK_DEAD`` bit of a port that is not dead does nothing.
+If the watchdog fires in the same cycle as the write, the write wins and the
+count restarts.
+
+Port reset
+~~~~~~~~~~
+
+A port reset quiesces one port under traffic and restarts its link from zero
+credits at both ends. Software starts it by writing 1 to bit ``p`` of
+``PORT_RESET`` and ends it by writing 0. The steps are:
+
+#. ``ready[p]`` falls at most 4 cycles after ``apb_pready`` of the write of 1.
+   The link is down from then on. The port takes no flit and no credit on its
+   inputs and sends nothing, and the partner returns its own link state to
+   zero. Port ``p`` is down for routing.
+#. Input ``p`` ends its packets open at the link with error tails, counted as
+   link down, as at any link-down.
+#. 16 cycles after ``ready`` falls, input ``p`` discards every flit in its
+   input buffer. Packets whose head had already left for a row buffer are
+   ended there with an error tail. The discarded flits are not counted
+   individually. The input keeps its row-bus credit counters running, since
+   its flits can still sit in row buffers.
+#. The output drains as in drain mode. With the link down it sends nothing.
+#. When ``ready`` has been low for at least ``RESET_MIN_TIME`` cycles, the
+   drain is complete and input ``p`` has nothing left in any row buffer, the
+   link-facing state has been reset and ``RESET_DONE[p]`` is set.
+#. Software writes 0 to bit ``p`` of ``PORT_RESET``, before or after
+   ``RESET_DONE[p]`` is set. ``ready[p]`` rises 1 to 4 cycles after the later
+   of the two, ``RESET_DONE[p]`` and ``DRAIN_DONE[p]`` clear, and the port is
+   up for routing again. Both ends then grant credits from zero.
+
+``RESET_MIN_TIME`` must cover the link round trip plus the partner's
+response to ``ready``, so that flits and credits that were in flight before
+the reset cannot reach the restarted link. A flit or credit that arrives
+while ``ready`` is low is ignored, and one that arrives in the first cycle
+after ``ready`` rises is taken under the new link state. The reset value of
+512 cycles covers a 500 ns round trip (225 cycles) with room for the
+partner.
+
+.. list-table:: State at the end of a port reset
+   :header-rows: 1
+
+   * - kept
+     - reset
+   * - every register, including ``PORT_VALID``, ``LINK_DEAD`` and the
+       tables
+     - output credit counters and the packets open on the wire
+   * - every counter and ``INT_STATUS``
+     - input credits granted, packet state and input timeouts
+   * - input row-bus credit counters and row-buffer occupancy
+     - output VC ownership, the watchdog count
+   * - traffic between other ports
+     - flits held in input buffer ``p`` and queued for output ``p``
+
+A port reset does not clear ``LINK_DEAD``. A dead port that is reset stays
+dead after its release until software writes its ``LINK_DEAD`` bit. APB
+accesses are served as usual during a port reset. A second write of 1 to
+``PORT_RESET`` while the port is in reset has no effect.
+
+Where faults meet traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - death or port reset while a packet for ``p`` streams from an input
+     - the flits already past the output's pick are sent (at most 3), the
+       packet ends with an error tail on the wire (death with the link up)
+       or is cut by the link going down (port reset), the rest are drain
+       discards
+   * - port reset of ``p`` while its packets sit in row buffers of other
+       tiles
+     - each such packet is ended with an error tail at its output, which
+       sends it on as a truncated packet
+   * - head looked up in the cycles before ``p`` is down
+     - routed to ``p`` and discarded at the output as drain discards
+   * - death of ``p`` during a port reset of ``p``
+     - cannot happen, the watchdog is stopped
+   * - port reset of a dead port
+     - runs as usual; the port stays dead after release
+   * - watchdog firing in the cycle of a write of 1 to ``LINK_DEAD``
+     - the write wins
+   * - bank swap during a death or port reset
+     - no interaction; each packet is routed by one bank as in Tables and
+       bank swap, and a packet routed to a down port is discarded as above
+   * - flit, credit or APB access in the first cycle after ``ready`` rises
+     - the flit and credit are taken under the new link state, and APB is
+       never stopped by a port reset
+
 Resets
 ------
 
@@ -923,16 +1463,16 @@ rises once the reset synchronizer releases the logic, two to three cycles
 after ``rst_n`` rises. Until then no port takes a flit or a credit and APB
 waits. The group table keeps undefined contents across a reset.
 
-A port reset, which quiesces one port under traffic, belongs to the fault
-and drain controller and is not built yet. When it is built, ``ready`` of the
-port will stay low for a programmed minimum time, at least the link round
-trip plus the partner's response time, so that flits and credits still in
-flight from before the reset cannot reach the restarted link.
+A port reset, which quiesces one port under traffic, is described under
+Link faults and port reset.
 
 Rules that bind the link partner
 --------------------------------
 
-A sender that carries several service classes on one VC must queue them
-apart and pick the next packet for a VC by the programmed class weights.
-Credits are per VC, so the router's own class weighting can only share out
-what the partner offers on that VC.
+A sender that carries several service classes on one VC keeps one queue
+per VC and class. When a VC is free for a new packet, it chooses the next
+packet for that VC among the class queues that hold one by the deficit rule
+of "Service classes and weights", with its own deficit per VC and class and
+the ``CLASS_WEIGHT`` values of the router it sends to. Credits are per VC,
+so the router's own class weighting can only share out what the partner
+offers on that VC.
