@@ -1108,8 +1108,8 @@ often.
        drain
 
 An output VC stalls in a cycle when its link is up, a flit for that VC waits
-at the front of one of the output's column buffers, and the VC has no
-downstream credit left for it. The sum of the per-VC stall counts of a port
+at the front of one of the output's column buffers, and the output's credit
+counter for that VC is zero. The sum of the per-VC stall counts of a port
 is therefore at least its port stall count, and larger when several VCs
 stall at once.
 

@@ -350,9 +350,6 @@ module klv_regs
       decode_value_ok = (int'(write_allot) >= ALLOT_MIN) && (int'(write_allot) <= IBUF_DEPTH);
       KIND_RESERVATION: decode_value_ok = int'(write_allot) <= IBUF_DEPTH;
       KIND_DS_ALLOTMENT: decode_value_ok = int'(write_allot) <= DS_ALLOT_MAX;
-      KIND_CLASS_WEIGHT:
-      decode_value_ok = (request_data_q[7:0] != '0) && (request_data_q[15:8] != '0) &&
-          (request_data_q[23:16] != '0) && (request_data_q[31:24] != '0);
       KIND_AGE_THRESHOLD: decode_value_ok = int'(request_data_q[AGE_W-1:0]) >= AGE_THRESHOLD_MIN;
       default: decode_value_ok = 1'b1;
     endcase

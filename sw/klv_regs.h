@@ -88,15 +88,15 @@
 /* UGAL_BIAS */
 #define KLV_UGAL_BIAS_MASK        0xFFu
 
-/* CLASS_WEIGHT: service class c in byte c, a weight of 0 is refused */
+/* CLASS_WEIGHT: service class c in byte c, a weight of 0 is served as 1 */
 #define KLV_CLASS_WEIGHT(w0, w1, w2, w3) \
   (((uint32_t)(w0) & 0xFFu) | (((uint32_t)(w1) & 0xFFu) << 8) | \
    (((uint32_t)(w2) & 0xFFu) << 16) | (((uint32_t)(w3) & 0xFFu) << 24))
 #define KLV_CLASS_WEIGHT_RESET    0x01020408u
 
 /* AGE_THRESHOLD, WATCHDOG and RESET_MIN_TIME in cycles */
-#define KLV_AGE_THRESHOLD_RESET   1024u
-#define KLV_AGE_THRESHOLD_MIN     256u
+#define KLV_AGE_THRESHOLD_RESET   32768u
+#define KLV_AGE_THRESHOLD_MIN     2176u
 #define KLV_WATCHDOG_MASK         0xFFFFFu
 #define KLV_WATCHDOG_RESET        0u
 #define KLV_RESET_MIN_TIME_RESET  512u
