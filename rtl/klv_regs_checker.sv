@@ -10,7 +10,8 @@ module klv_regs_checker
     input logic [APB_ADDR_W-1:0] apb_paddr,
     input logic                  apb_pready,
     input logic                  apb_pslverr,
-    input logic                  table_write_valid
+    input logic                  table_write_valid,
+    input logic                  counter_request_valid
 );
 
   // A separate net keeps Verilator from flagging rst_n as used both
@@ -23,22 +24,25 @@ module klv_regs_checker
   logic                  waiting_q;
   logic                  pready_q;
   logic                  table_write_valid_q;
+  logic                  counter_request_valid_q;
   logic                  write_q;
   logic [APB_ADDR_W-1:0] addr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      waiting_q           <= 1'b0;
-      pready_q            <= 1'b0;
-      table_write_valid_q <= 1'b0;
-      write_q             <= 1'b0;
-      addr_q              <= '0;
+      waiting_q               <= 1'b0;
+      pready_q                <= 1'b0;
+      table_write_valid_q     <= 1'b0;
+      counter_request_valid_q <= 1'b0;
+      write_q                 <= 1'b0;
+      addr_q                  <= '0;
     end else begin
-      waiting_q           <= apb_psel && apb_penable && !apb_pready;
-      pready_q            <= apb_pready;
-      table_write_valid_q <= table_write_valid;
-      write_q             <= apb_pwrite;
-      addr_q              <= apb_paddr;
+      waiting_q               <= apb_psel && apb_penable && !apb_pready;
+      pready_q                <= apb_pready;
+      table_write_valid_q     <= table_write_valid;
+      counter_request_valid_q <= counter_request_valid;
+      write_q                 <= apb_pwrite;
+      addr_q                  <= apb_paddr;
     end
   end
 
@@ -69,16 +73,22 @@ module klv_regs_checker
       !(table_write_valid && table_write_valid_q))
   else $error("table write valid for two cycles");
 
+  counter_request_is_pulse :
+  assert property (@(posedge clk) disable iff (in_reset)
+      !(counter_request_valid && counter_request_valid_q))
+  else $error("counter request valid for two cycles");
+
 endmodule
 
 bind klv_regs klv_regs_checker u_regs_checker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .apb_psel         (apb_psel),
-    .apb_penable      (apb_penable),
-    .apb_pwrite       (apb_pwrite),
-    .apb_paddr        (apb_paddr),
-    .apb_pready       (apb_pready),
-    .apb_pslverr      (apb_pslverr),
-    .table_write_valid(table_write.valid)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .apb_psel             (apb_psel),
+    .apb_penable          (apb_penable),
+    .apb_pwrite           (apb_pwrite),
+    .apb_paddr            (apb_paddr),
+    .apb_pready           (apb_pready),
+    .apb_pslverr          (apb_pslverr),
+    .table_write_valid    (table_write.valid),
+    .counter_request_valid(counter_request.valid)
 );
