@@ -1149,7 +1149,8 @@ bank, and one presented in cycle ``P - 2`` or earlier by the old bank. Every
 other flit of a packet follows its head. A head that is dropped at the input
 by its own checks is not looked up at all. For example, with a transfer whose
 access phase starts in cycle 100, the completer holds ``apb_pready`` high in
-cycle 105, and heads on ``rx`` from cycle 104 on take the new bank.
+cycle 107, the eighth cycle of the access phase, and heads on ``rx`` from
+cycle 106 on take the new bank.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
