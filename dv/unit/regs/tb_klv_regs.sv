@@ -6,7 +6,7 @@ module tb_klv_regs;
   localparam int N = NUM_BANK_COUNTERS;
   localparam int ACCESS_CYCLES = 8;
   localparam int SAMPLE_OFFSET = 3;
-  localparam int NARROW_COUNTERS = 4;
+  localparam int NARROW_COUNTERS = 5;
   localparam int NARROW_WIDTH = 4;
 
   logic clk = 1'b0;
@@ -550,7 +550,7 @@ module tb_klv_regs;
     repeat (cycles) @(negedge clk);
     narrow_event = '0;
     repeat (2 * NARROW_COUNTERS + 4) @(negedge clk);
-    narrow_request = '{valid: 1'b1, clear: 1'b0, port: '0, index: BANK_INDEX_W'(2)};
+    narrow_request = '{valid: 1'b1, clear: 1'b0, port: '0, index: BANK_INDEX_W'(NARROW_COUNTERS - 1)};
     @(negedge clk);
     narrow_request.valid = 1'b0;
     repeat (4) @(negedge clk);
