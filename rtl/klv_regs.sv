@@ -64,6 +64,8 @@ module klv_regs
   localparam int DS_ALLOT_MAX = 256;
   localparam int ALLOT_SUM_W = ALLOT_W + VC_W;
   localparam int NUM_PAIRS = (NUM_VCS + 1) / 2;
+  localparam int GROUP_COUNT_FIELD_W = 11;
+  localparam int GROUP_COUNT_MIN = 2;
 
   // Reset values
   localparam logic [2:0] TERMINAL_WIDTH_RESET = 3'd4;
@@ -83,6 +85,7 @@ module klv_regs
     KIND_INT_STATUS,
     KIND_INT_ENABLE,
     KIND_UGAL_BIAS,
+    KIND_GROUP_COUNT,
     KIND_PORT_VALID,
     KIND_PORT_ROLE,
     KIND_CLASS_WEIGHT,
@@ -125,6 +128,7 @@ module klv_regs
   logic             [ CONG_SHIFT_W-1:0]                  cong_filter_shift_q;
   logic             [ CONG_SHIFT_W-1:0]                  cong_scale_q;
   logic             [       BIAS_W-1:0]                  ugal_bias_q;
+  logic             [GROUP_COUNT_W-1:0]                  group_count_q;
   logic             [ NUM_SCLASSES-1:0][   WEIGHT_W-1:0] class_weight_q;
   logic             [        AGE_W-1:0]                  age_threshold_q;
   logic             [   WATCHDOG_W-1:0]                  watchdog_q;
@@ -251,6 +255,7 @@ module klv_regs
       REG_INT_STATUS: decode_kind = KIND_INT_STATUS;
       REG_INT_ENABLE: decode_kind = KIND_INT_ENABLE;
       REG_UGAL_BIAS: decode_kind = KIND_UGAL_BIAS;
+      REG_GROUP_COUNT: decode_kind = KIND_GROUP_COUNT;
       REG_CLASS_WEIGHT: decode_kind = KIND_CLASS_WEIGHT;
       REG_AGE_THRESHOLD: decode_kind = KIND_AGE_THRESHOLD;
       REG_WATCHDOG: decode_kind = KIND_WATCHDOG;
@@ -351,6 +356,9 @@ module klv_regs
       KIND_RESERVATION: decode_value_ok = int'(write_allot) <= IBUF_DEPTH;
       KIND_DS_ALLOTMENT: decode_value_ok = int'(write_allot) <= DS_ALLOT_MAX;
       KIND_AGE_THRESHOLD: decode_value_ok = int'(request_data_q[AGE_W-1:0]) >= AGE_THRESHOLD_MIN;
+      KIND_GROUP_COUNT:
+      decode_value_ok = (int'(request_data_q[GROUP_COUNT_FIELD_W-1:0]) >= GROUP_COUNT_MIN) &&
+          (int'(request_data_q[GROUP_COUNT_FIELD_W-1:0]) <= GROUP_TABLE_DEPTH);
       default: decode_value_ok = 1'b1;
     endcase
   end
@@ -434,6 +442,7 @@ module klv_regs
       KIND_INT_STATUS: global_read = APB_DATA_W'(int_status);
       KIND_INT_ENABLE: global_read = APB_DATA_W'(int_enable);
       KIND_UGAL_BIAS: global_read = APB_DATA_W'(ugal_bias_q);
+      KIND_GROUP_COUNT: global_read = APB_DATA_W'(group_count_q);
       KIND_CLASS_WEIGHT: global_read = APB_DATA_W'(class_weight_q);
       KIND_AGE_THRESHOLD: global_read = APB_DATA_W'(age_threshold_q);
       KIND_WATCHDOG: global_read = APB_DATA_W'(watchdog_q);
@@ -626,6 +635,14 @@ module klv_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      group_count_q <= GROUP_COUNT_W'(GROUP_COUNT_RESET);
+    end else if (commit_write && kind_q == KIND_GROUP_COUNT) begin
+      group_count_q <= request_data_q[GROUP_COUNT_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       for (int class_index = 0; class_index < NUM_SCLASSES; class_index++) begin
         class_weight_q[class_index] <= WEIGHT_W'(CLASS_WEIGHT_RESET[class_index]);
       end
@@ -771,6 +788,7 @@ module klv_regs
     cfg_global.cong_filter_shift = cong_filter_shift_q;
     cfg_global.cong_scale        = cong_scale_q;
     cfg_global.ugal_bias         = ugal_bias_q;
+    cfg_global.group_count       = group_count_q;
     cfg_global.class_weight      = class_weight_q;
     cfg_global.age_threshold     = age_threshold_q;
     cfg_global.watchdog_interval = watchdog_q;

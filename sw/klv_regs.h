@@ -16,6 +16,7 @@
 #define KLV_REG_INT_STATUS        0x0020u
 #define KLV_REG_INT_ENABLE        0x0024u
 #define KLV_REG_UGAL_BIAS         0x0028u
+#define KLV_REG_GROUP_COUNT       0x002Cu
 #define KLV_REG_PORT_VALID_LO     0x0030u
 #define KLV_REG_PORT_VALID_HI     0x0034u
 #define KLV_REG_PORT_ROLE(k)      (0x0040u + 4u * (uint32_t)(k))
@@ -87,6 +88,10 @@
 
 /* UGAL_BIAS */
 #define KLV_UGAL_BIAS_MASK        0xFFu
+
+/* GROUP_COUNT: groups over which intermediate groups are drawn, 2 to the group table size */
+#define KLV_GROUP_COUNT_MASK      0x7FFu
+#define KLV_GROUP_COUNT_MIN       2u
 
 /* CLASS_WEIGHT: service class c in byte c, a weight of 0 is served as 1 */
 #define KLV_CLASS_WEIGHT(w0, w1, w2, w3) \

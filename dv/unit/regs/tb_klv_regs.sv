@@ -312,6 +312,15 @@ module tb_klv_regs;
     reg_expect(REG_UGAL_BIAS, 32'h78);
     expect_equal("cfg bias", cfg_global.ugal_bias, 8'h78);
 
+    reg_expect(REG_GROUP_COUNT, GROUP_TABLE_DEPTH);
+    reg_write(REG_GROUP_COUNT, 32'd1, 1'b1);
+    reg_write(REG_GROUP_COUNT, GROUP_TABLE_DEPTH + 1, 1'b1);
+    reg_write(REG_GROUP_COUNT, 32'h0001_0000 | GROUP_TABLE_DEPTH, 1'b0);
+    reg_expect(REG_GROUP_COUNT, GROUP_TABLE_DEPTH);
+    reg_write(REG_GROUP_COUNT, 32'd2);
+    reg_expect(REG_GROUP_COUNT, 32'd2);
+    expect_equal("cfg group count", cfg_global.group_count, 2);
+
     reg_write(REG_CLASS_WEIGHT, 32'h0403_0201);
     reg_expect(REG_CLASS_WEIGHT, 32'h0403_0201);
     expect_equal("cfg class 0 weight", cfg_global.class_weight[0], 1);
@@ -550,7 +559,12 @@ module tb_klv_regs;
     repeat (cycles) @(negedge clk);
     narrow_event = '0;
     repeat (2 * NARROW_COUNTERS + 4) @(negedge clk);
-    narrow_request = '{valid: 1'b1, clear: 1'b0, port: '0, index: BANK_INDEX_W'(NARROW_COUNTERS - 1)};
+    narrow_request = '{
+        valid: 1'b1,
+        clear: 1'b0,
+        port: '0,
+        index: BANK_INDEX_W'(NARROW_COUNTERS - 1)
+    };
     @(negedge clk);
     narrow_request.valid = 1'b0;
     repeat (4) @(negedge clk);
