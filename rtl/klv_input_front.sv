@@ -507,6 +507,7 @@ module klv_input_front
     event_now[REASON_HEAD_IN_PACKET] = slot_s4.head_in_packet && truncate_issue;
     event_now[REASON_UNROUTABLE] = route_drop && (route_front_reason_s4 == REASON_UNROUTABLE);
     event_now[REASON_ROUTE_ERROR] = route_drop && (route_front_reason_s4 == REASON_ROUTE_ERROR);
+    event_now[REASON_ORDERED_DEAD] = route_drop && (route_front_reason_s4 == REASON_ORDERED_DEAD);
     event_now[REASON_SHORT_PACKET] = write && slot_s4.short_packet;
     event_now[REASON_LONG_PACKET] = write && slot_s4.long_packet;
     event_now[REASON_POISON_IN] = write && slot_s4.poison_in;
@@ -559,14 +560,12 @@ module klv_input_front
     end
   end
 
-  // The adaptive unit reports its own non-minimal decisions
   always_comb begin
-    front_event.reason     = reason_event_q;
-    front_event.drop       = drop_event_q;
-    front_event.drop_vc    = drop_vc_q;
-    front_event.flit       = flit_event_q;
-    front_event.packet     = packet_event_q;
-    front_event.nonminimal = 1'b0;
+    front_event.reason  = reason_event_q;
+    front_event.drop    = drop_event_q;
+    front_event.drop_vc = drop_vc_q;
+    front_event.flit    = flit_event_q;
+    front_event.packet  = packet_event_q;
   end
 
   // Credit returns per VC

@@ -108,6 +108,29 @@ package klv_pkg;
     logic [FLIT_W-1:0] data;
   } int_flit_t;
 
+  // Adaptive decision kinds, stored with a head until its queue front
+  typedef enum logic [1:0] {
+    ADAPT_NONE = 2'd0,
+    ADAPT_SOURCE = 2'd1,
+    ADAPT_PROGRESSIVE = 2'd2
+  } adapt_kind_e;
+
+  // Candidates of a head that may take a UGAL decision
+  typedef struct packed {
+    adapt_kind_e kind;
+    port_t min_port;
+    port_t nm_port;
+    logic [GROUP_FIELD_W-1:0] inter_group;
+  } adapt_side_t;
+
+  // Route of a packet after its decision
+  typedef struct packed {
+    port_t port;
+    vc_t vc;
+    logic nonminimal;
+    logic [GROUP_FIELD_W-1:0] inter_group;
+  } adapt_route_t;
+
   // Port roles
   typedef enum logic [1:0] {
     ROLE_DISABLED = 2'd0,
@@ -209,7 +232,6 @@ package klv_pkg;
     vc_t drop_vc;
     logic flit;
     logic packet;
-    logic nonminimal;
   } in_event_t;
 
   // Counter events of one output, per link VC
@@ -284,6 +306,20 @@ package klv_pkg;
     return header_t'(data[HEADER_W-1:0]);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Header of a head flit with its routing state replaced
+  function automatic logic [FLIT_W-1:0] flit_set_route(input logic [FLIT_W-1:0] data,
+                                                       input logic nonminimal,
+                                                       input logic [GROUP_FIELD_W-1:0] inter_group);
+    header_t header;
+    logic [FLIT_W-1:0] result;
+    header = flit_header(data);
+    header.nonminimal = nonminimal;
+    header.inter_group = inter_group;
+    result = data;
+    result[HEADER_W-1:0] = header;
+    return result;
+  endfunction
 
   // Flow hash, the XOR of the five bytes of {src, dst}
   function automatic logic [7:0] flow_hash(input logic [ADDR_W-1:0] src,

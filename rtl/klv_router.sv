@@ -61,6 +61,11 @@ module klv_router
   logic [R-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0]     subsw_colch_reqcount [R][C];
   logic [R-1:0][NUM_VCS-1:0]                     colbuf_credit [R][C];
   logic [R-1:0][NUM_VCS-1:0]                     colbuf_blocked [R][C];
+  logic [CONG_W-1:0]                             cong_estimate [R][C];
+  logic [C-1:0][CONG_W-1:0]                      cong_row_out [R][C];
+  logic [NUM_PORTS-1:0]                          port_dead;
+
+  assign port_dead = '0;
 
   // Port control and status stay unconnected until the tiles have the fault
   // and drain controller
@@ -114,6 +119,8 @@ module klv_router
       logic [R-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] col_colch_reqcount;
       logic [R-1:0][NUM_VCS-1:0]                 own_colbuf_credit;
       logic [R-1:0][NUM_VCS-1:0]                 own_colbuf_blocked;
+      logic [C-1:0][CONG_W-1:0]                  row_cong;
+      logic [R-1:0][C-1:0][CONG_W-1:0]           column_cong;
 
       // Row buses of this row, and credits from each tile of the row
       for (genvar j = 0; j < C; j++) begin : g_row_links
@@ -121,6 +128,7 @@ module klv_router
         assign row_rowbus_flit[j]    = input_rowbus_flit[row][j];
         assign own_rowbuf_credit[j]  = rowbuf_credit[row][j][col];
         assign own_rowbuf_blocked[j] = rowbuf_blocked[row][j][col];
+        assign row_cong[j]           = cong_estimate[row][j];
       end
 
       // Column channels of this column, and credits from each output
@@ -130,6 +138,7 @@ module klv_router
         assign col_colch_reqcount[k] = subsw_colch_reqcount[k][col][row];
         assign own_colbuf_credit[k]  = colbuf_credit[k][col][row];
         assign own_colbuf_blocked[k] = colbuf_blocked[k][col][row];
+        assign column_cong[k]        = cong_row_out[k][col];
       end
 
       klv_tile u_tile (
@@ -176,7 +185,12 @@ module klv_router
         .table_write           (table_write),
         .counter_request       (counter_request),
         .counter_value         (counter_value[Port]),
-        .reason_event          (reason_event[Port])
+        .reason_event          (reason_event[Port]),
+        .port_dead             (port_dead),
+        .cong_estimate         (cong_estimate[row][col]),
+        .cong_row_in           (row_cong),
+        .cong_row_out          (cong_row_out[row][col]),
+        .cong_column_in        (column_cong)
       );
     end
   end

@@ -59,13 +59,21 @@ module klv_tile
   input  table_write_t                           table_write,
   input  counter_request_t                       counter_request,
   output logic [COUNTER_W-1:0]                   counter_value,
-  output logic [NUM_REASONS-1:0]                 reason_event
+  output logic [NUM_REASONS-1:0]                 reason_event,
+
+  // Adaptive routing: dead links and congestion broadcast
+  input  logic [NUM_PORTS-1:0]                   port_dead,
+  output logic [CONG_W-1:0]                      cong_estimate,
+  input  logic [TILE_COLS-1:0][CONG_W-1:0]       cong_row_in,
+  output logic [TILE_COLS-1:0][CONG_W-1:0]       cong_row_out,
+  input  logic [TILE_ROWS-1:0][TILE_COLS-1:0][CONG_W-1:0] cong_column_in
 );
 
   port_t      port_id;
   logic       ready_q;
   logic       link_up;
   in_event_t  input_event;
+  logic       input_nonminimal;
   out_event_t output_event;
 
   assign port_id = port_t'({tile_row, tile_col});
@@ -81,6 +89,17 @@ module klv_tile
 
   assign ready   = ready_q;
   assign link_up = ready_q & partner_ready;
+
+  logic [NUM_PORTS-1:0][CONG_W-1:0] cong_all;
+
+  klv_congestion_relay u_congestion_relay (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cong_row_in    (cong_row_in),
+    .cong_row_out   (cong_row_out),
+    .cong_column_in (cong_column_in),
+    .cong_estimate  (cong_all)
+  );
 
   klv_input_port u_input_port (
     .clk                  (clk),
@@ -101,7 +120,10 @@ module klv_tile
     .input_rowbus_valid   (input_rowbus_valid),
     .input_rowbus_flit    (input_rowbus_flit),
     .rowbuf_input_credit  (rowbuf_input_credit),
-    .rowbuf_input_blocked (rowbuf_input_blocked)
+    .rowbuf_input_blocked (rowbuf_input_blocked),
+    .port_dead            (port_dead),
+    .cong_estimate        (cong_all),
+    .nonminimal_event     (input_nonminimal)
   );
 
   klv_tile_switch u_tile_switch (
@@ -138,7 +160,8 @@ module klv_tile
     .tx_poison      (tx_poison),
     .tx_vc          (tx_vc),
     .tx_data        (tx_data),
-    .tx_credit      (tx_credit)
+    .tx_credit      (tx_credit),
+    .cong_estimate  (cong_estimate)
   );
 
   // Counter events of the port, in the bank order of the package
@@ -149,7 +172,7 @@ module klv_tile
     count_event[NUM_REASONS-1:0] = input_event.reason;
     count_event[CNT_IN_FLITS] = input_event.flit;
     count_event[CNT_IN_PACKETS] = input_event.packet;
-    count_event[CNT_IN_NONMINIMAL] = input_event.nonminimal;
+    count_event[CNT_IN_NONMINIMAL] = input_nonminimal;
     count_event[BANK_OUT_BASE+CNT_OUT_FLITS] = |output_event.flit;
     count_event[BANK_OUT_BASE+CNT_OUT_PACKETS] = |output_event.packet;
     count_event[BANK_OUT_BASE+CNT_OUT_LINK_DOWN] = |output_event.link_down_discard;
