@@ -22,7 +22,7 @@ TB_FLAGS     := --main --exe --timing --assert --hierarchical --x-assign unique 
                 -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT --top-module $(TB_TOP) \
                 -CFLAGS -O1 dv/tb/sim.vlt
 
-.PHONY: all lint lint-full lint-small elab elab-full elab-small test tb unit mutants clean
+.PHONY: all lint lint-full lint-small elab elab-full elab-small test tb unit mutants formal formal-sim clean
 
 all: lint elab test
 
@@ -75,6 +75,10 @@ test: tb unit
 
 mutants:
 	JOBS=$(JOBS) scripts/run_mutants.sh
+
+# Proofs run three at a time, so the slowest sets the wall time
+formal:
+	scripts/run_formal.sh $(BUILD)/formal 3
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,15 @@
+# Round-robin arbiter: a held request wins within N-1 lost advances (unbounded, N = 4)
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL -D KLV_SMALL --top klv_formal_rr_arbiter klv_rr_arbiter.sv klv_formal_rr_arbiter.sv
+prep -top klv_formal_rr_arbiter
+
+[files]
+../rtl/klv_rr_arbiter.sv
+klv_formal_rr_arbiter.sv
