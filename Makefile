@@ -76,9 +76,19 @@ test: tb unit
 mutants:
 	JOBS=$(JOBS) scripts/run_mutants.sh
 
-# Proofs run three at a time, so the slowest sets the wall time
-formal:
+# Proofs run three at a time, so the slowest sets the wall time. The same
+# properties, as concurrent assertions, get a random run in Verilator
+formal: formal-sim
 	scripts/run_formal.sh $(BUILD)/formal 3
+
+formal-sim:
+	mkdir -p $(BUILD)/formal/sim
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
+	  --x-initial unique --top-module klv_formal_sim -Mdir $(BUILD)/formal/sim \
+	  -f formal/klv_formal_sim.f > $(BUILD)/formal/sim/build.log 2>&1 || \
+	  { tail -30 $(BUILD)/formal/sim/build.log; exit 1; }
+	$(BUILD)/formal/sim/Vklv_formal_sim +verilator+rand+reset+2 | tee $(BUILD)/formal/sim/run.log
+	grep -q PASS $(BUILD)/formal/sim/run.log
 
 clean:
 	rm -rf $(BUILD)

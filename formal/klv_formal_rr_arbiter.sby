@@ -1,10 +1,17 @@
 # Round-robin arbiter: a held request wins within N-1 lost advances (unbounded, N = 4)
 
+[tasks]
+prove
+cover
+
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 24
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL -D KLV_SMALL --top klv_formal_rr_arbiter klv_rr_arbiter.sv klv_formal_rr_arbiter.sv

@@ -97,6 +97,12 @@ module klv_formal_rr_arbiter #(
         wait_bounded : assert (wait_q[i] <= WAIT_LIMIT);
       end
     end
+
+    always_comb begin
+      if (rst_n) begin
+        cover (advance && grant[i] && (wait_q[i] == WAIT_LIMIT));
+      end
+    end
   end
 `endif
 

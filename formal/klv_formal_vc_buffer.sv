@@ -6,7 +6,8 @@
 // gives each tracked flit the number of flits ahead of it, and the flit must
 // appear on the read port, with its data and metadata, exactly when that
 // number runs out. The second flit is picked while the first still waits, so
-// the same check also proves that the two leave in order.
+// the same check also proves that the two leave in order. Tracking starts
+// over once both have left, which gives a random run many checks.
 module klv_formal_vc_buffer #(
     parameter  int DEPTH      = 4,
     parameter  int NUM_QUEUES = 2,
@@ -118,7 +119,8 @@ module klv_formal_vc_buffer #(
   end
 
   // Tracked flits
-  assign pick_first = track_first && write_valid && (first_q.state == TRACK_IDLE);
+  assign pick_first = track_first && write_valid && (first_q.state != TRACK_WAITING)
+                      && (second_q.state != TRACK_WAITING);
   assign pick_second = track_second && write_valid && (write_queue == tracked_queue_q)
                        && (first_q.state == TRACK_WAITING) && (second_q.state == TRACK_IDLE);
   assign tracked_write = write_valid && (write_queue == tracked_queue_q);
@@ -174,6 +176,9 @@ module klv_formal_vc_buffer #(
     end else begin
       first_q  <= first_next;
       second_q <= second_next;
+      if (pick_first) begin
+        second_q.state <= TRACK_IDLE;
+      end
     end
   end
 

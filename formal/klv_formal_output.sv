@@ -1,0 +1,251 @@
+// Formal harness of one output port: allocator and port, link held up
+//
+// Each column buffer queue is modelled by its front only, which holds until
+// it is read and whose head flag follows from the last tail read, so every
+// queue carries well-formed packets. A flit carries its row and VC in its
+// two low data bits, which lets us check ownership on the link itself. The
+// downstream router is a buffer of ALLOT flits per VC that drains at will
+// and returns one credit per drained flit.
+module klv_formal_output
+  import klv_pkg::*;
+#(
+    parameter int ALLOT = 4
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [TILE_ROWS-1:0][NUM_VCS-1:0] arrive,
+    input logic [TILE_ROWS-1:0][NUM_VCS-1:0] arrive_tail,
+    input logic [  NUM_VCS-1:0]              drain,
+    input logic [  NUM_VCS-1:0]              return_credit
+);
+
+  localparam int HOLD_W = $clog2(ALLOT + 1);
+  localparam int SUM_W = ALLOT_W + 1;
+  localparam logic [HOLD_W-1:0] ONE = HOLD_W'(1);
+
+  typedef logic [ROW_W-1:0] row_t;
+
+  logic [TILE_ROWS-1:0][NUM_VCS-1:0]              front_valid_q;
+  logic [TILE_ROWS-1:0][NUM_VCS-1:0]              front_tail_q;
+  logic [TILE_ROWS-1:0][NUM_VCS-1:0]              inside_packet_q;
+  logic [TILE_ROWS-1:0][NUM_VCS-1:0]              front_head;
+  logic [TILE_ROWS-1:0][NUM_VCS-1:0]              front_read;
+
+  logic [TILE_ROWS-1:0]                           alloc_buffer_read_valid;
+  vc_t                                            alloc_buffer_read_vc;
+  logic                                           alloc_port_grant_valid_s12;
+  logic [    ROW_W-1:0]                           alloc_port_grant_row_s12;
+  vc_t                                            alloc_port_grant_vc_s12;
+  logic                                           alloc_port_grant_discard_s12;
+  logic [TILE_ROWS-1:0][NUM_VCS-1:0]              alloc_colbuf_blocked;
+  logic [  NUM_VCS-1:0]                           port_alloc_credit_ok;
+
+  logic [TILE_ROWS-1:0][ FLIT_W-1:0]              buffer_port_read_data;
+  logic [TILE_ROWS-1:0]                           buffer_port_read_head;
+  logic [TILE_ROWS-1:0]                           buffer_port_read_tail;
+
+  logic [CNT_SEL_W-1:0]                           counter_select;
+  logic [COUNTER_W-1:0]                           counter_value;
+  logic                                           tx_valid;
+  logic                                           tx_head;
+  logic                                           tx_tail;
+  logic                                           tx_poison;
+  vc_t                                            tx_vc;
+  logic [   FLIT_W-1:0]                           tx_data;
+  logic [  NUM_VCS-1:0][ALLOT_W-1:0]              port_estimator_credit;
+  logic [  NUM_VCS-1:0]                           tx_credit;
+
+  logic [  NUM_VCS-1:0]                           spend_s12;
+  logic [  NUM_VCS-1:0]                           spend_s13_q;
+  logic [  NUM_VCS-1:0]                           credit_pulse_q;
+  logic [  NUM_VCS-1:0][ HOLD_W-1:0]              held_q;
+  logic [  NUM_VCS-1:0][ HOLD_W-1:0]              owed_q;
+  logic [  NUM_VCS-1:0][  SUM_W-1:0]              credit_total;
+  logic [  NUM_VCS-1:0]                           link_open_q;
+  logic [  NUM_VCS-1:0][  ROW_W-1:0]              link_owner_q;
+  logic [  NUM_VCS-1:0]                           tx_on_vc;
+
+  assign counter_select = '0;
+
+  // Column buffer fronts
+  for (genvar k = 0; k < TILE_ROWS; k++) begin : g_row
+    for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
+      assign front_head[k][w] = !inside_packet_q[k][w];
+      assign front_read[k][w] = alloc_buffer_read_valid[k] && (alloc_buffer_read_vc == vc_t'(w));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          front_valid_q[k][w]   <= 1'b0;
+          front_tail_q[k][w]    <= 1'b0;
+          inside_packet_q[k][w] <= 1'b0;
+        end else begin
+          if (!front_valid_q[k][w] || front_read[k][w]) begin
+            front_valid_q[k][w] <= arrive[k][w];
+            front_tail_q[k][w]  <= arrive_tail[k][w];
+          end
+          if (front_read[k][w]) begin
+            inside_packet_q[k][w] <= !front_tail_q[k][w];
+          end
+        end
+      end
+    end
+
+    // Registered read, as from the column buffer RAM
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        buffer_port_read_head[k] <= 1'b0;
+        buffer_port_read_tail[k] <= 1'b0;
+        buffer_port_read_data[k] <= '0;
+      end else if (alloc_buffer_read_valid[k]) begin
+        buffer_port_read_head[k] <= front_head[k][alloc_buffer_read_vc];
+        buffer_port_read_tail[k] <= front_tail_q[k][alloc_buffer_read_vc];
+        buffer_port_read_data[k] <= FLIT_W'({alloc_buffer_read_vc, row_t'(k)});
+      end
+    end
+  end
+
+  klv_output_alloc u_alloc (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .link_up                     (1'b1),
+      .buffer_alloc_front_valid    (front_valid_q),
+      .buffer_alloc_front_head     (front_head),
+      .buffer_alloc_front_tail     (front_tail_q),
+      .port_alloc_credit_ok        (port_alloc_credit_ok),
+      .alloc_buffer_read_valid     (alloc_buffer_read_valid),
+      .alloc_buffer_read_vc        (alloc_buffer_read_vc),
+      .alloc_port_grant_valid_s12  (alloc_port_grant_valid_s12),
+      .alloc_port_grant_row_s12    (alloc_port_grant_row_s12),
+      .alloc_port_grant_vc_s12     (alloc_port_grant_vc_s12),
+      .alloc_port_grant_discard_s12(alloc_port_grant_discard_s12),
+      .alloc_colbuf_blocked        (alloc_colbuf_blocked)
+  );
+
+  klv_output_port u_port (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .link_up                     (1'b1),
+      .tx_credit                   (tx_credit),
+      .alloc_port_grant_valid_s12  (alloc_port_grant_valid_s12),
+      .alloc_port_grant_row_s12    (alloc_port_grant_row_s12),
+      .alloc_port_grant_vc_s12     (alloc_port_grant_vc_s12),
+      .alloc_port_grant_discard_s12(alloc_port_grant_discard_s12),
+      .buffer_port_read_data       (buffer_port_read_data),
+      .buffer_port_read_head       (buffer_port_read_head),
+      .buffer_port_read_tail       (buffer_port_read_tail),
+      .buffer_port_read_poison     ('0),
+      .port_alloc_credit_ok        (port_alloc_credit_ok),
+      .counter_select              (counter_select),
+      .counter_value               (counter_value),
+      .tx_valid                    (tx_valid),
+      .tx_head                     (tx_head),
+      .tx_tail                     (tx_tail),
+      .tx_poison                   (tx_poison),
+      .tx_vc                       (tx_vc),
+      .tx_data                     (tx_data),
+      .port_estimator_credit       (port_estimator_credit)
+  );
+
+  // Downstream buffer and credit return
+  for (genvar w = 0; w < NUM_VCS; w++) begin : g_downstream
+    logic arrive_down;
+    logic leave_down;
+
+    assign tx_on_vc[w] = tx_valid && (tx_vc == vc_t'(w));
+    assign spend_s12[w] = alloc_port_grant_valid_s12 && !alloc_port_grant_discard_s12
+                          && (alloc_port_grant_vc_s12 == vc_t'(w));
+    assign arrive_down = tx_on_vc[w];
+    assign leave_down = drain[w] && (held_q[w] != '0);
+    assign tx_credit[w] = return_credit[w] && (owed_q[w] != '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_q[w] <= '0;
+      end else if (arrive_down != leave_down) begin
+        held_q[w] <= arrive_down ? held_q[w] + ONE : held_q[w] - ONE;
+      end
+    end
+
+    // The downstream buffer starts empty and owes its whole allotment
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owed_q[w] <= HOLD_W'(ALLOT);
+      end else if (leave_down != tx_credit[w]) begin
+        owed_q[w] <= leave_down ? owed_q[w] + ONE : owed_q[w] - ONE;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        credit_pulse_q[w] <= 1'b0;
+        spend_s13_q[w]    <= 1'b0;
+      end else begin
+        credit_pulse_q[w] <= tx_credit[w];
+        spend_s13_q[w]    <= spend_s12[w];
+      end
+    end
+
+    assign credit_total[w] = SUM_W'(port_estimator_credit[w]) + SUM_W'(credit_pulse_q[w])
+                             + SUM_W'(spend_s13_q[w]) + SUM_W'(tx_on_vc[w])
+                             + SUM_W'(held_q[w]) + SUM_W'(owed_q[w]);
+  end
+
+  // Packets open on the link
+  for (genvar w = 0; w < NUM_VCS; w++) begin : g_link
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        link_open_q[w]  <= 1'b0;
+        link_owner_q[w] <= '0;
+      end else if (tx_on_vc[w]) begin
+        link_open_q[w]  <= !tx_tail;
+        link_owner_q[w] <= tx_data[ROW_W-1:0];
+      end
+    end
+  end
+
+  // Properties, restated as concurrent assertions in the checker
+`ifdef FORMAL
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_n);
+    end else begin
+      assume (rst_n);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      read_of_front : assert ((front_read & ~front_valid_q) == '0);
+      no_discard : assert (!alloc_port_grant_valid_s12 || !alloc_port_grant_discard_s12);
+      tx_vc_asked : assert (!tx_valid || (tx_data[ROW_W+VC_W-1:ROW_W] == tx_vc));
+    end
+  end
+
+  for (genvar w = 0; w < NUM_VCS; w++) begin : g_check
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        spend_with_credit : assert (!spend_s12[w] || (port_estimator_credit[w] != '0));
+        credit_conserved : assert (credit_total[w] == SUM_W'(ALLOT));
+        head_opens : assert (!tx_on_vc[w] || (tx_head == !link_open_q[w]));
+        one_owner : assert (!tx_on_vc[w] || !link_open_q[w]
+                            || (tx_data[ROW_W-1:0] == link_owner_q[w]));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (tx_valid && tx_tail && !tx_head && tx_vc == vc_t'(NUM_VCS - 1));
+      cover ((port_estimator_credit[0] == '0) && (held_q[0] == HOLD_W'(ALLOT))
+             && front_valid_q[1][0]);
+    end
+  end
+`endif
+
+endmodule
