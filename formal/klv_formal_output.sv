@@ -1,18 +1,22 @@
-// Formal harness of one output port: allocator and port, link held up
+// Formal harness of one output port: allocator and port
 //
 // Each column buffer queue is modelled by its front only, which holds until
 // it is read and whose head flag follows from the last tail read, so every
 // queue carries well-formed packets. A flit carries its row and VC in its
 // two low data bits, which lets us check ownership on the link itself. The
 // downstream router is a buffer of ALLOT flits per VC that drains at will
-// and returns one credit per drained flit.
+// and returns one credit per drained flit. With LINK_TOGGLE set the link may
+// drop at any cycle, the partner then forgets its buffer and open packets,
+// and only the ownership checks apply.
 module klv_formal_output
   import klv_pkg::*;
 #(
-    parameter int ALLOT = 4
+    parameter int ALLOT       = 4,
+    parameter bit LINK_TOGGLE = 1'b0
 ) (
     input logic                              clk,
     input logic                              rst_n,
+    input logic                              link_request,
     input logic [TILE_ROWS-1:0][NUM_VCS-1:0] arrive,
     input logic [TILE_ROWS-1:0][NUM_VCS-1:0] arrive_tail,
     input logic [  NUM_VCS-1:0]              drain,
@@ -65,7 +69,10 @@ module klv_formal_output
   logic [  NUM_VCS-1:0][  ROW_W-1:0]              link_owner_q;
   logic [  NUM_VCS-1:0]                           tx_on_vc;
 
+  logic                                           link_up;
+
   assign counter_select = '0;
+  assign link_up = LINK_TOGGLE ? link_request : 1'b1;
 
   // Column buffer fronts
   for (genvar k = 0; k < TILE_ROWS; k++) begin : g_row
@@ -107,7 +114,7 @@ module klv_formal_output
   klv_output_alloc u_alloc (
       .clk                         (clk),
       .rst_n                       (rst_n),
-      .link_up                     (1'b1),
+      .link_up                     (link_up),
       .buffer_alloc_front_valid    (front_valid_q),
       .buffer_alloc_front_head     (front_head),
       .buffer_alloc_front_tail     (front_tail_q),
@@ -124,7 +131,7 @@ module klv_formal_output
   klv_output_port u_port (
       .clk                         (clk),
       .rst_n                       (rst_n),
-      .link_up                     (1'b1),
+      .link_up                     (link_up),
       .tx_credit                   (tx_credit),
       .alloc_port_grant_valid_s12  (alloc_port_grant_valid_s12),
       .alloc_port_grant_row_s12    (alloc_port_grant_row_s12),
@@ -151,7 +158,7 @@ module klv_formal_output
     logic arrive_down;
     logic leave_down;
 
-    assign tx_on_vc[w] = tx_valid && (tx_vc == vc_t'(w));
+    assign tx_on_vc[w] = tx_valid && link_up && (tx_vc == vc_t'(w));
     assign spend_s12[w] = alloc_port_grant_valid_s12 && !alloc_port_grant_discard_s12
                           && (alloc_port_grant_vc_s12 == vc_t'(w));
     assign arrive_down = tx_on_vc[w];
@@ -161,6 +168,8 @@ module klv_formal_output
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         held_q[w] <= '0;
+      end else if (!link_up) begin
+        held_q[w] <= '0;
       end else if (arrive_down != leave_down) begin
         held_q[w] <= arrive_down ? held_q[w] + ONE : held_q[w] - ONE;
       end
@@ -169,6 +178,8 @@ module klv_formal_output
     // The downstream buffer starts empty and owes its whole allotment
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        owed_q[w] <= HOLD_W'(ALLOT);
+      end else if (!link_up) begin
         owed_q[w] <= HOLD_W'(ALLOT);
       end else if (leave_down != tx_credit[w]) begin
         owed_q[w] <= leave_down ? owed_q[w] + ONE : owed_q[w] - ONE;
@@ -196,6 +207,8 @@ module klv_formal_output
       if (!rst_n) begin
         link_open_q[w]  <= 1'b0;
         link_owner_q[w] <= '0;
+      end else if (!link_up) begin
+        link_open_q[w] <= 1'b0;
       end else if (tx_on_vc[w]) begin
         link_open_q[w]  <= !tx_tail;
         link_owner_q[w] <= tx_data[ROW_W-1:0];
@@ -222,7 +235,8 @@ module klv_formal_output
   always_ff @(posedge clk) begin
     if (rst_n) begin
       read_of_front : assert ((front_read & ~front_valid_q) == '0);
-      no_discard : assert (!alloc_port_grant_valid_s12 || !alloc_port_grant_discard_s12);
+      no_discard : assert (LINK_TOGGLE || !alloc_port_grant_valid_s12
+                           || !alloc_port_grant_discard_s12);
       tx_vc_asked : assert (!tx_valid || (tx_data[ROW_W+VC_W-1:ROW_W] == tx_vc));
     end
   end
@@ -230,8 +244,9 @@ module klv_formal_output
   for (genvar w = 0; w < NUM_VCS; w++) begin : g_check
     always_ff @(posedge clk) begin
       if (rst_n) begin
-        spend_with_credit : assert (!spend_s12[w] || (port_estimator_credit[w] != '0));
-        credit_conserved : assert (credit_total[w] == SUM_W'(ALLOT));
+        spend_with_credit : assert (LINK_TOGGLE || !spend_s12[w]
+                                    || (port_estimator_credit[w] != '0));
+        credit_conserved : assert (LINK_TOGGLE || (credit_total[w] == SUM_W'(ALLOT)));
         head_opens : assert (!tx_on_vc[w] || (tx_head == !link_open_q[w]));
         one_owner : assert (!tx_on_vc[w] || !link_open_q[w]
                             || (tx_data[ROW_W-1:0] == link_owner_q[w]));

@@ -2,8 +2,9 @@
 module klv_formal_output_checker
   import klv_pkg::*;
 #(
-    parameter int ALLOT = 4,
-    parameter int SUM_W = 10
+    parameter int ALLOT       = 4,
+    parameter int SUM_W       = 10,
+    parameter bit LINK_TOGGLE = 1'b0
 ) (
     input logic                              clk,
     input logic                              rst_n,
@@ -25,11 +26,12 @@ module klv_formal_output_checker
 
   for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
     spend_with_credit :
-    assert property (@(posedge clk) disable iff (!rst_n) spend[w] |-> (credit[w] != '0))
+    assert property (@(posedge clk) disable iff (!rst_n || LINK_TOGGLE) spend[w] |-> (credit[w] != '0))
     else $error("flit sent on VC %0d without a credit", w);
 
     credit_conserved :
-    assert property (@(posedge clk) disable iff (!rst_n) credit_total[w] == SUM_W'(ALLOT))
+    assert property (@(posedge clk) disable iff (!rst_n || LINK_TOGGLE)
+        credit_total[w] == SUM_W'(ALLOT))
     else $error("VC %0d credits plus flits in flight are %0d, not %0d", w, credit_total[w], ALLOT);
 
     head_opens :
@@ -45,8 +47,9 @@ module klv_formal_output_checker
 endmodule
 
 bind klv_formal_output klv_formal_output_checker #(
-    .ALLOT(ALLOT),
-    .SUM_W(SUM_W)
+    .ALLOT      (ALLOT),
+    .SUM_W      (SUM_W),
+    .LINK_TOGGLE(LINK_TOGGLE)
 ) u_formal_output_checker (
     .clk         (clk),
     .rst_n       (rst_n),

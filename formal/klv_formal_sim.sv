@@ -23,6 +23,7 @@ module klv_formal_sim;
   logic [klv_pkg::TILE_ROWS-1:0][klv_pkg::NUM_VCS-1:0] output_arrive_tail;
   logic [  klv_pkg::NUM_VCS-1:0]                       output_drain;
   logic [  klv_pkg::NUM_VCS-1:0]                       output_return_credit;
+  logic                                                output_link_request;
 
   // Clock and reset
   initial begin
@@ -55,6 +56,7 @@ module klv_formal_sim;
     output_arrive_tail   <= $bits(output_arrive_tail)'($urandom) & $bits(output_arrive_tail)'($urandom);
     output_drain         <= $bits(output_drain)'($urandom);
     output_return_credit <= $bits(output_return_credit)'($urandom);
+    output_link_request  <= ($urandom % 64) != 0;
   end
 
   klv_formal_vc_buffer u_vc_buffer (
@@ -80,6 +82,19 @@ module klv_formal_sim;
   klv_formal_output u_output (
       .clk          (clk),
       .rst_n        (rst_n),
+      .link_request (1'b1),
+      .arrive       (output_arrive),
+      .arrive_tail  (output_arrive_tail),
+      .drain        (output_drain),
+      .return_credit(output_return_credit)
+  );
+
+  klv_formal_output #(
+      .LINK_TOGGLE(1'b1)
+  ) u_output_link (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .link_request (output_link_request),
       .arrive       (output_arrive),
       .arrive_tail  (output_arrive_tail),
       .drain        (output_drain),

@@ -1,0 +1,25 @@
+# Output port with the link dropping at will: one owner per link VC from head to tail (unbounded)
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 24
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -D FORMAL -D KLV_SMALL --top klv_formal_output -G LINK_TOGGLE=1 klv_pkg.sv klv_rr_arbiter.sv klv_output_alloc.sv klv_output_port.sv klv_formal_output.sv
+prep -top klv_formal_output
+
+[files]
+../rtl/klv_pkg.sv
+../rtl/klv_rr_arbiter.sv
+../rtl/klv_output_alloc.sv
+../rtl/klv_output_port.sv
+klv_formal_output.sv
