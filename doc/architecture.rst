@@ -547,3 +547,81 @@ A head that is sampled from the ``rx`` pins by clock edge 1 leaves on the
      - link output register
 
 Two edges are spare against the limit of 16.
+
+Formal proofs
+-------------
+
+The invariants are proved with SymbiYosys on the reduced build
+(``KLV_SMALL``: 2 x 2 tiles, two VCs, four-flit buffers). We prove units, not
+the whole router, with a harness around each unit in ``formal/``. A harness
+drives the unit from free inputs, legalises them itself (a write waits for a
+free slot, a column buffer front holds until it is read), and keeps small
+monitor state machines, so every property is one expression over registered
+state. The only assumption is a reset in the first cycle, after which
+``rst_n`` stays high. The data is carried and never computed, so it is cut
+to a few symbolic bits.
+
+Every proof is unbounded (``abc pdr``), and each file also has a cover task
+(``smtbmc yices``, depth 24) that shows the monitors can reach their
+interesting states, for example a tracked flit leaving or a VC waiting on an
+empty credit counter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof (``formal/``)
+     - unit and size
+     - what is proved
+   * - ``klv_formal_vc_buffer``
+     - ``klv_vc_buffer``, 4 slots, 2 queues, 2 data bits, 1 metadata bit
+     - Two tracked flits of one queue each leave exactly once, intact (data
+       and metadata) and in order, at the position a shadow count predicts.
+       The occupancy and front-valid outputs match the shadow count, and the
+       first tracked flit's metadata is on the queue front when it is next.
+   * - ``klv_formal_rr_arbiter``
+     - ``klv_rr_arbiter``, 4 requesters
+     - A request held until granted loses at most 3 advances. The grant is
+       one-hot, requested, and present whenever any request is.
+   * - ``klv_formal_output``
+     - ``klv_output_alloc`` and ``klv_output_port``, 2 rows, 2 link VCs,
+       4 downstream credits per VC, link up
+     - On the link, a head comes only on a closed VC and a body flit only on
+       an open one, and every flit of an open packet comes from the row of its
+       head. A flit leaves on the VC its queue asked for. No flit is picked
+       on a VC without a credit, and per VC the credit counter plus the
+       credits and flits in flight plus the partner's buffer and owed credits
+       always equals the allotment.
+   * - ``klv_formal_output_link``
+     - as above, with ``link_up`` free
+     - The link ownership checks above, with the link dropping at any cycle.
+       The partner clears its open packets when the link drops.
+
+The tracked-flit method works like this. The harness picks a flit at its
+write and records its data, metadata and the number of flits ahead of it in
+its queue. Every read of that queue counts the number down, and the read
+that finds it at zero must return the recorded flit one cycle later. A lost
+flit, a duplicate or a swap shifts the queue, so some choice of tracked
+flits sees the wrong data. The second flit is picked while the first waits,
+which covers the order of the two.
+
+Each property is also a concurrent assertion in the harness's checker
+(``klv_formal_*_checker.sv``, bound into the harness). ``make formal-sim``
+runs all four harnesses, with their checkers and the RTL checkers, for 20,000
+random cycles in Verilator.
+
+The proofs leave out the following:
+
+* The input port, the input buffer's 32 queues and the switch slice have no
+  proof yet, so exclusive ownership on the column channel, per-queue order
+  through the input buffer and drop accounting at the input are covered only
+  by simulation.
+* The buffer proof takes ``klv_vc_buffer`` alone with the read bypass on. It
+  does not cover the row and column buffers' reserved-slot rules or their
+  callers' writes.
+* The output proofs hold the credit checks only with the link up, because
+  the partner's credit state after a link drop is the link protocol's
+  business. They count dropped flits nowhere, and they do not prove that a
+  waiting head gets its VC within a bound.
+* The arbiter proof covers ``klv_rr_arbiter`` only. The priority and
+  weighted arbiters are not proved.
+* Reset is taken only at the start, never in mid-traffic.

@@ -39,7 +39,8 @@ APB4 register block.
 | UGAL adaptive and progressive non-minimal routing, congestion estimate and broadcast, least loaded parallel link | built; top-level adaptive tests not written yet |
 | Service-class weights and aging at the arbiters | not built |
 | Dead-link watchdog, drain, port reset | not built |
-| Formal proofs, coverage, synthesis and layout runs | not built |
+| Formal proofs of the VC buffer, the round-robin arbiter and the output port (`make formal`) | built; input port and switch slice not proved |
+| Coverage, synthesis and layout runs | not built |
 
 ## Layout of the repository
 
@@ -51,6 +52,7 @@ APB4 register block.
 | `dv/tests/` | top-level tests, and in `cases/` the regression list and named seeds |
 | `dv/unit/` | unit testbenches of the primitives and the harder units |
 | `dv/mutants/` | the mutant table |
+| `formal/` | SymbiYosys proofs, their harnesses and checkers, and the Verilator run of the checkers |
 | `doc/` | interface specification, microarchitecture, design review |
 | `sw/` | register header |
 | `syn/`, `scripts/` | elaboration script and the short scripts behind the make targets |
@@ -70,6 +72,7 @@ make lint elab test
 | `make elab` | Yosys reads both builds and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | unit testbenches, then every line of `dv/tests/cases/regression.list` on the 64-port build |
 | `make mutants` | applies each row of the mutant table to a copy and runs its test; outside CI and not yet run |
+| `make formal` | runs the harness checkers in Verilator (`make formal-sim`), then the prove and cover task of every `formal/*.sby` on the reduced build, three at a time with a 10-minute limit each; outside CI, about 7 minutes, needs SymbiYosys, abc and yices |
 
 The reduced build (2 x 2 tiles, 2 VCs, 4-flit buffers, 128-bit flits) is
 selected with `+define+KLV_SMALL`.
@@ -107,7 +110,8 @@ checks decisions, header rewrite and queued heads in one input port.
 | Adaptive registers | `CONG_CTRL`, `UGAL_BIAS`, `GROUP_COUNT` and `IN_COUNTER` select 18 are specified, but the register block still drives their reset values and does not count the non-minimal event; the dead-link vector of the route unit is tied to zero until the fault controller drives it |
 | Service-class weights, requester-count weighting and aging at the arbiters | not built; every arbiter is plain round robin, so DR-1, DR-4, DR-12 and the hotspot targets have no test yet |
 | Dead-link watchdog, drain and port reset | not built; reasons 13 and 14 are reserved |
-| Formal proofs, coverage, `make synth` and `make pnr` | not built; no timing figure exists. Two estimates from unsized runs of single units put the subswitch switch allocation and the row-bus arbiter loop near 2.2 ns against the 2.22 ns clock, so both are at risk |
+| Coverage, `make synth` and `make pnr` | not built; no timing figure exists. Two estimates from unsized runs of single units put the subswitch switch allocation and the row-bus arbiter loop near 2.2 ns against the 2.22 ns clock, so both are at risk |
+| Formal coverage | the input port, the input buffer and the switch slice have no proof, so ownership on the column channel and drop accounting rest on simulation; the output proofs check credits only with the link up, and reset is proved only at the start (see the microarchitecture's "Formal proofs" section) |
 | Mutants | the table of 30 deliberate test bugs is drawn and committed in `dv/mutants/mutants.tsv`, and `make mutants` runs it, but it has not been run and is not part of CI |
 | Full-size lint and elaboration | Verilator `-Wall` and Yosys run on one full-size tile and on the whole router in the reduced build, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB, so CI does not run them |
 | Input bypass handover | one idle row-bus cycle can appear when an input switches from the zero-load bypass to reading its buffer |
