@@ -590,7 +590,8 @@ empty credit counter.
        head. A flit leaves on the VC its queue asked for. No flit is picked
        on a VC without a credit, and per VC the credit counter plus the
        credits and flits in flight plus the partner's buffer and owed credits
-       always equals the allotment.
+       always equals the allotment. A body flit of an open packet whose VC
+       has a credit is read within one lost cycle (the other VC's pick).
    * - ``klv_formal_output_link``
      - as above, with ``link_up`` free
      - The link ownership checks above, with the link dropping at any cycle.
@@ -621,7 +622,8 @@ The proofs leave out the following:
 * The output proofs hold the credit checks only with the link up, because
   the partner's credit state after a link drop is the link protocol's
   business. They count dropped flits nowhere, and they do not prove that a
-  waiting head gets its VC within a bound.
+  waiting head gets its VC within a bound, only that a packet in progress
+  keeps moving.
 * The arbiter proof covers ``klv_rr_arbiter`` only. The priority and
   weighted arbiters are not proved.
 * Reset is taken only at the start, never in mid-traffic.

@@ -25,6 +25,7 @@ module klv_formal_output
 
   localparam int HOLD_W = $clog2(ALLOT + 1);
   localparam int SUM_W = ALLOT_W + 1;
+  localparam int WAIT_W = $clog2(NUM_VCS + 1);
   localparam logic [HOLD_W-1:0] ONE = HOLD_W'(1);
 
   typedef logic [ROW_W-1:0] row_t;
@@ -68,6 +69,9 @@ module klv_formal_output
   logic [  NUM_VCS-1:0]                           link_open_q;
   logic [  NUM_VCS-1:0][  ROW_W-1:0]              link_owner_q;
   logic [  NUM_VCS-1:0]                           tx_on_vc;
+  logic [TILE_ROWS-1:0][NUM_VCS-1:0]              body_ready;
+  logic [TILE_ROWS-1:0][NUM_VCS-1:0]              body_wait_over;
+  logic [TILE_ROWS-1:0][NUM_VCS-1:0][  WAIT_W-1:0] body_wait_q;
 
   logic                                           link_up;
 
@@ -216,6 +220,25 @@ module klv_formal_output
     end
   end
 
+  // A body flit of an open packet with a credit waits only for the other VCs
+  for (genvar k = 0; k < TILE_ROWS; k++) begin : g_wait_row
+    for (genvar w = 0; w < NUM_VCS; w++) begin : g_wait_vc
+      assign body_ready[k][w] = front_valid_q[k][w] && inside_packet_q[k][w]
+                                && port_alloc_credit_ok[w];
+      assign body_wait_over[k][w] = (body_wait_q[k][w] > WAIT_W'(NUM_VCS - 1));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          body_wait_q[k][w] <= '0;
+        end else if (front_read[k][w]) begin
+          body_wait_q[k][w] <= '0;
+        end else if (body_ready[k][w] && body_wait_q[k][w] != '1) begin
+          body_wait_q[k][w] <= body_wait_q[k][w] + WAIT_W'(1);
+        end
+      end
+    end
+  end
+
   // Properties, restated as concurrent assertions in the checker
 `ifdef FORMAL
   logic started_q = 1'b0;
@@ -237,6 +260,7 @@ module klv_formal_output
       read_of_front : assert ((front_read & ~front_valid_q) == '0);
       no_discard : assert (LINK_TOGGLE || !alloc_port_grant_valid_s12
                            || !alloc_port_grant_discard_s12);
+      body_wait_bounded : assert (LINK_TOGGLE || (body_wait_over == '0));
       tx_vc_asked : assert (!tx_valid || (tx_data[ROW_W+VC_W-1:ROW_W] == tx_vc));
     end
   end

@@ -17,12 +17,17 @@ module klv_formal_output_checker
     input logic                              tx_head,
     input logic [    ROW_W-1:0]              tx_row,
     input logic [  NUM_VCS-1:0]              link_open,
-    input logic [  NUM_VCS-1:0][  ROW_W-1:0] link_owner
+    input logic [  NUM_VCS-1:0][  ROW_W-1:0] link_owner,
+    input logic [TILE_ROWS-1:0][NUM_VCS-1:0] body_wait_over
 );
 
   read_of_front :
   assert property (@(posedge clk) disable iff (!rst_n) (front_read & ~front_valid) == '0)
   else $error("output allocator read an empty column buffer queue");
+
+  body_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n || LINK_TOGGLE) body_wait_over == '0)
+  else $error("body flit with a credit passed over more than %0d times", NUM_VCS - 1);
 
   for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
     spend_with_credit :
@@ -62,5 +67,6 @@ bind klv_formal_output klv_formal_output_checker #(
     .tx_head     (tx_head),
     .tx_row      (tx_data[ROW_W-1:0]),
     .link_open   (link_open_q),
-    .link_owner  (link_owner_q)
+    .link_owner  (link_owner_q),
+    .body_wait_over(body_wait_over)
 );
