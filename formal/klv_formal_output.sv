@@ -30,50 +30,50 @@ module klv_formal_output
 
   typedef logic [ROW_W-1:0] row_t;
 
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0]              front_valid_q;
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0]              front_tail_q;
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0]              inside_packet_q;
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0]              front_head;
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0]              front_read;
+  logic [TILE_ROWS-1:0][NUM_VCS-1:0]             front_valid_q;
+  logic [TILE_ROWS-1:0][NUM_VCS-1:0]             front_tail_q;
+  logic [TILE_ROWS-1:0][NUM_VCS-1:0]             inside_packet_q;
+  logic [TILE_ROWS-1:0][NUM_VCS-1:0]             front_head;
+  logic [TILE_ROWS-1:0][NUM_VCS-1:0]             front_read;
 
-  logic [TILE_ROWS-1:0]                           alloc_buffer_read_valid;
-  vc_t                                            alloc_buffer_read_vc;
-  logic                                           alloc_port_grant_valid_s12;
-  logic [    ROW_W-1:0]                           alloc_port_grant_row_s12;
-  vc_t                                            alloc_port_grant_vc_s12;
-  logic                                           alloc_port_grant_discard_s12;
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0]              alloc_colbuf_blocked;
-  logic [  NUM_VCS-1:0]                           port_alloc_credit_ok;
+  logic [TILE_ROWS-1:0]                          alloc_buffer_read_valid;
+  vc_t                                           alloc_buffer_read_vc;
+  logic                                          alloc_port_grant_valid_s12;
+  logic [    ROW_W-1:0]                          alloc_port_grant_row_s12;
+  vc_t                                           alloc_port_grant_vc_s12;
+  logic                                          alloc_port_grant_discard_s12;
+  logic [TILE_ROWS-1:0][NUM_VCS-1:0]             alloc_colbuf_blocked;
+  logic [  NUM_VCS-1:0]                          port_alloc_credit_ok;
 
-  logic [TILE_ROWS-1:0][ FLIT_W-1:0]              buffer_port_read_data;
-  logic [TILE_ROWS-1:0]                           buffer_port_read_head;
-  logic [TILE_ROWS-1:0]                           buffer_port_read_tail;
+  logic [TILE_ROWS-1:0][ FLIT_W-1:0]             buffer_port_read_data;
+  logic [TILE_ROWS-1:0]                          buffer_port_read_head;
+  logic [TILE_ROWS-1:0]                          buffer_port_read_tail;
 
-  logic [CNT_SEL_W-1:0]                           counter_select;
-  logic [COUNTER_W-1:0]                           counter_value;
-  logic                                           tx_valid;
-  logic                                           tx_head;
-  logic                                           tx_tail;
-  logic                                           tx_poison;
-  vc_t                                            tx_vc;
-  logic [   FLIT_W-1:0]                           tx_data;
-  logic [  NUM_VCS-1:0][ALLOT_W-1:0]              port_estimator_credit;
-  logic [  NUM_VCS-1:0]                           tx_credit;
+  logic [CNT_SEL_W-1:0]                          counter_select;
+  logic [COUNTER_W-1:0]                          counter_value;
+  logic                                          tx_valid;
+  logic                                          tx_head;
+  logic                                          tx_tail;
+  logic                                          tx_poison;
+  vc_t                                           tx_vc;
+  logic [   FLIT_W-1:0]                          tx_data;
+  logic [  NUM_VCS-1:0][ALLOT_W-1:0]             port_estimator_credit;
+  logic [  NUM_VCS-1:0]                          tx_credit;
 
-  logic [  NUM_VCS-1:0]                           spend_s12;
-  logic [  NUM_VCS-1:0]                           spend_s13_q;
-  logic [  NUM_VCS-1:0]                           credit_pulse_q;
-  logic [  NUM_VCS-1:0][ HOLD_W-1:0]              held_q;
-  logic [  NUM_VCS-1:0][ HOLD_W-1:0]              owed_q;
-  logic [  NUM_VCS-1:0][  SUM_W-1:0]              credit_total;
-  logic [  NUM_VCS-1:0]                           link_open_q;
-  logic [  NUM_VCS-1:0][  ROW_W-1:0]              link_owner_q;
-  logic [  NUM_VCS-1:0]                           tx_on_vc;
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0]              body_ready;
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0]              body_wait_over;
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0][  WAIT_W-1:0] body_wait_q;
+  logic [  NUM_VCS-1:0]                          spend_s12;
+  logic [  NUM_VCS-1:0]                          spend_s13_q;
+  logic [  NUM_VCS-1:0]                          credit_pulse_q;
+  logic [  NUM_VCS-1:0][ HOLD_W-1:0]             held_q;
+  logic [  NUM_VCS-1:0][ HOLD_W-1:0]             owed_q;
+  logic [  NUM_VCS-1:0][  SUM_W-1:0]             credit_total;
+  logic [  NUM_VCS-1:0]                          link_open_q;
+  logic [  NUM_VCS-1:0][  ROW_W-1:0]             link_owner_q;
+  logic [  NUM_VCS-1:0]                          tx_on_vc;
+  logic [TILE_ROWS-1:0][NUM_VCS-1:0]             body_ready;
+  logic [TILE_ROWS-1:0][NUM_VCS-1:0]             body_wait_over;
+  logic [TILE_ROWS-1:0][NUM_VCS-1:0][WAIT_W-1:0] body_wait_q;
 
-  logic                                           link_up;
+  logic                                          link_up;
 
   assign counter_select = '0;
   assign link_up = LINK_TOGGLE ? link_request : 1'b1;
@@ -258,8 +258,8 @@ module klv_formal_output
   always_ff @(posedge clk) begin
     if (rst_n) begin
       read_of_front : assert ((front_read & ~front_valid_q) == '0);
-      no_discard : assert (LINK_TOGGLE || !alloc_port_grant_valid_s12
-                           || !alloc_port_grant_discard_s12);
+      no_discard :
+      assert (LINK_TOGGLE || !alloc_port_grant_valid_s12 || !alloc_port_grant_discard_s12);
       body_wait_bounded : assert (LINK_TOGGLE || (body_wait_over == '0));
       tx_vc_asked : assert (!tx_valid || (tx_data[ROW_W+VC_W-1:ROW_W] == tx_vc));
     end
@@ -268,12 +268,12 @@ module klv_formal_output
   for (genvar w = 0; w < NUM_VCS; w++) begin : g_check
     always_ff @(posedge clk) begin
       if (rst_n) begin
-        spend_with_credit : assert (LINK_TOGGLE || !spend_s12[w]
-                                    || (port_estimator_credit[w] != '0));
+        spend_with_credit :
+        assert (LINK_TOGGLE || !spend_s12[w] || (port_estimator_credit[w] != '0));
         credit_conserved : assert (LINK_TOGGLE || (credit_total[w] == SUM_W'(ALLOT)));
         head_opens : assert (!tx_on_vc[w] || (tx_head == !link_open_q[w]));
-        one_owner : assert (!tx_on_vc[w] || !link_open_q[w]
-                            || (tx_data[ROW_W-1:0] == link_owner_q[w]));
+        one_owner :
+        assert (!tx_on_vc[w] || !link_open_q[w] || (tx_data[ROW_W-1:0] == link_owner_q[w]));
       end
     end
   end

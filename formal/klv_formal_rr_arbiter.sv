@@ -17,12 +17,12 @@ module klv_formal_rr_arbiter #(
 
   localparam logic [WAIT_W-1:0] WAIT_LIMIT = WAIT_W'(N - 1);
 
-  logic [     N-1:0]             req;
-  logic [     N-1:0]             grant;
-  logic                          grant_valid;
-  logic [INDEX_W-1:0]            grant_index;
-  logic [     N-1:0]             pending_q;
-  logic [     N-1:0][WAIT_W-1:0] wait_q;
+  logic [      N-1:0]             req;
+  logic [      N-1:0]             grant;
+  logic                           grant_valid;
+  logic [INDEX_W-1:0]             grant_index;
+  logic [      N-1:0]             pending_q;
+  logic [      N-1:0][WAIT_W-1:0] wait_q;
 
   // Held requests
   assign req = request | pending_q;

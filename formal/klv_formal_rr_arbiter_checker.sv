@@ -3,12 +3,12 @@ module klv_formal_rr_arbiter_checker #(
     parameter int N      = 4,
     parameter int WAIT_W = 3
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic [N-1:0]              req,
-    input logic                      advance,
-    input logic [N-1:0]              grant,
-    input logic [N-1:0][WAIT_W-1:0]  wait_count
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [N-1:0]             req,
+    input logic                     advance,
+    input logic [N-1:0]             grant,
+    input logic [N-1:0][WAIT_W-1:0] wait_count
 );
 
   grant_requested :

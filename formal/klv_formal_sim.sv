@@ -4,20 +4,20 @@ module klv_formal_sim;
   localparam int CYCLES = 20000;
   localparam int RESET_CYCLES = 4;
 
-  logic clk;
-  logic rst_n;
+  logic                                                clk;
+  logic                                                rst_n;
 
-  logic       buffer_write_request;
-  logic       buffer_write_queue;
-  logic       buffer_write_meta;
-  logic [1:0] buffer_write_data;
-  logic       buffer_read_request;
-  logic       buffer_read_queue;
-  logic       buffer_track_first;
-  logic       buffer_track_second;
+  logic                                                buffer_write_request;
+  logic                                                buffer_write_queue;
+  logic                                                buffer_write_meta;
+  logic [                   1:0]                       buffer_write_data;
+  logic                                                buffer_read_request;
+  logic                                                buffer_read_queue;
+  logic                                                buffer_track_first;
+  logic                                                buffer_track_second;
 
-  logic [3:0] arbiter_request;
-  logic       arbiter_advance;
+  logic [                   3:0]                       arbiter_request;
+  logic                                                arbiter_advance;
 
   logic [klv_pkg::TILE_ROWS-1:0][klv_pkg::NUM_VCS-1:0] output_arrive;
   logic [klv_pkg::TILE_ROWS-1:0][klv_pkg::NUM_VCS-1:0] output_arrive_tail;
@@ -43,20 +43,24 @@ module klv_formal_sim;
   // Stimulus, changed away from the sampling edge
   always @(negedge clk) begin
     buffer_write_request <= 1'($urandom);
-    buffer_write_queue   <= 1'($urandom);
-    buffer_write_meta    <= 1'($urandom);
-    buffer_write_data    <= 2'($urandom);
-    buffer_read_request  <= ($urandom % 4) != 0;
-    buffer_read_queue    <= 1'($urandom);
-    buffer_track_first   <= ($urandom % 8) == 0;
-    buffer_track_second  <= ($urandom % 4) == 0;
-    arbiter_request      <= 4'($urandom) & 4'($urandom);
-    arbiter_advance      <= ($urandom % 3) != 0;
-    output_arrive        <= $bits(output_arrive)'($urandom);
-    output_arrive_tail   <= $bits(output_arrive_tail)'($urandom) & $bits(output_arrive_tail)'($urandom);
-    output_drain         <= $bits(output_drain)'($urandom);
+    buffer_write_queue <= 1'($urandom);
+    buffer_write_meta <= 1'($urandom);
+    buffer_write_data <= 2'($urandom);
+    buffer_read_request <= ($urandom % 4) != 0;
+    buffer_read_queue <= 1'($urandom);
+    buffer_track_first <= ($urandom % 8) == 0;
+    buffer_track_second <= ($urandom % 4) == 0;
+    arbiter_request <= 4'($urandom) & 4'($urandom);
+    arbiter_advance <= ($urandom % 3) != 0;
+    output_arrive <= $bits(output_arrive)'($urandom);
+    output_arrive_tail <= $bits(
+        output_arrive_tail
+    )'($urandom) & $bits(
+        output_arrive_tail
+    )'($urandom);
+    output_drain <= $bits(output_drain)'($urandom);
     output_return_credit <= $bits(output_return_credit)'($urandom);
-    output_link_request  <= ($urandom % 64) != 0;
+    output_link_request <= ($urandom % 64) != 0;
   end
 
   klv_formal_vc_buffer u_vc_buffer (

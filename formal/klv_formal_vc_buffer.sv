@@ -37,33 +37,33 @@ module klv_formal_vc_buffer #(
   } track_state_e;
 
   typedef struct packed {
-    track_state_e         state;
-    logic [COUNT_W-1:0]   ahead;
-    logic [WIDTH-1:0]     data;
-    logic [META_W-1:0]    meta;
-    logic                 check;
+    track_state_e       state;
+    logic [COUNT_W-1:0] ahead;
+    logic [WIDTH-1:0]   data;
+    logic [META_W-1:0]  meta;
+    logic               check;
   } tracked_flit_t;
 
-  logic                               write_valid;
-  logic                               read_valid;
-  logic [NUM_QUEUES-1:0]              front_valid;
-  logic [NUM_QUEUES-1:0][ META_W-1:0] front_meta;
-  logic [     WIDTH-1:0]              read_data;
-  logic [    META_W-1:0]              read_meta;
-  logic [NUM_QUEUES-1:0][COUNT_W-1:0] occupancy;
+  logic                                        write_valid;
+  logic                                        read_valid;
+  logic          [NUM_QUEUES-1:0]              front_valid;
+  logic          [NUM_QUEUES-1:0][ META_W-1:0] front_meta;
+  logic          [     WIDTH-1:0]              read_data;
+  logic          [    META_W-1:0]              read_meta;
+  logic          [NUM_QUEUES-1:0][COUNT_W-1:0] occupancy;
 
-  logic [NUM_QUEUES-1:0][COUNT_W-1:0] model_count_q;
-  logic [       COUNT_W:0]            model_total;
-  logic [NUM_QUEUES-1:0]              model_front;
-  logic [    QUEUE_W-1:0]             tracked_queue_q;
-  tracked_flit_t                      first_q;
-  tracked_flit_t                      second_q;
-  tracked_flit_t                      first_next;
-  tracked_flit_t                      second_next;
-  logic                               pick_first;
-  logic                               pick_second;
-  logic                               tracked_write;
-  logic                               tracked_read;
+  logic          [NUM_QUEUES-1:0][COUNT_W-1:0] model_count_q;
+  logic          [     COUNT_W:0]              model_total;
+  logic          [NUM_QUEUES-1:0]              model_front;
+  logic          [   QUEUE_W-1:0]              tracked_queue_q;
+  tracked_flit_t                               first_q;
+  tracked_flit_t                               second_q;
+  tracked_flit_t                               first_next;
+  tracked_flit_t                               second_next;
+  logic                                        pick_first;
+  logic                                        pick_second;
+  logic                                        tracked_write;
+  logic                                        tracked_read;
 
   // Legal stimulus
   always_comb begin
@@ -106,7 +106,7 @@ module klv_formal_vc_buffer #(
     logic read_hit;
 
     assign write_hit = write_valid && (write_queue == QUEUE_W'(q));
-    assign read_hit  = read_valid && (read_queue == QUEUE_W'(q));
+    assign read_hit = read_valid && (read_queue == QUEUE_W'(q));
     assign model_front[q] = (model_count_q[q] != '0) || write_hit;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -163,11 +163,15 @@ module klv_formal_vc_buffer #(
     return next;
   endfunction
 
-  assign first_next = track_step(first_q, pick_first, model_count_q[write_queue],
-                                 pick_first ? read_valid && (read_queue == write_queue)
-                                            : tracked_read);
-  assign second_next = track_step(second_q, pick_second, model_count_q[tracked_queue_q],
-                                  tracked_read);
+  assign first_next = track_step(
+      first_q,
+      pick_first,
+      model_count_q[write_queue],
+      pick_first ? read_valid && (read_queue == write_queue) : tracked_read
+  );
+  assign second_next = track_step(
+      second_q, pick_second, model_count_q[tracked_queue_q], tracked_read
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,9 +210,11 @@ module klv_formal_vc_buffer #(
       first_meta : assert (!first_q.check || (read_meta == first_q.meta));
       second_data : assert (!second_q.check || (read_data == second_q.data));
       second_meta : assert (!second_q.check || (read_meta == second_q.meta));
-      first_front : assert (!(first_q.state == TRACK_WAITING && first_q.ahead == '0)
+      first_front :
+      assert (!(first_q.state == TRACK_WAITING && first_q.ahead == '0)
                             || (front_meta[tracked_queue_q] == first_q.meta));
-      second_after_first : assert (!(second_q.state == TRACK_WAITING)
+      second_after_first :
+      assert (!(second_q.state == TRACK_WAITING)
                                    || (first_q.state == TRACK_LEFT)
                                    || (second_q.ahead > first_q.ahead));
     end

@@ -1,9 +1,9 @@
 // Tracked-flit checks of the VC buffer harness, for simulation
 module klv_formal_vc_buffer_checker #(
-    parameter  int NUM_QUEUES = 2,
-    parameter  int WIDTH      = 2,
-    parameter  int META_W     = 1,
-    parameter  int COUNT_W    = 3
+    parameter int NUM_QUEUES = 2,
+    parameter int WIDTH      = 2,
+    parameter int META_W     = 1,
+    parameter int COUNT_W    = 3
 ) (
     input logic                               clk,
     input logic                               rst_n,
