@@ -1,4 +1,4 @@
-# Output port: one owner per link VC from head to tail, credit conservation (unbounded)
+# Output port: one owner per link VC from head to tail, credit conservation, open packets keep moving (unbounded)
 
 [tasks]
 prove

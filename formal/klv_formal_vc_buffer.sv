@@ -6,8 +6,8 @@
 // gives each tracked flit the number of flits ahead of it, and the flit must
 // appear on the read port, with its data and metadata, exactly when that
 // number runs out. The second flit is picked while the first still waits, so
-// the same check also proves that the two leave in order. Tracking starts
-// over once both have left, which gives a random run many checks.
+// the same check also proves that the two leave in order. In simulation
+// tracking starts over once both have left, which gives a run many checks.
 module klv_formal_vc_buffer #(
     parameter  int DEPTH      = 4,
     parameter  int NUM_QUEUES = 2,
@@ -29,6 +29,14 @@ module klv_formal_vc_buffer #(
 );
 
   localparam logic [COUNT_W-1:0] ONE = COUNT_W'(1);
+
+  // The solver picks the tracked flits freely and needs no restart, which
+  // would only slow the proof down
+`ifdef FORMAL
+  localparam bit REARM = 1'b0;
+`else
+  localparam bit REARM = 1'b1;
+`endif
 
   typedef enum logic [1:0] {
     TRACK_IDLE    = 2'd0,
@@ -119,8 +127,9 @@ module klv_formal_vc_buffer #(
   end
 
   // Tracked flits
-  assign pick_first = track_first && write_valid && (first_q.state != TRACK_WAITING)
-                      && (second_q.state != TRACK_WAITING);
+  assign pick_first = track_first && write_valid
+                      && (REARM ? (first_q.state != TRACK_WAITING) && (second_q.state != TRACK_WAITING)
+                                : (first_q.state == TRACK_IDLE));
   assign pick_second = track_second && write_valid && (write_queue == tracked_queue_q)
                        && (first_q.state == TRACK_WAITING) && (second_q.state == TRACK_IDLE);
   assign tracked_write = write_valid && (write_queue == tracked_queue_q);
