@@ -597,6 +597,28 @@ empty credit counter.
      - The link ownership checks above, with the link dropping at any cycle.
        The partner clears its open packets when the link drops.
 
+``make formal`` gave these results (wall time with three proofs at once on
+a shared 8-core machine):
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - prove task
+     - cover task
+   * - ``klv_formal_vc_buffer``
+     - proved, 145 s
+     - every cover reached
+   * - ``klv_formal_rr_arbiter``
+     - proved, under 1 s
+     - every cover reached
+   * - ``klv_formal_output``
+     - proved, 16 s
+     - every cover reached
+   * - ``klv_formal_output_link``
+     - proved, 7 s
+     - every cover reached
+
 The tracked-flit method works like this. The harness picks a flit at its
 write and records its data, metadata and the number of flits ahead of it in
 its queue. Every read of that queue counts the number down, and the read

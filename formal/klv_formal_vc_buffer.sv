@@ -70,7 +70,6 @@ module klv_formal_vc_buffer #(
   tracked_flit_t                               second_next;
   logic                                        pick_first;
   logic                                        pick_second;
-  logic                                        tracked_write;
   logic                                        tracked_read;
 
   // Legal stimulus
@@ -132,7 +131,6 @@ module klv_formal_vc_buffer #(
                                 : (first_q.state == TRACK_IDLE));
   assign pick_second = track_second && write_valid && (write_queue == tracked_queue_q)
                        && (first_q.state == TRACK_WAITING) && (second_q.state == TRACK_IDLE);
-  assign tracked_write = write_valid && (write_queue == tracked_queue_q);
   assign tracked_read = read_valid && (read_queue == tracked_queue_q);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -72,7 +72,7 @@ make lint elab test
 | `make elab` | Yosys reads both builds and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | unit testbenches, then every line of `dv/tests/cases/regression.list` on the 64-port build |
 | `make mutants` | applies each row of the mutant table to a copy and runs its test; outside CI and not yet run |
-| `make formal` | runs the harness checkers in Verilator (`make formal-sim`), then the prove and cover task of every `formal/*.sby` on the reduced build, three at a time with a 10-minute limit each; outside CI, about 7 minutes, needs SymbiYosys, abc and yices |
+| `make formal` | runs the harness checkers in Verilator (`make formal-sim`), then the prove and cover task of every `formal/*.sby` on the reduced build, three at a time with a 10-minute limit each; outside CI, about 3 minutes, needs SymbiYosys, abc and yices |
 
 The reduced build (2 x 2 tiles, 2 VCs, 4-flit buffers, 128-bit flits) is
 selected with `+define+KLV_SMALL`.
