@@ -607,16 +607,16 @@ a shared 8-core machine):
      - prove task
      - cover task
    * - ``klv_formal_vc_buffer``
-     - proved, 145 s
+     - proved, 159 s
      - every cover reached
    * - ``klv_formal_rr_arbiter``
-     - proved, under 1 s
+     - proved, 1 s
      - every cover reached
    * - ``klv_formal_output``
-     - proved, 16 s
+     - proved, 21 s
      - every cover reached
    * - ``klv_formal_output_link``
-     - proved, 7 s
+     - proved, 10 s
      - every cover reached
 
 The tracked-flit method works like this. The harness picks a flit at its
