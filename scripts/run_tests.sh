@@ -29,8 +29,9 @@ echo "run_tests: $jobs parallel runs"
 
 run_one() {
   local bin="$1" out="$2" test="$3" seed="$4" limit="$5"
+  shift 5
   local log="$out/${test}__${seed}.log"
-  timeout "$limit" stdbuf -oL "$bin" "+TEST=$test" "+SEED=$seed" +verilator+rand+reset+2 "+verilator+seed+$(printf '%s' "$seed" | cksum | cut -d' ' -f1 | cut -c1-9)" > "$log" 2>&1
+  timeout "$limit" stdbuf -oL "$bin" "+TEST=$test" "+SEED=$seed" "$@" +verilator+rand+reset+2 "+verilator+seed+$(printf '%s' "$seed" | cksum | cut -d' ' -f1 | cut -c1-9)" > "$log" 2>&1
   local rc=$?
   local verdict=FAIL
   if [[ $rc -eq 0 ]] && grep -q "^TEST $test SEED $seed PASS" "$log"; then
@@ -43,8 +44,14 @@ run_one() {
 }
 export -f run_one
 
-grep -v '^\s*#' "$list" | awk 'NF >= 2 {print $1, $2, (NF >= 3 ? $3 : 900)}' |
-  xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4"' "$bin" "$out"
+# A list line is: test seed [wall-clock limit in s] [plusargs]
+grep -v '^\s*#' "$list" |
+  awk 'NF >= 2 {
+    limit = 900; extra = ""
+    for (i = 3; i <= NF; i++) if ($i ~ /^\+/) extra = extra " " $i; else limit = $i
+    print $1, $2, limit extra
+  }' |
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"' "$bin" "$out"
 
 passed=0
 failed=0
@@ -52,7 +59,9 @@ known_failed=0
 for result in "$out"/*.result; do
   read -r test seed verdict < <(head -1 "$result")
   is_known=0
-  if [[ -f "$known" ]] && grep -qE "^$test( |$)" "$known"; then
+  # A known-failures line names a test, or a test and one of its seeds
+  if [[ -f "$known" ]] &&
+      awk -v t="$test" -v s="$seed" '$1 == t && (NF == 1 || $2 == s) {found = 1} END {exit !found}' "$known"; then
     is_known=1
   fi
   log="${result%.result}.log"

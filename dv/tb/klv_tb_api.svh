@@ -174,6 +174,10 @@ task automatic cfg_swap();
   reg_write(REG_CTRL, {23'b0, 1'b1, 7'b0, m_adaptive});
 endtask
 
+task automatic cfg_adaptive(input bit enable);
+  reg_write(REG_CTRL, {31'b0, enable});
+endtask
+
 task automatic cfg_allotment(input int port, input int vc, input int credits);
   reg_write(16'(REG_ALLOTMENT_BASE + 4 * (VC_STRIDE * port + vc)), 32'(credits));
   bfm_grants_since_cfg[port][vc] = 0;

@@ -7,12 +7,17 @@ package klv_tb_model_pkg;
   localparam int ROUTE_DROP = 1;
   localparam int ROUTE_UNDEFINED = 2;
 
+  // A route gives the minimal exit (port and vc with adaptive routing off, legal with it on)
+  // and whether the adaptive decision may send the packet through an intermediate group
   typedef struct {
     int kind;
     int port;
     int vc;
     int reason;
     logic [NUM_PORTS-1:0] legal;
+    int role_vc[4];
+    bit adaptive;
+    bit progressive;
   } route_t;
 
   // Register mirror
@@ -23,6 +28,10 @@ package klv_tb_model_pkg;
   int m_gw;
   logic m_adaptive;
   logic m_bank;
+  int m_cong_shift;
+  int m_cong_scale;
+  int m_ugal_bias;
+  int m_group_count;
   logic [15:0] m_input_timeout;
   logic [15:0] m_int_enable;
   logic [NUM_PORTS-1:0] m_port_valid;
@@ -42,6 +51,10 @@ package klv_tb_model_pkg;
     m_gw = 10;
     m_adaptive = 1'b0;
     m_bank = 1'b0;
+    m_cong_shift = CONG_FILTER_SHIFT_RESET;
+    m_cong_scale = CONG_SCALE_RESET;
+    m_ugal_bias = UGAL_BIAS_RESET;
+    m_group_count = GROUP_TABLE_DEPTH;
     m_input_timeout = 16'(INPUT_TIMEOUT_RESET);
     m_int_enable = '0;
     m_port_valid = '1;
@@ -96,6 +109,16 @@ package klv_tb_model_pkg;
       if (addr == REG_CTRL) begin
         m_adaptive = data[0];
         if (data[8]) m_bank = ~m_bank;
+        return 1'b0;
+      end
+      if (addr == REG_CONG_CTRL) begin
+        m_cong_shift = int'(data[3:0]);
+        m_cong_scale = int'(data[11:8]);
+        return 1'b0;
+      end
+      if (addr == REG_UGAL_BIAS) begin
+        m_ugal_bias = int'(data[7:0]);
+        m_group_count = int'(data[25:16]);
         return 1'b0;
       end
       if (addr == REG_ROUTER_ID) begin
@@ -185,6 +208,8 @@ package klv_tb_model_pkg;
       else if (addr == REG_PARAMS) data = {16'(IBUF_DEPTH), 8'(NUM_VCS), 8'(NUM_PORTS)};
       else if (addr == REG_CTRL) data = {31'b0, m_adaptive};
       else if (addr == REG_STATUS) data = {31'b0, m_bank};
+      else if (addr == REG_CONG_CTRL) data = {20'b0, 4'(m_cong_scale), 4'b0, 4'(m_cong_shift)};
+      else if (addr == REG_UGAL_BIAS) data = {6'b0, 10'(m_group_count), 8'b0, 8'(m_ugal_bias)};
       else if (addr == REG_ROUTER_ID) data = {10'b0, m_router, 6'b0, m_group};
       else if (addr == REG_FIELD_WIDTHS) data = {12'b0, 4'(m_gw), 5'b0, 3'(m_rw), 5'b0, 3'(m_tw)};
       else if (addr == REG_INPUT_TIMEOUT) data = {16'b0, m_input_timeout};
@@ -233,7 +258,24 @@ package klv_tb_model_pkg;
       return 1'b0;
     endfunction
 
-    // Routing function with adaptive routing off; legal holds every live candidate
+    // Output level of an exit through a port of out_role, or -1 when the level table forbids it
+    static function int exit_level(int arrival_role, int arrival_level, bit in_dest, bit in_inter,
+                                   int out_role);
+      int level;
+      if (out_role == ROLE_TERMINAL) level = arrival_level;
+      else if (in_dest) level = (arrival_role == ROLE_TERMINAL) ? 0 : 3;
+      else if (in_inter) level = 2;
+      else if (out_role == ROLE_GLOBAL) level = 1;
+      else if (arrival_role == ROLE_TERMINAL) level = 0;
+      else return -1;
+      level = clamp_level(level);
+      return (level < arrival_level) ? -1 : level;
+    endfunction
+
+    // Routing function. With adaptive routing off, or for an ordered packet, port and vc are
+    // the exit. With it on, an unordered packet may leave on any port of legal at the vc that
+    // role_vc gives for that port's role, and a packet with adaptive set may instead leave
+    // through an intermediate group (see model_nonminimal_exit).
     static function route_t model_route(header_t header, int in_port, int in_vc, bit bank);
       route_t result;
       int arrival_level;
@@ -241,21 +283,26 @@ package klv_tb_model_pkg;
       int dest_group;
       int target;
       int out_port;
-      int out_role;
-      int out_level;
       int count;
       int base;
       int offset;
       int hash;
+      int level;
+      int reason;
+      int role;
+      int bad_reason;
       bit in_dest;
       bit in_inter;
       bit group_hop;
+      bit in_group_hop;
+      bit spread;
+      bit mixed;
+      logic [NUM_PORTS-1:0] live;
       logic [15:0] entry;
       logic [6:0] ingroup_entry;
 
+      result = route_drop(-1);
       result.kind = ROUTE_OK;
-      result.reason = -1;
-      result.legal = '0;
       arrival_level = in_vc % NUM_LEVELS;
       arrival_role = int'(m_role[in_port]);
       if (arrival_role == ROLE_DISABLED) return route_drop(REASON_UNROUTABLE);
@@ -266,15 +313,24 @@ package klv_tb_model_pkg;
       in_inter = !in_dest && header.nonminimal && header.inter_group == m_group;
       target = (header.nonminimal && !in_dest && !in_inter) ? int'(header.inter_group) : dest_group;
       group_hop = target != int'(m_group);
+      in_group_hop = !group_hop && dst_router(header.dst) != int'(m_router);
+      spread = m_adaptive && !header.ordered && group_hop;
 
-      // Candidates and choice
+      // Adaptive decision points: at the source router, and at the first local hop of the
+      // source group while the packet is still minimal
+      if (m_adaptive && !header.ordered && !in_dest && !header.nonminimal) begin
+        if (arrival_role == ROLE_TERMINAL) result.adaptive = 1'b1;
+        if (arrival_role == ROLE_LOCAL && arrival_level == 0) begin
+          result.adaptive = 1'b1;
+          result.progressive = 1'b1;
+        end
+      end
+
+      // Live candidates and the hashed pick
+      live = '0;
       if (group_hop) begin
         if (target >= GROUP_TABLE_DEPTH) return route_drop(REASON_UNROUTABLE);
-        if (!m_group_written[bank][target]) begin
-          result = route_drop(-1);
-          result.kind = ROUTE_UNDEFINED;
-          return result;
-        end
+        if (!m_group_written[bank][target]) return route_undefined();
         entry = m_group_table[bank][target];
         base = int'(entry[5:0]);
         count = int'(entry[11:6]);
@@ -288,48 +344,113 @@ package klv_tb_model_pkg;
           int candidate;
           candidate = (base + ((offset + j) % count)) % NUM_PORTS;
           if (m_port_valid[candidate]) begin
-            result.legal[candidate] = 1'b1;
+            live[candidate] = 1'b1;
             if (out_port < 0) out_port = candidate;
           end
         end
         if (out_port < 0) return route_drop(REASON_UNROUTABLE);
-      end else if (dst_router(header.dst) != int'(m_router)) begin
+      end else if (in_group_hop) begin
         if (dst_router(header.dst) >= INGROUP_TABLE_DEPTH) return route_drop(REASON_UNROUTABLE);
         ingroup_entry = m_ingroup_table[bank][dst_router(header.dst)];
         out_port = int'(ingroup_entry[5:0]);
         if (!ingroup_entry[6] || out_port >= NUM_PORTS || !m_port_valid[out_port]) begin
           return route_drop(REASON_UNROUTABLE);
         end
-        result.legal[out_port] = 1'b1;
       end else begin
         out_port = dst_terminal(header.dst);
         if (out_port >= NUM_PORTS || !m_port_valid[out_port]) return route_drop(REASON_UNROUTABLE);
-        result.legal[out_port] = 1'b1;
+      end
+      if (!spread) begin
+        live = '0;
+        live[out_port] = 1'b1;
       end
 
-      // Role of the chosen port
-      out_role = int'(m_role[out_port]);
-      if (group_hop) begin
-        if (out_role != ROLE_LOCAL && out_role != ROLE_GLOBAL) return route_drop(REASON_UNROUTABLE);
-      end else if (dst_router(header.dst) != int'(m_router)) begin
-        if (out_role != ROLE_LOCAL) return route_drop(REASON_UNROUTABLE);
-      end else begin
-        if (out_role != ROLE_TERMINAL) return route_drop(REASON_UNROUTABLE);
+      // Role and level of every port the packet may take
+      bad_reason = -1;
+      mixed = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (!live[p]) continue;
+        role = int'(m_role[p]);
+        reason = -1;
+        if (group_hop) begin
+          if (role != ROLE_LOCAL && role != ROLE_GLOBAL) reason = REASON_UNROUTABLE;
+        end else if (in_group_hop) begin
+          if (role != ROLE_LOCAL) reason = REASON_UNROUTABLE;
+        end else if (role != ROLE_TERMINAL) begin
+          reason = REASON_UNROUTABLE;
+        end
+        if (reason < 0) begin
+          level = exit_level(arrival_role, arrival_level, in_dest, in_inter, role);
+          if (level < 0) reason = REASON_ROUTE_ERROR;
+        end
+        if (reason < 0) begin
+          result.legal[p] = 1'b1;
+          result.role_vc[role] = int'(header.mclass) * NUM_LEVELS + level;
+        end else begin
+          if (bad_reason >= 0 && bad_reason != reason) mixed = 1'b1;
+          bad_reason = reason;
+        end
       end
 
-      // Output level
-      if (out_role == ROLE_TERMINAL) out_level = arrival_level;
-      else if (in_dest) out_level = (arrival_role == ROLE_TERMINAL) ? 0 : 3;
-      else if (in_inter) out_level = 2;
-      else if (out_role == ROLE_GLOBAL) out_level = 1;
-      else if (arrival_role == ROLE_TERMINAL) out_level = 0;
-      else return route_drop(REASON_ROUTE_ERROR);
-      out_level = clamp_level(out_level);
-      if (out_level < arrival_level) return route_drop(REASON_ROUTE_ERROR);
-
+      // An exit that depends on which candidate the router picks has no defined outcome
+      if (bad_reason >= 0) begin
+        if (result.legal != '0 || mixed || result.adaptive) return route_undefined();
+        return route_drop(bad_reason);
+      end
       result.port = out_port;
-      result.vc = int'(header.mclass) * NUM_LEVELS + out_level;
+      result.vc = result.role_vc[int'(m_role[out_port])];
       return result;
+    endfunction
+
+    // Exit of a packet that left through intermediate group inter_group on out_port and
+    // out_vc; an empty string when the exit is legal, otherwise what is wrong with it
+    static function string model_nonminimal_exit(header_t header, int in_port, int in_vc, bit bank,
+                                                 int inter_group, int out_port, int out_vc);
+      logic [15:0] entry;
+      int base;
+      int count;
+      int role;
+      int level;
+      int vc;
+      bit found;
+      if (!m_adaptive) return "non-minimal exit with adaptive routing off";
+      if (header.ordered) return "ordered packet left the minimal path";
+      if (header.nonminimal) return "packet was already non-minimal";
+      if (!(m_role[in_port] == ROLE_TERMINAL ||
+            (m_role[in_port] == ROLE_LOCAL && in_vc % NUM_LEVELS == 0))) begin
+        return "arrival is not an adaptive decision point";
+      end
+      if (inter_group == int'(m_group)) return "intermediate group is this router's group";
+      if (inter_group == dst_group(header.dst)) return "intermediate group is the destination group";
+      if (inter_group >= m_group_count) begin
+        return $sformatf("intermediate group %0d is not below the group count %0d", inter_group,
+                         m_group_count);
+      end
+      if (!m_port_valid[out_port]) return "exit port is not in PORT_VALID";
+      role = int'(m_role[out_port]);
+      if (role != ROLE_LOCAL && role != ROLE_GLOBAL) return "exit port is not a local or global port";
+
+      // Any live local or global port may follow an entry that was never written
+      if (m_group_written[bank][inter_group]) begin
+        entry = m_group_table[bank][inter_group];
+        base = int'(entry[5:0]);
+        count = int'(entry[11:6]);
+        if (!entry[15] || count == 0 || count > NUM_PORTS || base >= NUM_PORTS) begin
+          return "entry of the intermediate group is not routable";
+        end
+        found = 1'b0;
+        for (int k = 0; k < count; k++) if ((base + k) % NUM_PORTS == out_port) found = 1'b1;
+        if (!found) return "exit port is not a candidate of the intermediate group";
+      end
+
+      // Level 1 after a progressive switch or on a global link, else the first local hop
+      if (int'(m_role[in_port]) == ROLE_LOCAL) level = 1;
+      else level = (role == ROLE_GLOBAL) ? 1 : 0;
+      level = clamp_level(level);
+      if (level < in_vc % NUM_LEVELS) return "level would decrease";
+      vc = int'(header.mclass) * NUM_LEVELS + level;
+      if (out_vc != vc) return $sformatf("vc %0d, expected %0d", out_vc, vc);
+      return "";
     endfunction
 
     // Head checks in their specified order, then the route
@@ -391,12 +512,30 @@ package klv_tb_model_pkg;
     result.vc = -1;
     result.reason = reason;
     result.legal = '0;
+    for (int r = 0; r < 4; r++) result.role_vc[r] = -1;
+    result.adaptive = 1'b0;
+    result.progressive = 1'b0;
     return result;
   endfunction
 
-  // Routing function with adaptive routing off; legal holds every live candidate
+  function automatic route_t route_undefined();
+    route_t result;
+    result = route_drop(-1);
+    result.kind = ROUTE_UNDEFINED;
+    return result;
+  endfunction
+
+  // Routing function; legal and role_vc give the minimal exits, adaptive a non-minimal one
   function automatic route_t model_route(header_t header, int in_port, int in_vc, bit bank);
     return model_core::model_route(header, in_port, in_vc, bank);
+  endfunction
+
+  // What is wrong with a non-minimal exit, or an empty string
+  function automatic string model_nonminimal_exit(header_t header, int in_port, int in_vc,
+                                                  bit bank, int inter_group, int out_port,
+                                                  int out_vc);
+    return model_core::model_nonminimal_exit(header, in_port, in_vc, bank, inter_group, out_port,
+                                             out_vc);
   endfunction
 
   // Head checks in their specified order, then the route

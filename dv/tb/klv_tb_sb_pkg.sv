@@ -4,6 +4,10 @@ package klv_tb_sb_pkg;
   import klv_tb_model_pkg::*;
 
   localparam int PKT_MAX = 1 << 18;
+
+  // Non-minimal flag and intermediate group of a header
+  localparam int ROUTING_STATE_LSB = 50;
+  localparam int ROUTING_STATE_W = 1 + GROUP_FIELD_W;
   localparam int QUEUE_DEPTH = 512;
   localparam int DELAY_SLOTS = 512;
 
@@ -52,6 +56,11 @@ package klv_tb_sb_pkg;
   int pkt_exp_vc[PKT_MAX];
   int pkt_alt_port[PKT_MAX];
   int pkt_alt_vc[PKT_MAX];
+  bit pkt_bank[PKT_MAX];
+  logic [NUM_PORTS-1:0] pkt_legal[PKT_MAX];
+  int pkt_role_vc[PKT_MAX][4];
+  bit pkt_adaptive[PKT_MAX];
+  bit pkt_nonminimal_out[PKT_MAX];
   int pkt_exp_reason[PKT_MAX];
   int pkt_exp_reason_count[PKT_MAX];
   int pkt_exp_flits[PKT_MAX];
@@ -103,6 +112,7 @@ package klv_tb_sb_pkg;
   bit skip_in_count[NUM_PORTS][NUM_REASONS + 2];
   int exp_out_discard[NUM_PORTS];
   bit skip_out_count[NUM_PORTS];
+  int nonminimal_out[NUM_PORTS];
 
   // Latency record
   int latency_max = 0;
@@ -156,6 +166,7 @@ package klv_tb_sb_pkg;
       packets_out[p] = 0;
       exp_out_discard[p] = 0;
       skip_out_count[p] = 1'b0;
+      nonminimal_out[p] = 0;
       for (int v = 0; v < NUM_VCS; v++) flits_out_vc[p][v] = 0;
       for (int s = 0; s < NUM_REASONS + 2; s++) begin
         exp_in_count[p][s] = 0;
@@ -215,6 +226,10 @@ package klv_tb_sb_pkg;
       route = model_head(header, pkt_src[id], pkt_in_vc[id], m_bank);
       pkt_exp_port[id] = route.port;
       pkt_exp_vc[id] = route.vc;
+      pkt_bank[id] = m_bank;
+      pkt_legal[id] = route.legal;
+      pkt_role_vc[id] = route.role_vc;
+      pkt_adaptive[id] = route.adaptive;
       pkt_alt_port[id] = -1;
       pkt_alt_vc[id] = -1;
       pkt_exp_reason[id] = -1;
@@ -276,6 +291,7 @@ package klv_tb_sb_pkg;
       pkt_out_poison[id] = 1'b0;
       pkt_out_done[id] = 1'b0;
       pkt_done[id] = 1'b0;
+      pkt_nonminimal_out[id] = 1'b0;
       pkt_seq[id] = -1;
       expect_from_model(id);
       return id;
@@ -297,9 +313,19 @@ package klv_tb_sb_pkg;
       end
     endfunction
 
-    // Hooks of the link partner, output side
+    // Hooks of the link partner, output side. A head may carry the routing state that the
+    // adaptive decision rewrites, which is checked apart.
     static function bit pattern_ok(logic [FLIT_W-1:0] data, int id, int index, bit head);
-      return data == flit_data(id, index, pkt_header[id], head);
+      logic [FLIT_W-1:0] expected;
+      expected = flit_data(id, index, pkt_header[id], head);
+      if (head) expected[ROUTING_STATE_LSB+:ROUTING_STATE_W] = data[ROUTING_STATE_LSB+:ROUTING_STATE_W];
+      return data == expected;
+    endfunction
+
+    static function bit head_rewritten(int id, logic [FLIT_W-1:0] data);
+      if (pkt_no_head[id]) return 1'b0;
+      return data[ROUTING_STATE_LSB+:ROUTING_STATE_W] !=
+          pkt_header[id][ROUTING_STATE_LSB+:ROUTING_STATE_W];
     endfunction
 
     static function string pkt_text(int id);
@@ -397,9 +423,27 @@ package klv_tb_sb_pkg;
                              pkt_text(id), pkt_exp_reason[id]));
           return;
         end
-        if (pkt_exp_kind[id] != EXP_ANY &&
-            !((port == pkt_exp_port[id] && vc == pkt_exp_vc[id]) ||
-              (port == pkt_alt_port[id] && vc == pkt_alt_vc[id]))) begin
+        if (head_rewritten(id, data)) begin
+          string problem;
+          problem = model_nonminimal_exit(header_t'(pkt_header[id]), pkt_src[id], pkt_in_vc[id],
+                                          pkt_bank[id], int'(flit_header(data).inter_group),
+                                          port, vc);
+          if (pkt_exp_kind[id] != EXP_ANY && !pkt_adaptive[id]) begin
+            problem = "it may not leave the minimal path";
+          end else if (!flit_header(data).nonminimal) begin
+            problem = "header rewritten without the non-minimal bit";
+          end
+          if (problem != "") begin
+            sb_error($sformatf("port %0d vc %0d: non-minimal exit via group %0d of %s: %s", port,
+                               vc, flit_header(data).inter_group, pkt_text(id), problem));
+            return;
+          end
+          pkt_nonminimal_out[id] = 1'b1;
+          nonminimal_out[pkt_src[id]]++;
+        end else if (pkt_exp_kind[id] != EXP_ANY &&
+                     !((port == pkt_exp_port[id] && vc == pkt_exp_vc[id]) ||
+                       (port == pkt_alt_port[id] && vc == pkt_alt_vc[id]) ||
+                       (pkt_legal[id][port] && vc == pkt_role_vc[id][int'(m_role[port])]))) begin
           sb_error($sformatf("port %0d vc %0d: misrouted %s", port, vc, pkt_text(id)));
           return;
         end

@@ -152,6 +152,7 @@ module klv_tb_top;
     string name;
     string seed;
     int limit;
+    int adaptive;
     tb_cycle = '0;
     if (!$value$plusargs("TEST=%s", name)) name = "all_pairs";
     if (!$value$plusargs("SEED=%s", seed)) seed = "default";
@@ -166,6 +167,10 @@ module klv_tb_top;
     model_reset();
     model_forget_group_table();
     tb_reset(8);
+    if ($value$plusargs("ADAPTIVE=%d", adaptive) && adaptive != 0) begin
+      $display("adaptive routing on");
+      cfg_adaptive(1'b1);
+    end
 
     tb_test_start = 1'b1;
     @(posedge clk);

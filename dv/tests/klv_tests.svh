@@ -16,6 +16,13 @@
 `include "test_dr13_latency.svh"
 `include "test_partner_ready.svh"
 `include "test_allotment_sum.svh"
+`include "adaptive_helpers.svh"
+`include "test_adaptive_target.svh"
+`include "test_adaptive_progressive.svh"
+`include "test_dr3_terminal_hotspot.svh"
+`include "test_dr5_estimate_rises.svh"
+`include "test_dr6_adaptive.svh"
+`include "test_adaptive_staleness.svh"
 
 // Each test runs from its own process, which keeps the generated code of one test apart
 // from the others and lets the C++ build run in parallel
@@ -45,3 +52,9 @@
 `KLV_TEST(dr13_latency)
 `KLV_TEST(partner_ready)
 `KLV_TEST(allotment_sum)
+`KLV_TEST(adaptive_target)
+`KLV_TEST(adaptive_progressive)
+`KLV_TEST(dr3_terminal_hotspot)
+`KLV_TEST(dr5_estimate_rises)
+`KLV_TEST(dr6_adaptive)
+`KLV_TEST(adaptive_staleness)
