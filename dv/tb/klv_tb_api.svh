@@ -431,6 +431,13 @@ task automatic tb_check_counters();
                            s, data, error, expected));
       end
     end
+    if (m_adaptive_used) begin
+      apb_read_raw(16'(REG_IN_COUNTER_BASE + 128 * p + 4 * CNT_IN_NONMINIMAL), data, error);
+      if (error || data != 32'(nonminimal_out[p])) begin
+        sb_error($sformatf("IN_COUNTER port %0d non-minimal: %0d (pslverr %b), expected %0d", p,
+                           data, error, nonminimal_out[p]));
+      end
+    end
     if (skip_out_count[p]) continue;
     for (int s = 0; s < 3; s++) begin
       expected = (s == 0) ? flits_out[p] : (s == 1) ? packets_out[p] : exp_out_discard[p];

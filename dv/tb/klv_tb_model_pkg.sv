@@ -27,14 +27,23 @@ package klv_tb_model_pkg;
   int m_rw;
   int m_gw;
   logic m_adaptive;
+  logic m_read_clear;
   logic m_bank;
   int m_cong_shift;
   int m_cong_scale;
   int m_ugal_bias;
   int m_group_count;
+  logic [31:0] m_class_weight;
+  int m_age_threshold;
+  int m_watchdog;
+  int m_reset_min_time;
+  logic [NUM_PORTS-1:0] m_port_reset;
   logic [15:0] m_input_timeout;
-  logic [15:0] m_int_enable;
+  logic [NUM_INT_CAUSES-1:0] m_int_enable;
   logic [NUM_PORTS-1:0] m_port_valid;
+  logic [NUM_PORTS-1:0] m_link_dead;
+  logic [NUM_PORTS-1:0] m_port_in_reset;
+  bit m_adaptive_used;
   logic [1:0] m_role[NUM_PORTS];
   int m_allotment[NUM_PORTS][NUM_VCS];
   int m_reservation[NUM_PORTS][NUM_VCS];
@@ -50,11 +59,19 @@ package klv_tb_model_pkg;
     m_rw = 5;
     m_gw = 10;
     m_adaptive = 1'b0;
+    m_read_clear = 1'b0;
     m_bank = 1'b0;
     m_cong_shift = CONG_FILTER_SHIFT_RESET;
     m_cong_scale = CONG_SCALE_RESET;
     m_ugal_bias = UGAL_BIAS_RESET;
     m_group_count = GROUP_TABLE_DEPTH;
+    for (int c = 0; c < NUM_SCLASSES; c++) m_class_weight[8*c+:8] = 8'(CLASS_WEIGHT_RESET[c]);
+    m_age_threshold = AGE_THRESHOLD_RESET;
+    m_watchdog = WATCHDOG_RESET;
+    m_reset_min_time = RESET_MIN_TIME_RESET;
+    m_port_reset = '0;
+    m_link_dead = '0;
+    m_port_in_reset = '0;
     m_input_timeout = 16'(INPUT_TIMEOUT_RESET);
     m_int_enable = '0;
     m_port_valid = '1;
@@ -81,9 +98,33 @@ package klv_tb_model_pkg;
     end
   endfunction
 
+  // Registers that the package does not name
+  localparam int REG_GROUP_COUNT_ADDRESS = 'h002C;
+  localparam int REG_VC_COUNTER_ADDRESS = 'hC000;
+  localparam int CNT_IN_NONMINIMAL = 18;
+  localparam int NUM_IN_COUNTERS = 19;
+  localparam int NUM_OUT_COUNTERS = 5;
+  localparam int NUM_VC_COUNTER_KINDS = 5;
+
   // Address decode
   function automatic bit addr_in(int addr, int base, int count);
     return addr >= base && addr < base + 4 * count;
+  endfunction
+
+  // A counter of a port and, for the per-VC counters, a VC that the build has
+  function automatic bit counter_address(int addr);
+    int offset;
+    if (addr_in(addr, REG_IN_COUNTER_BASE, NUM_PORTS * 32)) begin
+      return (addr - REG_IN_COUNTER_BASE) % 128 / 4 < NUM_IN_COUNTERS;
+    end
+    if (addr_in(addr, REG_OUT_COUNTER_BASE, NUM_PORTS * 32)) begin
+      return (addr - REG_OUT_COUNTER_BASE) % 128 / 4 < NUM_OUT_COUNTERS;
+    end
+    if (addr_in(addr, REG_VC_COUNTER_ADDRESS, NUM_PORTS * 64)) begin
+      offset = (addr - REG_VC_COUNTER_ADDRESS) % 256;
+      return offset / 32 < NUM_VC_COUNTER_KINDS && offset % 32 / 4 < NUM_VCS;
+    end
+    return 1'b0;
   endfunction
 
   // Per-port per-VC register index, or -1 for a port or VC the build lacks
@@ -108,6 +149,8 @@ package klv_tb_model_pkg;
       if (strb != 4'hF) return 1'b1;
       if (addr == REG_CTRL) begin
         m_adaptive = data[0];
+        m_read_clear = data[1];
+        if (data[0]) m_adaptive_used = 1'b1;
         if (data[8]) m_bank = ~m_bank;
         return 1'b0;
       end
@@ -118,7 +161,43 @@ package klv_tb_model_pkg;
       end
       if (addr == REG_UGAL_BIAS) begin
         m_ugal_bias = int'(data[7:0]);
-        m_group_count = int'(data[25:16]);
+        return 1'b0;
+      end
+      if (addr == REG_GROUP_COUNT_ADDRESS) begin
+        if (data[10:0] < 2 || int'(data[10:0]) > GROUP_TABLE_DEPTH) return 1'b1;
+        m_group_count = int'(data[10:0]);
+        return 1'b0;
+      end
+      if (addr == REG_CLASS_WEIGHT) begin
+        m_class_weight = data;
+        return 1'b0;
+      end
+      if (addr == REG_AGE_THRESHOLD) begin
+        if (int'(data[15:0]) < AGE_THRESHOLD_MIN) return 1'b1;
+        m_age_threshold = int'(data[15:0]);
+        return 1'b0;
+      end
+      if (addr == REG_WATCHDOG) begin
+        m_watchdog = int'(data[19:0]);
+        return 1'b0;
+      end
+      if (addr == REG_RESET_MIN_TIME) begin
+        m_reset_min_time = int'(data[15:0]);
+        return 1'b0;
+      end
+      if (addr == REG_PORT_RESET_LO || addr == REG_PORT_RESET_HI) begin
+        for (int i = 0; i < 32; i++) begin
+          port = (addr == REG_PORT_RESET_LO) ? i : 32 + i;
+          if (port < NUM_PORTS) m_port_reset[port] = data[i];
+        end
+        return 1'b0;
+      end
+      // Writing 1 re-enables a dead port; the dead state itself is the controller's
+      if (addr == REG_LINK_DEAD_LO || addr == REG_LINK_DEAD_HI) begin
+        for (int i = 0; i < 32; i++) begin
+          port = (addr == REG_LINK_DEAD_LO) ? i : 32 + i;
+          if (port < NUM_PORTS && data[i]) m_link_dead[port] = 1'b0;
+        end
         return 1'b0;
       end
       if (addr == REG_ROUTER_ID) begin
@@ -140,7 +219,7 @@ package klv_tb_model_pkg;
       end
       if (addr == REG_INT_STATUS) return 1'b0;
       if (addr == REG_INT_ENABLE) begin
-        m_int_enable = data[15:0];
+        m_int_enable = data[NUM_INT_CAUSES-1:0];
         return 1'b0;
       end
       if (addr == REG_PORT_VALID_LO || addr == REG_PORT_VALID_HI) begin
@@ -191,6 +270,7 @@ package klv_tb_model_pkg;
         m_ingroup_table[~m_bank][index] = data[6:0];
         return 1'b0;
       end
+      if (counter_address(addr)) return 1'b0;
       // Read-only and unmapped addresses
       return 1'b1;
     endfunction
@@ -206,15 +286,30 @@ package klv_tb_model_pkg;
       known = 1'b1;
       if (addr == REG_ID) data = KLV_ID_VALUE;
       else if (addr == REG_PARAMS) data = {16'(IBUF_DEPTH), 8'(NUM_VCS), 8'(NUM_PORTS)};
-      else if (addr == REG_CTRL) data = {31'b0, m_adaptive};
+      else if (addr == REG_CTRL) data = {30'b0, m_read_clear, m_adaptive};
       else if (addr == REG_STATUS) data = {31'b0, m_bank};
       else if (addr == REG_CONG_CTRL) data = {20'b0, 4'(m_cong_scale), 4'b0, 4'(m_cong_shift)};
-      else if (addr == REG_UGAL_BIAS) data = {6'b0, 10'(m_group_count), 8'b0, 8'(m_ugal_bias)};
+      else if (addr == REG_UGAL_BIAS) data = {24'b0, 8'(m_ugal_bias)};
+      else if (addr == REG_GROUP_COUNT_ADDRESS) data = {21'b0, 11'(m_group_count)};
+      else if (addr == REG_CLASS_WEIGHT) data = m_class_weight;
+      else if (addr == REG_AGE_THRESHOLD) data = {16'b0, 16'(m_age_threshold)};
+      else if (addr == REG_WATCHDOG) data = {12'b0, 20'(m_watchdog)};
+      else if (addr == REG_RESET_MIN_TIME) data = {16'b0, 16'(m_reset_min_time)};
+      else if (addr == REG_PORT_RESET_LO || addr == REG_PORT_RESET_HI) begin
+        for (int i = 0; i < 32; i++) begin
+          port = (addr == REG_PORT_RESET_LO) ? i : 32 + i;
+          if (port < NUM_PORTS) data[i] = m_port_reset[port];
+        end
+      end else if (addr == REG_LINK_DEAD_LO || addr == REG_LINK_DEAD_HI ||
+                   addr == REG_DRAIN_DONE_LO || addr == REG_DRAIN_DONE_HI ||
+                   addr == REG_RESET_DONE_LO || addr == REG_RESET_DONE_HI) begin
+        known = 1'b0;
+      end
       else if (addr == REG_ROUTER_ID) data = {10'b0, m_router, 6'b0, m_group};
       else if (addr == REG_FIELD_WIDTHS) data = {12'b0, 4'(m_gw), 5'b0, 3'(m_rw), 5'b0, 3'(m_tw)};
       else if (addr == REG_INPUT_TIMEOUT) data = {16'b0, m_input_timeout};
       else if (addr == REG_INT_STATUS) known = 1'b0;
-      else if (addr == REG_INT_ENABLE) data = {16'b0, m_int_enable};
+      else if (addr == REG_INT_ENABLE) data = {13'b0, m_int_enable};
       else if (addr == REG_PORT_VALID_LO || addr == REG_PORT_VALID_HI) begin
         for (int i = 0; i < 32; i++) begin
           port = (addr == REG_PORT_VALID_LO) ? i : 32 + i;
@@ -240,18 +335,12 @@ package klv_tb_model_pkg;
       end else if (addr_in(addr, REG_GROUP_TABLE_BASE, GROUP_TABLE_DEPTH) ||
                    addr_in(addr, REG_INGROUP_TABLE_BASE, INGROUP_TABLE_DEPTH)) begin
         data = '0;
-      end else if (addr_in(addr, REG_IN_COUNTER_BASE, NUM_PORTS * 32)) begin
+      end else if (counter_address(addr)) begin
         known = 1'b0;
-        if ((addr - REG_IN_COUNTER_BASE) % 128 / 4 > CNT_IN_PACKETS) begin
-          known = 1'b1;
-          return 1'b1;
-        end
-      end else if (addr_in(addr, REG_OUT_COUNTER_BASE, NUM_PORTS * 32)) begin
-        known = 1'b0;
-        if ((addr - REG_OUT_COUNTER_BASE) % 128 / 4 > 2) begin
-          known = 1'b1;
-          return 1'b1;
-        end
+      end else if (addr_in(addr, REG_IN_COUNTER_BASE, NUM_PORTS * 32) ||
+                   addr_in(addr, REG_OUT_COUNTER_BASE, NUM_PORTS * 32) ||
+                   addr_in(addr, REG_VC_COUNTER_ADDRESS, NUM_PORTS * 64)) begin
+        return 1'b1;
       end else begin
         return 1'b1;
       end
@@ -339,11 +428,14 @@ package klv_tb_model_pkg;
         end
         hash = int'(flow_hash(header.src, header.dst));
         offset = (hash * count) >> 8;
+        if (header.ordered && port_down((base + offset) % NUM_PORTS)) begin
+          return route_drop(REASON_ORDERED_DEAD);
+        end
         out_port = -1;
         for (int j = 0; j < count; j++) begin
           int candidate;
           candidate = (base + ((offset + j) % count)) % NUM_PORTS;
-          if (m_port_valid[candidate]) begin
+          if (port_live(candidate)) begin
             live[candidate] = 1'b1;
             if (out_port < 0) out_port = candidate;
           end
@@ -353,12 +445,14 @@ package klv_tb_model_pkg;
         if (dst_router(header.dst) >= INGROUP_TABLE_DEPTH) return route_drop(REASON_UNROUTABLE);
         ingroup_entry = m_ingroup_table[bank][dst_router(header.dst)];
         out_port = int'(ingroup_entry[5:0]);
-        if (!ingroup_entry[6] || out_port >= NUM_PORTS || !m_port_valid[out_port]) begin
-          return route_drop(REASON_UNROUTABLE);
-        end
+        if (!ingroup_entry[6] || out_port >= NUM_PORTS) return route_drop(REASON_UNROUTABLE);
+        if (header.ordered && port_down(out_port)) return route_drop(REASON_ORDERED_DEAD);
+        if (!port_live(out_port)) return route_drop(REASON_UNROUTABLE);
       end else begin
         out_port = dst_terminal(header.dst);
-        if (out_port >= NUM_PORTS || !m_port_valid[out_port]) return route_drop(REASON_UNROUTABLE);
+        if (out_port >= NUM_PORTS) return route_drop(REASON_UNROUTABLE);
+        if (header.ordered && port_down(out_port)) return route_drop(REASON_ORDERED_DEAD);
+        if (!port_live(out_port)) return route_drop(REASON_UNROUTABLE);
       end
       if (!spread) begin
         live = '0;
@@ -392,9 +486,10 @@ package klv_tb_model_pkg;
         end
       end
 
-      // An exit that depends on which candidate the router picks has no defined outcome
+      // An exit that depends on which candidate the router picks has no defined outcome, and
+      // a minimal route that fails takes no adaptive decision
       if (bad_reason >= 0) begin
-        if (result.legal != '0 || mixed || result.adaptive) return route_undefined();
+        if (result.legal != '0 || mixed) return route_undefined();
         return route_drop(bad_reason);
       end
       result.port = out_port;
@@ -426,7 +521,7 @@ package klv_tb_model_pkg;
         return $sformatf("intermediate group %0d is not below the group count %0d", inter_group,
                          m_group_count);
       end
-      if (!m_port_valid[out_port]) return "exit port is not in PORT_VALID";
+      if (!port_live(out_port)) return "exit port is not live";
       role = int'(m_role[out_port]);
       if (role != ROLE_LOCAL && role != ROLE_GLOBAL) return "exit port is not a local or global port";
 
@@ -443,7 +538,7 @@ package klv_tb_model_pkg;
         if (!found) return "exit port is not a candidate of the intermediate group";
       end
 
-      // Level 1 after a progressive switch or on a global link, else the first local hop
+      // Level 0 toward a local port at the source router, else 1
       if (int'(m_role[in_port]) == ROLE_LOCAL) level = 1;
       else level = (role == ROLE_GLOBAL) ? 1 : 0;
       level = clamp_level(level);
@@ -491,6 +586,15 @@ package klv_tb_model_pkg;
 
   function automatic logic [ADDR_W-1:0] make_address(int group, int router, int terminal);
     return ADDR_W'((group << (m_tw + m_rw)) | (router << m_tw) | terminal);
+  endfunction
+
+  // Dead ports and ports in a port reset are down; the fault tests keep both vectors
+  function automatic bit port_down(int port);
+    return m_link_dead[port] || m_port_in_reset[port];
+  endfunction
+
+  function automatic bit port_live(int port);
+    return m_port_valid[port] && !port_down(port);
   endfunction
 
   function automatic int clamp_level(int level);
@@ -541,6 +645,45 @@ package klv_tb_model_pkg;
   // Head checks in their specified order, then the route
   function automatic route_t model_head(header_t header, int in_port, int in_vc, bit bank);
     return model_core::model_head(header, in_port, in_vc, bank);
+  endfunction
+
+  // UGAL: the packet goes through the intermediate group when its weighted estimate plus the
+  // bias is below the minimal one
+  function automatic bit ugal_nonminimal(int q_minimal, int hops_minimal, int q_nonminimal,
+                                         int hops_nonminimal, int bias);
+    return q_minimal * hops_minimal > q_nonminimal * hops_nonminimal + bias;
+  endfunction
+
+  // Remaining hops from here on a path whose next hop leaves on a port of the given role
+  function automatic int hops_minimal(int out_role);
+    return (out_role == ROLE_LOCAL) ? 3 : 2;
+  endfunction
+
+  function automatic int hops_nonminimal(int out_role);
+    return (out_role == ROLE_LOCAL) ? 5 : 4;
+  endfunction
+
+  // Congestion estimate of one output: raw load, one step of the filter with 15 fraction
+  // bits, and the 6-bit estimate
+  function automatic int cong_load(int out_port, int credit_counter[NUM_VCS], int column_flits);
+    int load;
+    load = column_flits;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (m_ds_allotment[out_port][v] > credit_counter[v]) begin
+        load += m_ds_allotment[out_port][v] - credit_counter[v];
+      end
+    end
+    return load;
+  endfunction
+
+  function automatic longint cong_filter_step(longint filter, int load, int shift);
+    return filter - (filter >>> shift) + (longint'(load) <<< (15 - shift));
+  endfunction
+
+  function automatic int cong_estimate(longint filter, int scale);
+    longint value;
+    value = (filter >>> 15) >>> scale;
+    return (value > 63) ? 63 : int'(value);
   endfunction
 
   // Seeds and random numbers

@@ -1,28 +1,25 @@
 // Dragonfly router for the adaptive routing tests: 16 terminal, 31 local and 16 global ports
 
+// The destination group lies above the programmed group count, so that no intermediate
+// group draw can hit it and every UGAL decision has a usable candidate
 localparam int AdGroup = 5;
 localparam int AdRouter = 3;
 localparam int AdGroups = 17;
-localparam int AdDest = 9;
+localparam int AdDest = 17;
 localparam int AdMinLink = 47;
 localparam int AdTerminals = 16;
 localparam int AdFirstLocal = 16;
 localparam int AdFirstGlobal = 47;
 localparam int AdLastGlobal = 62;
 
-// Global link of a group: the destination group has the first, the others one each after it
+// Global link of a group: the destination group has the first, the others share the rest
 function automatic int ad_group_link(input int group);
-  int link;
   if (group == AdDest) return AdMinLink;
-  link = AdMinLink + 1;
-  for (int g = 0; g < group; g++) begin
-    if (g != AdGroup && g != AdDest) link++;
-  end
-  return link;
+  return AdMinLink + 1 + group % (AdLastGlobal - AdMinLink);
 endfunction
 
 task automatic ad_tables();
-  for (int g = 0; g < AdGroups; g++) begin
+  for (int g = 0; g <= AdDest; g++) begin
     if (g != AdGroup) cfg_group_entry(g, 1'b1, ad_group_link(g), 1);
   end
   for (int r = 0; r < 32; r++) cfg_ingroup_entry(r, r != AdRouter, AdFirstLocal + r % 31);
@@ -71,18 +68,14 @@ function automatic int ad_nonminimal_total();
 endfunction
 
 // Congestion and UGAL registers
-localparam int AdStaleScale = 0;
-localparam int AdStaleCompareStage = 4;
-localparam int AdStaleBound = 8;
-
 task automatic cfg_congestion(input int shift, input int scale);
   reg_write(REG_CONG_CTRL, {20'b0, 4'(scale), 4'b0, 4'(shift)});
 endtask
 
 task automatic cfg_ugal_bias(input int bias);
-  reg_write(REG_UGAL_BIAS, {6'b0, 10'(m_group_count), 8'b0, 8'(bias)});
+  reg_write(REG_UGAL_BIAS, 32'(bias));
 endtask
 
 task automatic cfg_group_count(input int groups);
-  reg_write(REG_UGAL_BIAS, {6'b0, 10'(groups), 8'b0, 8'(m_ugal_bias)});
+  reg_write(16'(REG_GROUP_COUNT_ADDRESS), 32'(groups));
 endtask
