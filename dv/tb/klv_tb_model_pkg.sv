@@ -654,6 +654,59 @@ package klv_tb_model_pkg;
     return q_minimal * hops_minimal > q_nonminimal * hops_nonminimal + bias;
   endfunction
 
+  // One adaptive decision as the input sees it at the front of its queue
+  typedef struct {
+    bit adaptive_enable;
+    bit ordered;
+    bit nonminimal;
+    bit in_dest_group;
+    int arrival_role;
+    int arrival_level;
+    bit minimal_ok;
+    int minimal_port;
+    int minimal_role;
+    int minimal_level;
+    int q_minimal;
+    bit candidate_usable;
+    int candidate_port;
+    int candidate_role;
+    int candidate_group;
+    int q_candidate;
+    int bias;
+  } decision_in_t;
+
+  typedef struct {
+    bit nonminimal;
+    int port;
+    int level;
+    int inter_group;
+  } decision_out_t;
+
+  // Eligibility, the UGAL compare and the level of the exit it picks
+  function automatic decision_out_t model_decision(decision_in_t in);
+    decision_out_t out;
+    bit eligible;
+    out.nonminimal = 1'b0;
+    out.port = in.minimal_port;
+    out.level = in.minimal_level;
+    out.inter_group = -1;
+    eligible = in.adaptive_enable && !in.ordered && !in.nonminimal && !in.in_dest_group &&
+        in.minimal_ok && in.candidate_usable &&
+        (in.arrival_role == ROLE_TERMINAL ||
+         (in.arrival_role == ROLE_LOCAL && in.arrival_level == 0));
+    if (!eligible) return out;
+    if (!ugal_nonminimal(in.q_minimal, hops_minimal(in.minimal_role), in.q_candidate,
+                         hops_nonminimal(in.candidate_role), in.bias)) begin
+      return out;
+    end
+    out.nonminimal = 1'b1;
+    out.port = in.candidate_port;
+    out.inter_group = in.candidate_group;
+    out.level = clamp_level((in.arrival_role == ROLE_TERMINAL &&
+                             in.candidate_role == ROLE_LOCAL) ? 0 : 1);
+    return out;
+  endfunction
+
   // Remaining hops from here on a path whose next hop leaves on a port of the given role
   function automatic int hops_minimal(int out_role);
     return (out_role == ROLE_LOCAL) ? 3 : 2;

@@ -23,6 +23,7 @@
 `include "test_dr5_estimate_rises.svh"
 `include "test_dr6_adaptive.svh"
 `include "test_adaptive_staleness.svh"
+`include "test_adaptive_latency.svh"
 
 // Each test runs from its own process, which keeps the generated code of one test apart
 // from the others and lets the C++ build run in parallel
@@ -58,3 +59,4 @@
 `KLV_TEST(dr5_estimate_rises)
 `KLV_TEST(dr6_adaptive)
 `KLV_TEST(adaptive_staleness)
+`KLV_TEST(adaptive_latency)
