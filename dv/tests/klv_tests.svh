@@ -24,6 +24,7 @@
 `include "test_dr6_adaptive.svh"
 `include "test_adaptive_staleness.svh"
 `include "test_adaptive_latency.svh"
+`include "test_adaptive_random.svh"
 
 // Each test runs from its own process, which keeps the generated code of one test apart
 // from the others and lets the C++ build run in parallel
@@ -60,3 +61,4 @@
 `KLV_TEST(dr6_adaptive)
 `KLV_TEST(adaptive_staleness)
 `KLV_TEST(adaptive_latency)
+`KLV_TEST(adaptive_random)
