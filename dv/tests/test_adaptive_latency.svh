@@ -45,7 +45,7 @@ task automatic test_adaptive_latency();
       pkt_send(id);
       pairs++;
     end
-    tb_drain(2000, 8);
+    tb_drain(2000, 16);
   end
 
   worst_in = pkt_src[latency_worst_id];
