@@ -167,7 +167,11 @@ module klv_tb_top;
     model_reset();
     model_forget_group_table();
     tb_reset(8);
-    if ($value$plusargs("ADAPTIVE=%d", adaptive) && adaptive != 0) begin
+    // +ADAPTIVE or +ADAPTIVE=1 turns adaptive routing on before the test starts
+    adaptive = 1;
+    if ($test$plusargs("ADAPTIVE")) void'($value$plusargs("ADAPTIVE=%d", adaptive));
+    else adaptive = 0;
+    if (adaptive != 0) begin
       $display("adaptive routing on");
       cfg_adaptive(1'b1);
     end
