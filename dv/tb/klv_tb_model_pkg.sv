@@ -99,9 +99,7 @@ package klv_tb_model_pkg;
   endfunction
 
   // Registers that the package does not name
-  localparam int REG_GROUP_COUNT_ADDRESS = 'h002C;
   localparam int REG_VC_COUNTER_ADDRESS = 'hC000;
-  localparam int CNT_IN_NONMINIMAL = 18;
   localparam int NUM_IN_COUNTERS = 19;
   localparam int NUM_OUT_COUNTERS = 5;
   localparam int NUM_VC_COUNTER_KINDS = 5;
@@ -163,7 +161,7 @@ package klv_tb_model_pkg;
         m_ugal_bias = int'(data[7:0]);
         return 1'b0;
       end
-      if (addr == REG_GROUP_COUNT_ADDRESS) begin
+      if (addr == REG_GROUP_COUNT) begin
         if (data[10:0] < 2 || int'(data[10:0]) > GROUP_TABLE_DEPTH) return 1'b1;
         m_group_count = int'(data[10:0]);
         return 1'b0;
@@ -290,7 +288,7 @@ package klv_tb_model_pkg;
       else if (addr == REG_STATUS) data = {31'b0, m_bank};
       else if (addr == REG_CONG_CTRL) data = {20'b0, 4'(m_cong_scale), 4'b0, 4'(m_cong_shift)};
       else if (addr == REG_UGAL_BIAS) data = {24'b0, 8'(m_ugal_bias)};
-      else if (addr == REG_GROUP_COUNT_ADDRESS) data = {21'b0, 11'(m_group_count)};
+      else if (addr == REG_GROUP_COUNT) data = {21'b0, 11'(m_group_count)};
       else if (addr == REG_CLASS_WEIGHT) data = m_class_weight;
       else if (addr == REG_AGE_THRESHOLD) data = {16'b0, 16'(m_age_threshold)};
       else if (addr == REG_WATCHDOG) data = {12'b0, 20'(m_watchdog)};

@@ -77,5 +77,5 @@ task automatic cfg_ugal_bias(input int bias);
 endtask
 
 task automatic cfg_group_count(input int groups);
-  reg_write(16'(REG_GROUP_COUNT_ADDRESS), 32'(groups));
+  reg_write(REG_GROUP_COUNT, 32'(groups));
 endtask
