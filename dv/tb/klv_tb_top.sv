@@ -173,7 +173,7 @@ module klv_tb_top;
     else adaptive = 0;
     if (adaptive != 0) begin
       $display("adaptive routing on");
-      cfg_adaptive(1'b1);
+      cfg_adaptive_start();
     end
 
     tb_test_start = 1'b1;

@@ -18,10 +18,10 @@ function automatic int ad_group_link(input int group);
   return AdMinLink + 1 + group % (AdLastGlobal - AdMinLink);
 endfunction
 
+// Every entry below the group count is written, this group's as invalid, because the draw of
+// intermediate groups reads them all
 task automatic ad_tables();
-  for (int g = 0; g <= AdDest; g++) begin
-    if (g != AdGroup) cfg_group_entry(g, 1'b1, ad_group_link(g), 1);
-  end
+  for (int g = 0; g <= AdDest; g++) cfg_group_entry(g, g != AdGroup, ad_group_link(g), 1);
   for (int r = 0; r < 32; r++) cfg_ingroup_entry(r, r != AdRouter, AdFirstLocal + r % 31);
 endtask
 
@@ -78,4 +78,17 @@ endtask
 
 task automatic cfg_group_count(input int groups);
   reg_write(REG_GROUP_COUNT, 32'(groups));
+endtask
+
+// Adaptive runs of the other tests: the entries below a small group count are written invalid
+// in both banks before CTRL[0] is set, and the tests then fill in what they use
+localparam int AdStartGroups = 16;
+
+task automatic cfg_adaptive_start();
+  for (int bank = 0; bank < 2; bank++) begin
+    for (int g = 0; g < AdStartGroups; g++) cfg_group_entry(g, 1'b0, 0, 0);
+    cfg_swap();
+  end
+  cfg_group_count(AdStartGroups);
+  cfg_adaptive(1'b1);
 endtask
