@@ -433,10 +433,10 @@ package klv_tb_sb_pkg;
           end else if (!flit_header(data).nonminimal) begin
             problem = "header rewritten without the non-minimal bit";
           end
+          // The packet is still tracked after a bad exit, so that one fault gives one error
           if (problem != "") begin
             sb_error($sformatf("port %0d vc %0d: non-minimal exit via group %0d of %s: %s", port,
                                vc, flit_header(data).inter_group, pkt_text(id), problem));
-            return;
           end
           pkt_nonminimal_out[id] = 1'b1;
           nonminimal_out[pkt_src[id]]++;
