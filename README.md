@@ -103,7 +103,7 @@ checks decisions, header rewrite and queued heads in one input port.
 | issue | reason |
 |---|---|
 | `uniform_random` fails: 0.813 flits per port per cycle against the target of 0.87 | The test keeps all traffic of an input on two VCs and one service class, so one input queue blocks behind a packet whose row buffer is full. A head that waits for a column VC is blocked and holds only its reserved row-buffer slot, so after a handover its body arrives a few cycles behind the head. Neither cause has been measured apart yet. |
-| Adaptive routing at the top level | the tests `adaptive_target`, `adaptive_progressive`, `dr3_terminal_hotspot`, `dr5_estimate_rises` and `adaptive_staleness` are not written yet, so the four-times adaptive target has no figure, and the reference model gives exact ports only with adaptive routing off. With `+ADAPTIVE` the terminal-fabric latency tests pass but make no decision (DR-3) |
+| Adaptive routing at the top level | the tests `adaptive_target`, `adaptive_progressive`, `dr3_terminal_hotspot`, `dr5_estimate_rises`, `dr6_adaptive`, `adaptive_staleness`, `adaptive_latency` and `adaptive_random`, and the `+ADAPTIVE=1` seeds of the other tests, are in `make test` but listed as known failures. Each of them writes `GROUP_COUNT`, `CONG_CTRL` or `UGAL_BIAS` before it turns adaptive routing on, as the specification requires, and the register block refuses these writes, so every run stops at its setup. The four-times adaptive target therefore has no figure yet. The reference model checks each adaptive exit against its legal set (minimal candidates, or a non-minimal port of an intermediate group below `GROUP_COUNT`), and the UGAL compare alone passes `tb_ugal_model` |
 | Adaptive registers | `CONG_CTRL`, `UGAL_BIAS`, `GROUP_COUNT` and `IN_COUNTER` select 18 are specified, but the register block still drives their reset values and does not count the non-minimal event; the dead-link vector of the route unit is tied to zero until the fault controller drives it |
 | Service-class weights, requester-count weighting and aging at the arbiters | not built; every arbiter is plain round robin, so DR-1, DR-4, DR-12 and the hotspot targets have no test yet |
 | Dead-link watchdog, drain and port reset | not built; reasons 13 and 14 are reserved |
