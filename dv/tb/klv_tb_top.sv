@@ -152,6 +152,7 @@ module klv_tb_top;
     string name;
     string seed;
     int limit;
+    int adaptive;
     tb_cycle = '0;
     if (!$value$plusargs("TEST=%s", name)) name = "all_pairs";
     if (!$value$plusargs("SEED=%s", seed)) seed = "default";
@@ -166,7 +167,14 @@ module klv_tb_top;
     model_reset();
     model_forget_group_table();
     tb_reset(8);
-    if ($test$plusargs("ADAPTIVE")) reg_write(REG_CTRL, 32'h1);
+    // +ADAPTIVE or +ADAPTIVE=1 turns adaptive routing on before the test starts
+    adaptive = 1;
+    if ($test$plusargs("ADAPTIVE")) void'($value$plusargs("ADAPTIVE=%d", adaptive));
+    else adaptive = 0;
+    if (adaptive != 0) begin
+      $display("adaptive routing on");
+      cfg_adaptive_start();
+    end
 
     tb_test_start = 1'b1;
     @(posedge clk);
