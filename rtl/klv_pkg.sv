@@ -47,6 +47,37 @@ package klv_pkg;
   localparam int IG_INDEX_W = $clog2(INGROUP_TABLE_DEPTH);
   localparam int REQCOUNT_W = $clog2(TILE_COLS + 1);
 
+  // RAM macro selection for the wrappers
+  localparam int MACRO_MAX_TYPES = 4;
+  localparam longint MACRO_HALO_NM = 2000;
+
+  typedef longint macro_table_t[MACRO_MAX_TYPES];
+
+  // Index of the macro type whose tiling of a depth x width array takes the
+  // least area, the placement halo around each macro included
+  function automatic int macro_pick(input int depth, input int width, input int num_types,
+                                    input macro_table_t type_depth, input macro_table_t type_width,
+                                    input macro_table_t type_x_nm, input macro_table_t type_y_nm);
+    longint best_area;
+    int best;
+    best = 0;
+    best_area = 0;
+    for (int kind = 0; kind < num_types; kind++) begin
+      longint rows;
+      longint columns;
+      longint area;
+      rows = (longint'(depth) + type_depth[kind] - 1) / type_depth[kind];
+      columns = (longint'(width) + type_width[kind] - 1) / type_width[kind];
+      area = rows * columns * (type_x_nm[kind] + 2 * MACRO_HALO_NM)
+           * (type_y_nm[kind] + 2 * MACRO_HALO_NM);
+      if (kind == 0 || area < best_area) begin
+        best = kind;
+        best_area = area;
+      end
+    end
+    return best;
+  endfunction
+
   // Packet and header
   localparam int HEADER_W = 128;
   localparam int MAX_PKT_LEN = 33;

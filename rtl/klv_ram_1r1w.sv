@@ -25,33 +25,14 @@ module klv_ram_1r1w #(
 
   // Macro types: fakeregfile_128x64, fakeregfile_64x64, fakeregfile_32x46
   localparam int NUM_TYPES = 3;
-  localparam longint TYPE_DEPTH[NUM_TYPES] = '{128, 64, 32};
-  localparam longint TYPE_WIDTH[NUM_TYPES] = '{64, 64, 46};
-  localparam longint TYPE_X_NM[NUM_TYPES] = '{8360, 8360, 6080};
-  localparam longint TYPE_Y_NM[NUM_TYPES] = '{33600, 28000, 16800};
-  localparam longint HALO_NM = 2000;
+  localparam klv_pkg::macro_table_t TYPE_DEPTH = '{128, 64, 32, 0};
+  localparam klv_pkg::macro_table_t TYPE_WIDTH = '{64, 64, 46, 0};
+  localparam klv_pkg::macro_table_t TYPE_X_NM = '{8360, 8360, 6080, 0};
+  localparam klv_pkg::macro_table_t TYPE_Y_NM = '{33600, 28000, 16800, 0};
 
-  function automatic int pick_type();
-    longint best_area;
-    int best;
-    best = 0;
-    best_area = 0;
-    for (int kind = 0; kind < NUM_TYPES; kind++) begin
-      longint rows;
-      longint columns;
-      longint area;
-      rows = (longint'(DEPTH) + TYPE_DEPTH[kind] - 1) / TYPE_DEPTH[kind];
-      columns = (longint'(WIDTH) + TYPE_WIDTH[kind] - 1) / TYPE_WIDTH[kind];
-      area = rows * columns * (TYPE_X_NM[kind] + 2 * HALO_NM) * (TYPE_Y_NM[kind] + 2 * HALO_NM);
-      if (kind == 0 || area < best_area) begin
-        best = kind;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int KIND = pick_type();
+  localparam int KIND = klv_pkg::macro_pick(
+      DEPTH, WIDTH, NUM_TYPES, TYPE_DEPTH, TYPE_WIDTH, TYPE_X_NM, TYPE_Y_NM
+  );
   localparam int MACRO_DEPTH = int'(TYPE_DEPTH[KIND]);
   localparam int MACRO_WIDTH = int'(TYPE_WIDTH[KIND]);
   localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);

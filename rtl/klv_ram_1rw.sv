@@ -25,33 +25,14 @@ module klv_ram_1rw #(
   // Macro types: fakeram7_64x21, fakeram7_256x32, fakeram7_2048x39,
   // fakeram7_256x256
   localparam int NUM_TYPES = 4;
-  localparam longint TYPE_DEPTH[NUM_TYPES] = '{64, 256, 2048, 256};
-  localparam longint TYPE_WIDTH[NUM_TYPES] = '{21, 32, 39, 256};
-  localparam longint TYPE_X_NM[NUM_TYPES] = '{5510, 8360, 20330, 33250};
-  localparam longint TYPE_Y_NM[NUM_TYPES] = '{11200, 42000, 166600, 84000};
-  localparam longint HALO_NM = 2000;
+  localparam klv_pkg::macro_table_t TYPE_DEPTH = '{64, 256, 2048, 256};
+  localparam klv_pkg::macro_table_t TYPE_WIDTH = '{21, 32, 39, 256};
+  localparam klv_pkg::macro_table_t TYPE_X_NM = '{5510, 8360, 20330, 33250};
+  localparam klv_pkg::macro_table_t TYPE_Y_NM = '{11200, 42000, 166600, 84000};
 
-  function automatic int pick_type();
-    longint best_area;
-    int best;
-    best = 0;
-    best_area = 0;
-    for (int kind = 0; kind < NUM_TYPES; kind++) begin
-      longint rows;
-      longint columns;
-      longint area;
-      rows = (longint'(DEPTH) + TYPE_DEPTH[kind] - 1) / TYPE_DEPTH[kind];
-      columns = (longint'(WIDTH) + TYPE_WIDTH[kind] - 1) / TYPE_WIDTH[kind];
-      area = rows * columns * (TYPE_X_NM[kind] + 2 * HALO_NM) * (TYPE_Y_NM[kind] + 2 * HALO_NM);
-      if (kind == 0 || area < best_area) begin
-        best = kind;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int KIND = pick_type();
+  localparam int KIND = klv_pkg::macro_pick(
+      DEPTH, WIDTH, NUM_TYPES, TYPE_DEPTH, TYPE_WIDTH, TYPE_X_NM, TYPE_Y_NM
+  );
   localparam int MACRO_DEPTH = int'(TYPE_DEPTH[KIND]);
   localparam int MACRO_WIDTH = int'(TYPE_WIDTH[KIND]);
   localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
