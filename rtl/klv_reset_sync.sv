@@ -1,4 +1,8 @@
 // Reset synchronizer, asynchronous assert and synchronous release
+//
+// The output is also gated by the raw reset, so it is low whenever rst_n_async
+// is low, even in simulation when rst_n_async starts low with no falling edge
+// and the stages hold random values. Every bound checker's disable follows it.
 module klv_reset_sync (
     input  logic clk,
     input  logic rst_n_async,
@@ -17,6 +21,6 @@ module klv_reset_sync (
     end
   end
 
-  assign rst_n_sync = sync_q[STAGES-1];
+  assign rst_n_sync = sync_q[STAGES-1] & rst_n_async;
 
 endmodule

@@ -50,10 +50,16 @@ module klv_tb_top;
   end
 
   // Power-on reset. rst_n starts high and falls before the first clock edge, so that the
-  // asynchronous reset sees an edge whatever the random initial state.
+  // asynchronous reset sees an edge whatever the random initial state. The test
+  // reset_from_time_zero holds it low from time zero instead, with no edge at all.
   initial begin
-    rst_n = 1'b1;
-    #0.5 rst_n = 1'b0;
+    string name;
+    if ($value$plusargs("TEST=%s", name) && name == "reset_from_time_zero") begin
+      rst_n = 1'b0;
+    end else begin
+      rst_n = 1'b1;
+      #0.5 rst_n = 1'b0;
+    end
   end
 
   always @(posedge clk) tb_cycle <= tb_cycle + 1;

@@ -16,6 +16,7 @@
 `include "test_dr13_latency.svh"
 `include "test_partner_ready.svh"
 `include "test_allotment_sum.svh"
+`include "test_reset_from_time_zero.svh"
 
 // Each test runs from its own process, which keeps the generated code of one test apart
 // from the others and lets the C++ build run in parallel
@@ -45,3 +46,4 @@
 `KLV_TEST(dr13_latency)
 `KLV_TEST(partner_ready)
 `KLV_TEST(allotment_sum)
+`KLV_TEST(reset_from_time_zero)
