@@ -1,0 +1,61 @@
+#!/usr/bin/env bash
+# Synthesize the tile, the register block and the top, then time them and print the figures
+set -euo pipefail
+
+out=${1:-build/synth}
+mkdir -p "$out"
+export TMPDIR=/tmp
+
+tile_units=$(tclsh <<< 'source syn/config.tcl; puts $tile_units')
+
+synthesize() {
+  local top=$1
+  shift
+  KLV_SYN_TOP=$top KLV_SYN_OUT=$out KLV_SYN_BLACKBOXES="$*" \
+    yosys -q -l "$out/$top.log" -c syn/synth.tcl > /dev/null
+}
+
+time_netlist() {
+  local netlist=$1 blocks=$2 model=$3 libs=$4
+  KLV_STA_NETLIST=$out/$netlist KLV_STA_BLOCKS=$blocks KLV_STA_REPORTS=$out \
+    KLV_STA_MODEL=$model KLV_STA_LIBS=$libs \
+    sta -no_splash -exit syn/sta.tcl > "$out/${netlist%.v}.sta.log" 2>&1
+}
+
+# The top is read with the tile and the register block as blackboxes, and
+# timed against the timing models written from their own netlists
+synthesize klv_tile &
+tile_job=$!
+synthesize klv_regs &
+regs_job=$!
+synthesize klv_router klv_tile klv_regs
+wait $tile_job
+wait $regs_job
+
+rm -f "$out/summary.txt"
+time_netlist klv_tile.v "$tile_units klv_tile" klv_tile "" &
+tile_job=$!
+time_netlist klv_regs.v klv_regs klv_regs ""
+wait $tile_job
+time_netlist klv_router.v klv_router "" "$out/klv_tile.lib $out/klv_regs.lib"
+
+# Every block must report
+for block in $tile_units klv_tile klv_regs klv_router; do
+  if ! grep -Eq "^BLOCK $block(\\$| )" "$out/summary.txt"; then
+    echo "synth: no timing figures for $block" >&2
+    exit 1
+  fi
+done
+
+echo
+echo "ASAP7 slow corner, 2222 ps clock, pre-placement (reports in $out)"
+echo
+awk '$1 == "BLOCK" {
+       printf "%-28s %9s cells %11s um2 %4s macros   WNS %8s ps\n", $2, $4, $6, $8, $10
+     }' "$out/summary.txt"
+echo
+echo "Ten worst paths (tile, register block, top)"
+awk '$1 == "PATH" && ($2 == "klv_tile" || $2 == "klv_regs" || $2 == "klv_router") {
+       print $7, $2, $3, $5
+     }' "$out/summary.txt" | sort -g | head -10 |
+  awk '{ printf "%8s ps  %-10s %s -> %s\n", $1, $2, $3, $4 }'

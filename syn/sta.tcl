@@ -1,0 +1,83 @@
+# Pre-placement timing of synthesized netlists (sta -exit syn/sta.tcl)
+source syn/config.tcl
+
+set netlist $::env(KLV_STA_NETLIST)
+set blocks $::env(KLV_STA_BLOCKS)
+set report_dir $::env(KLV_STA_REPORTS)
+set extra_libs [expr {[info exists ::env(KLV_STA_LIBS)] ? $::env(KLV_STA_LIBS) : ""}]
+set model_block [expr {[info exists ::env(KLV_STA_MODEL)] ? $::env(KLV_STA_MODEL) : ""}]
+
+foreach lib [concat $cell_libs $macro_libs $extra_libs] {
+  read_liberty $lib
+}
+read_verilog $netlist
+
+# Module names in the netlist, with the suffix slang adds to a parameterized copy
+set modules {}
+set netlist_file [open $netlist r]
+while {[gets $netlist_file line] >= 0} {
+  if {[regexp {^module\s+(\S+)\s*\(} $line -> name]} {
+    lappend modules [string trimleft $name "\\"]
+  }
+}
+close $netlist_file
+
+proc block_figures {} {
+  set cells 0
+  set area 0.0
+  set macros 0
+  foreach inst [get_cells -hierarchical *] {
+    set lib_cell [get_property $inst liberty_cell]
+    if {$lib_cell eq ""} {
+      continue
+    }
+    incr cells
+    set area [expr {$area + [get_property $lib_cell area]}]
+    if {[string match fake* [get_property $lib_cell name]]} {
+      incr macros
+    }
+  }
+  return [list $cells $area $macros]
+}
+
+# A unit placed several times is timed once per place in the tile, e.g. the
+# vc buffer once as a row buffer and once as a column buffer
+set summary [open $report_dir/summary.txt a]
+foreach block $blocks {
+  set places {}
+  foreach module $modules {
+    if {$module ne $block && ![string match "$block\$*" $module]} {
+      continue
+    }
+    set place [regsub -all {\[[0-9]+\]} $module ""]
+    if {[lsearch -exact $places $place] >= 0} {
+      continue
+    }
+    lappend places $place
+    link_design $module
+    read_sdc syn/klv.sdc
+    set tag [regsub -all {[^A-Za-z0-9_]+} $module _]
+
+    report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+      -fields {fanout cap slew} -digits 1 > $report_dir/$tag.paths.rpt
+    report_check_types -max_delay -violators > $report_dir/$tag.violators.rpt
+
+    lassign [block_figures] cells area macros
+    set slack [worst_slack -max]
+    puts $summary [format "BLOCK %s cells %d area_um2 %.1f macros %d wns_ps %.1f" \
+      $place $cells $area $macros $slack]
+    foreach path_end [find_timing_paths -path_delay max -group_path_count 10 \
+                        -endpoint_path_count 1 -sort_by_slack] {
+      puts $summary [format "PATH %s %s -> %s slack_ps %.1f" $place \
+        [get_full_name [get_property $path_end startpoint]] \
+        [get_full_name [get_property $path_end endpoint]] \
+        [get_property $path_end slack]]
+    }
+    flush $summary
+
+    if {$module eq $model_block} {
+      write_timing_model -library_name $block -cell_name $block $report_dir/$block.lib
+    }
+  }
+}
+close $summary
