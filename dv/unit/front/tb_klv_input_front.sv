@@ -699,6 +699,24 @@ module tb_klv_input_front;
     end_test("no credit");
   endtask
 
+  // A body flit without credit between packets is dropped and starts no
+  // discard, so the next body flit is an orphan
+  task automatic test_no_credit_body();
+    begin_test();
+    release_enable = 1'b0;
+    terminal_packet(SMALL_VC, 2, 2, 1, 1'b0, 2, 1'b0);
+    wait_idle();
+    send(1'b0, 1'b0, 1'b0, SMALL_VC, random_data(), 1'b1);
+    expected_counts[REASON_NO_CREDIT] = 1;
+    wait_idle();
+    release_enable = 1'b1;
+    send(1'b0, 1'b0, 1'b0, SMALL_VC, random_data());
+    expected_counts[REASON_ORPHAN_FLIT] = 1;
+    expected_counts[CNT_IN_FLITS] = 4;
+    expected_counts[CNT_IN_PACKETS] = 1;
+    end_test("no credit on a body flit between packets");
+  endtask
+
   task automatic test_timeout();
     begin_test();
     cfg_global.input_timeout = TIMEOUT_W'(20);
@@ -1138,6 +1156,7 @@ module tb_klv_input_front;
     test_framing();
     test_routing_drops();
     test_no_credit();
+    test_no_credit_body();
     test_timeout();
     test_link_down();
     test_random_routes();

@@ -55,6 +55,47 @@ module tb_klv_misc;
     end
   end
 
+  // A 32-bit LFSR against the Galois form of x^32 + x^22 + x^2 + x + 1, the
+  // tap set of the usual maximal-length tables, for its first steps
+  localparam int WIDE_STEPS = 5000;
+  localparam logic [31:0] WIDE_SEED = 32'h1234_5678;
+
+  logic [31:0] wide_value;
+  logic        wide_done;
+
+  klv_lfsr #(
+      .WIDTH(32),
+      .SEED (WIDE_SEED)
+  ) u_wide_lfsr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .advance(lfsr_advance),
+      .value  (wide_value)
+  );
+
+  function automatic logic [31:0] wide_step(input logic [31:0] value);
+    return (value >> 1) ^ (value[0] ? 32'h8020_0003 : 32'h0);
+  endfunction
+
+  // The register has advanced once by the first sample after reset
+  initial begin
+    logic [31:0] expected;
+    wide_done = 1'b0;
+    wait (rst_n);
+    @(negedge clk);
+    expected = wide_step(WIDE_SEED);
+    for (int step = 1; step <= WIDE_STEPS; step++) begin
+      if (wide_value !== expected) begin
+        errors++;
+        $display("lfsr 32: value %h at step %0d, expected %h", wide_value, step, expected);
+        break;
+      end
+      expected = wide_step(expected);
+      @(negedge clk);
+    end
+    wide_done = 1'b1;
+  end
+
   // Popcounts
   localparam int NUM_COUNTS = 4;
   localparam int COUNT_N[NUM_COUNTS] = '{1, 7, 13, 64};
@@ -128,6 +169,13 @@ module tb_klv_misc;
     lfsr_advance = 1'b1;
     sync_rst_n_async = 1'b0;
     count_in = '0;
+
+    // Low from time zero, with no edge on the raw reset and none on the clock yet
+    #1;
+    if (sync_rst_n !== 1'b0) begin
+      errors++;
+      $display("reset_sync: output high while the raw reset is low from time zero");
+    end
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -144,7 +192,7 @@ module tb_klv_misc;
 
     check_reset_sync();
 
-    wait (&lfsr_done);
+    wait (&lfsr_done && wide_done);
     @(negedge clk);
     lfsr_advance = 1'b0;
     begin
