@@ -33,10 +33,17 @@ draw() {
   candidates "$pattern" | shuf -n "$count_each" --random-source=<(seed_stream "$kind")
 }
 
+# A row's catching test is its unit testbench where the file has one, else a top-level test
 test_for() {
   case "$1" in
+    *input_buffer*) echo tb_input_buffer ;;
+    *input_front*) echo tb_klv_input_front ;;
+    *vc_buffer*) echo tb_vc_buffer ;;
+    *subswitch_alloc* | *tile_switch*) echo tb_tile_switch ;;
+    *output_alloc*) echo tb_tile_output ;;
+    *ram_1r1w* | *ram_1rw*) echo tb_klv_fifo_ram ;;
+    *lfsr*) echo tb_klv_misc ;;
     *route*) echo routing ;;
-    *input_front*) echo framing_errors ;;
     *regs*) echo allotment_sum ;;
     *) echo random_lengths_backpressure ;;
   esac
@@ -51,7 +58,8 @@ emit() {
   for op in "$@"; do
     local old=${op%%@*} new=${op##*@}
     if [[ "$text" == *"$old"* ]]; then
-      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$kind" "$old" "$new" "$(test_for "$file")"
+      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$kind" "$old" "$new" \
+        "$(test_for "$file")" "$text"
       id=$((id + 1))
       return
     fi
@@ -60,7 +68,8 @@ emit() {
 
 {
   echo "# Deliberate test bugs: each row is applied to a copy of the RTL, never to the product."
-  printf 'id\tfile\tline\tkind\told\tnew\ttest\n'
+  echo "# The text column holds the line as drawn; the runner finds it again near its line number."
+  printf 'id\tfile\tline\tkind\told\tnew\ttest\ttext\n'
   id=1
   for location in $(draw control ' == | != | && | \|\| |1.b[01]'); do
     emit control "$location" "${control_ops[@]}"

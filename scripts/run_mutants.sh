@@ -1,57 +1,179 @@
 #!/usr/bin/env bash
-# Applies each mutant of the table to a copy of the tree and runs its catching test
+# Applies each row of the mutant table to a copy of the tree and runs its catching test
+# Usage: run_mutants.sh unit|top RESULTS_DIR
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
+scope="${1:-unit}"
+out="${2:-build/mutants/results}"
 table=dv/mutants/mutants.tsv
-work=build/mutants
+waivers=dv/mutants/waivers.tsv
+work="${MUTANT_WORK:-build/mutants}"
 jobs="${JOBS:-2}"
-mkdir -p "$work"
-results="$work/results.tsv"
-: > "$results"
+export MUTANT_WINDOW=200
 
+mkdir -p "$work" "$out"
 if [[ ! -s "$table" ]]; then
   echo "run_mutants: no table at $table" >&2
   echo "0 passed, 1 failed"
   exit 1
 fi
+
+# Mutant builds differ from the clean build in one line, so most objects come from the cache
+export CCACHE_DIR="${CCACHE_DIR:-$PWD/build/ccache}"
 command -v ccache > /dev/null 2>&1 && export OBJCACHE=ccache
 
-run_mutant() {
-  local id="$1" file="$2" line="$3" old="$4" new="$5" test="$6" work="$7"
+rows() {
+  grep '^M' "$table" | while IFS=$'\t' read -r id file line kind old new test text; do
+    if [[ "$scope" == unit && "$test" == tb_* ]] || [[ "$scope" == top && "$test" != tb_* ]]; then
+      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test" "$text"
+    fi
+  done
+}
+
+# Clean runs first: every catching testbench must pass unmutated, and its cycle count
+# sets the watchdog limit of the mutant runs
+if [[ "$scope" == unit ]]; then
+  mapfile -t names < <(rows | cut -f6 | sort -u)
+  clean="${MUTANT_CLEAN:-}"
+  for name in "${names[@]}"; do
+    [[ -n "$clean" && -f "$clean/unit_${name}__default.result" ]] || clean=""
+  done
+  if [[ -z "$clean" ]]; then
+    clean="$work/clean"
+    rm -rf "$clean"
+    mapfile -t benches < <(for name in "${names[@]}"; do ls dv/unit/*/"$name".sv; done)
+    scripts/run_unit.sh "$clean" "$jobs" "${benches[@]}"
+  fi
+  for name in "${names[@]}"; do
+    if grep -L " PASS$" "$clean/unit_${name}"__*.result | grep -q .; then
+      echo "run_mutants: $name fails without a mutant, so its rows cannot run" >&2
+      echo "0 passed, 1 failed"
+      exit 1
+    fi
+  done
+  cycles=$(for name in "${names[@]}"; do grep -h "^UNIT_CYCLES" "$clean/unit_${name}"__*.log; done |
+    awk '$2 > max { max = $2 } END { print max + 0 }')
+  export UNIT_MAX_CYCLES=$((3 * cycles + 10000))
+  export UNIT_WALL_LIMIT=300
+else
+  rm -rf "$work/clean"
+  make -s tb BUILD="$work/clean" JOBS="$jobs" || { echo "0 passed, 1 failed"; exit 1; }
+fi
+
+run_row() {
+  local id="$1" file="$2" line="$3" old="$4" new="$5" test="$6" text="$7"
+  local work="$8" out="$9"
   local copy="$work/$id"
+  local verdict detail
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl dv scripts syn Makefile "$copy/"
-  local before after
-  before=$(sed -n "${line}p" "$copy/$file")
-  after=${before/"$old"/"$new"}
-  if [[ "$before" == "$after" ]]; then
-    echo -e "$id\tline-gone" >> "$work/results.tsv"
-    return
-  fi
-  awk -v n="$line" -v text="$after" 'NR == n { print text; next } { print }' "$copy/$file" > "$copy/$file.new"
-  mv "$copy/$file.new" "$copy/$file"
-  if ! make -s -C "$copy" tb JOBS=2 > "$copy/build.log" 2>&1; then
-    echo -e "$id\tbuild-error" >> "$work/results.tsv"
-    return
-  fi
-  echo "$test mutant_${id}" > "$copy/list"
-  if (cd "$copy" && scripts/run_tests.sh build/tb/Vklv_tb_top list /dev/null build/tests 1) > "$copy/test.log" 2>&1; then
-    echo -e "$id\tsurvived\t$test" >> "$work/results.tsv"
-  elif grep -q "wall-clock time-out" "$copy"/build/tests/*.log; then
-    echo -e "$id\ttime-out\t$test" >> "$work/results.tsv"
+
+  # The drawn line, found again by its text nearest to its old number
+  local found
+  found=$(WANT="$text" awk -v near="$line" -v window="$MUTANT_WINDOW" '
+    $0 == ENVIRON["WANT"] {
+      distance = (NR > near) ? NR - near : near - NR
+      if (distance <= window && (best == "" || distance < best_distance)) {
+        best = NR
+        best_distance = distance
+      }
+    }
+    END { if (best != "") print best }' "$copy/$file")
+
+  if [[ -z "$found" ]]; then
+    verdict=line-gone
+    detail="no line of $file within $MUTANT_WINDOW lines of $line reads as drawn"
   else
-    echo -e "$id\tkilled\t$test" >> "$work/results.tsv"
+    local before after
+    before=$(sed -n "${found}p" "$copy/$file")
+    after=${before/"$old"/"$new"}
+    awk -v n="$found" -v text="$after" 'NR == n { print text; next } { print }' \
+      "$copy/$file" > "$copy/$file.new"
+    mv "$copy/$file.new" "$copy/$file"
+    detail="$file:$found"
+
+    if [[ "$test" == tb_* ]]; then
+      local bench
+      bench=$(ls dv/unit/*/"$test".sv)
+      (cd "$copy" && scripts/run_unit.sh build/unit 1 "$bench") > /dev/null 2>&1
+      # Each build variant of the testbench gives its own outcome; one kill is enough
+      local log outcomes=""
+      for log in "$copy"/build/unit/unit_*.log; do
+        if grep -q "build failed" "$log"; then
+          outcomes+=" build-error"
+        elif grep -qE "FAIL|Assertion failed|%Fatal|Verilog \\\$stop" "$log"; then
+          outcomes+=" killed"
+        elif grep -q "wall-clock time-out" "$log"; then
+          outcomes+=" time-out"
+        elif grep -q "PASS" "$log"; then
+          outcomes+=" survived"
+        else
+          outcomes+=" no-verdict"
+        fi
+      done
+      verdict=no-verdict
+      for outcome in killed build-error time-out no-verdict survived; do
+        if [[ "$outcomes" == *" $outcome"* ]]; then
+          verdict=$outcome
+          break
+        fi
+      done
+    else
+      if ! make -s -C "$copy" tb JOBS=2 > "$copy/build.log" 2>&1; then
+        verdict=build-error
+      else
+        echo "$test mutant_$id" > "$copy/list"
+        (cd "$copy" && scripts/run_tests.sh build/tb/Vklv_tb_top list /dev/null build/tests 1) \
+          > "$copy/test.log" 2>&1
+        if grep -q " PASS$" "$copy"/build/tests/*.result; then
+          verdict=survived
+        elif grep -q "wall-clock time-out" "$copy"/build/tests/*.log; then
+          verdict=time-out
+        else
+          verdict=killed
+        fi
+      fi
+    fi
   fi
+  printf '%s\t%s\t%s\t%s\n' "$id" "$verdict" "$test" "$detail" > "$work/$id.verdict"
 }
-export -f run_mutant
+export -f run_row
 
-grep '^M' "$table" | while IFS=$'\t' read -r id file line kind old new test; do
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "$work"
-done | xargs -0 -n 7 -P "$jobs" bash -c 'run_mutant "$@"' _
+rm -f "$work"/M*.verdict
+rows | while IFS=$'\t' read -r id file line old new test text; do
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" \
+    "$text" "$work" "$out"
+done | xargs -0 -n 9 -P "$jobs" bash -c 'run_row "$@"' _
 
-sort "$results"
-killed=$(grep -c $'\tkilled' "$results")
-other=$(grep -vc $'\tkilled' "$results")
-echo "$killed passed, $other failed"
+# Verdicts: killed passes; a survivor passes only when shown equivalent or waived in the
+# waiver table; a row whose line is gone or that does not build has left the table
+cat "$work"/M*.verdict > "$work/results.tsv" 2> /dev/null
+passed=0
+failed=0
+left=0
+while IFS=$'\t' read -r id verdict test detail; do
+  waiver=""
+  waiver_status=""
+  if [[ -f "$waivers" ]]; then
+    waiver=$(awk -F'\t' -v id="$id" '$1 == id { print $2 ": " $3 }' "$waivers")
+    waiver_status=$(awk -F'\t' -v id="$id" '$1 == id { print toupper($2) }' "$waivers")
+  fi
+  case "$verdict" in
+    killed) status=PASS ;;
+    survived) status=${waiver_status:-FAIL} ;;
+    line-gone | build-error) status=LEFT ;;
+    *) status=FAIL ;;
+  esac
+  case "$status" in
+    PASS) passed=$((passed + 1)) ;;
+    FAIL) failed=$((failed + 1)) ;;
+    *) left=$((left + 1)) ;;
+  esac
+  printf 'mutant_%s %s %s %s %s\n' "$id" "$test" "$status" "$verdict" "$detail${waiver:+ ($waiver)}" \
+    > "$out/mutant_$id.result"
+  printf '%-4s %-12s %-10s %-20s %s\n' "$id" "$verdict" "$status" "$test" "$detail"
+done < "$work/results.tsv"
+echo "$passed killed, $left left the table or shown equivalent or waived, $failed failed"
+[[ $failed -eq 0 ]]
