@@ -18,11 +18,14 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_WAIV
 TB_BIN       := $(BUILD)/tb/V$(TB_TOP)
 # UNOPTFLAT is off because the hierarchical tile hides its output registers, so the
 # row-bus and column-channel feedback between tiles looks combinational to Verilator
+# The simulation loops are built with -O1; construction and initial code runs once, so it
+# is built with -O0, which halves its compile time
 TB_FLAGS     := --main --exe --timing --assert --hierarchical --x-assign unique --x-initial unique \
                 -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT --top-module $(TB_TOP) \
-                -CFLAGS -O1 dv/tb/sim.vlt
+                -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" dv/tb/sim.vlt
 
-.PHONY: all lint lint-full lint-small elab elab-full elab-small test tb unit mutants clean
+.PHONY: all lint lint-full lint-small elab elab-full elab-small test tb unit mutants mutants-top \
+        regress soak synth clean
 
 all: lint elab test
 
@@ -66,15 +69,31 @@ $(TB_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildca
 	$(MAKE) -C $(BUILD)/tb -f V$(TB_TOP)_hier.mk -j $(JOBS) hier_build >> $(BUILD)/tb/build.log 2>&1 || \
 	  { tail -50 $(BUILD)/tb/build.log; exit 1; }
 
+# Unit testbenches, then their mutant rows; results go beside the regression's for one tally
 unit:
 	rm -rf $(BUILD)/tests
 	scripts/run_unit.sh $(BUILD)/tests $(JOBS)
 
-test: tb unit
+mutants: unit
+	JOBS=$(JOBS) MUTANT_WORK=$(BUILD)/mutants MUTANT_CLEAN=$(BUILD)/tests \
+	  scripts/run_mutants.sh unit $(BUILD)/tests
+
+regress:
 	scripts/run_tests.sh $(TB_BIN) dv/tests/cases/regression.list dv/tests/cases/known_failures.list $(BUILD)/tests $(JOBS)
 
-mutants:
-	JOBS=$(JOBS) scripts/run_mutants.sh
+test: tb mutants
+	$(MAKE) regress
+
+# Outside CI: mutant rows caught by top-level tests (one full testbench build each), the
+# long soak runs, and synthesis with timing
+mutants-top:
+	JOBS=$(JOBS) MUTANT_WORK=$(BUILD)/mutants_top scripts/run_mutants.sh top $(BUILD)/mutants_top/results
+
+soak: tb
+	scripts/run_tests.sh $(TB_BIN) dv/tests/cases/soak.list /dev/null $(BUILD)/soak $(JOBS)
+
+synth:
+	scripts/synth.sh $(BUILD)/synth
 
 clean:
 	rm -rf $(BUILD)

@@ -25,11 +25,17 @@ available_kb=$(awk '/MemAvailable/ {print $2}' /proc/meminfo)
 memory_jobs=$(( available_kb / (2600 * 1024) ))
 (( memory_jobs < 1 )) && memory_jobs=1
 (( jobs > memory_jobs )) && jobs=$memory_jobs
+
+# A shared machine can cap the runs further
+if [[ -n "${KLV_SIM_JOBS:-}" ]] && (( jobs > KLV_SIM_JOBS )); then
+  jobs=$KLV_SIM_JOBS
+fi
 echo "run_tests: $jobs parallel runs"
 
 run_one() {
   local bin="$1" out="$2" test="$3" seed="$4" limit="$5"
   local log="$out/${test}__${seed}.log"
+  local start=$SECONDS
   timeout "$limit" stdbuf -oL "$bin" "+TEST=$test" "+SEED=$seed" +verilator+rand+reset+2 "+verilator+seed+$(printf '%s' "$seed" | cksum | cut -d' ' -f1 | cut -c1-9)" > "$log" 2>&1
   local rc=$?
   local verdict=FAIL
@@ -38,7 +44,7 @@ run_one() {
   elif [[ $rc -eq 124 ]]; then
     echo "wall-clock time-out after $limit s" >> "$log"
   fi
-  echo "$test $seed $verdict" > "$out/${test}__${seed}.result"
+  echo "$test $seed $verdict $((SECONDS - start)) s" > "$out/${test}__${seed}.result"
   grep -h "^FIGURE" "$log" | sed "s/^/$test $seed /" >> "$out/${test}__${seed}.result"
 }
 export -f run_one
@@ -49,8 +55,15 @@ grep -v '^\s*#' "$list" | awk 'NF >= 2 {print $1, $2, (NF >= 3 ? $3 : 900)}' |
 passed=0
 failed=0
 known_failed=0
+left=0
 for result in "$out"/*.result; do
-  read -r test seed verdict < <(head -1 "$result")
+  read -r test seed verdict wall _ < <(head -1 "$result")
+  [[ "$wall" =~ ^[0-9]+$ ]] || wall=""
+  if [[ "$verdict" == LEFT || "$verdict" == EQUIVALENT || "$verdict" == WAIVED ]]; then
+    left=$((left + 1))
+    echo "$verdict  $(head -1 "$result")"
+    continue
+  fi
   is_known=0
   if [[ -f "$known" ]] && grep -qE "^$test( |$)" "$known"; then
     is_known=1
@@ -58,15 +71,15 @@ for result in "$out"/*.result; do
   log="${result%.result}.log"
   if [[ "$verdict" == PASS ]]; then
     passed=$((passed + 1))
-    echo "PASS  $test $seed"
+    echo "PASS  $test $seed${wall:+ ($wall s)}"
     [[ $is_known -eq 1 ]] && echo "      (listed as a known failure but passed)"
   elif [[ $is_known -eq 1 ]]; then
     known_failed=$((known_failed + 1))
-    echo "KNOWN $test $seed (known issue, see README)"
+    echo "KNOWN $test $seed${wall:+ ($wall s)} (known issue, see README)"
     grep -m3 -E "FAIL|Error|Assertion|time-out" "$log" | sed 's/^/      /'
   else
     failed=$((failed + 1))
-    echo "FAIL  $test $seed"
+    echo "FAIL  $test $seed${wall:+ ($wall s)}"
     grep -m5 -E "FAIL|Error|Assertion|time-out" "$log" | sed 's/^/      /'
   fi
 done
@@ -76,5 +89,6 @@ echo "Figures:"
 cat "$out"/*.result 2>/dev/null | grep "FIGURE" | sed 's/^/  /'
 echo
 echo "Known failures run: $known_failed"
+echo "Mutants left, equivalent or waived: $left"
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]
