@@ -25,7 +25,7 @@ TB_FLAGS     := --main --exe --timing --assert --hierarchical --x-assign unique 
                 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" dv/tb/sim.vlt
 
 .PHONY: all lint lint-full lint-small elab elab-full elab-small test tb unit mutants mutants-top \
-        regress soak synth clean
+        regress synth clean
 
 all: lint elab test
 
@@ -84,13 +84,10 @@ regress:
 test: tb mutants
 	$(MAKE) regress
 
-# Outside CI: mutant rows caught by top-level tests (one full testbench build each), the
-# long soak runs, and synthesis with timing
+# Outside CI: mutant rows caught by top-level tests (one full testbench build each), and
+# synthesis with timing
 mutants-top:
 	JOBS=$(JOBS) MUTANT_WORK=$(BUILD)/mutants_top scripts/run_mutants.sh top $(BUILD)/mutants_top/results
-
-soak: tb
-	scripts/run_tests.sh $(TB_BIN) dv/tests/cases/soak.list /dev/null $(BUILD)/soak $(JOBS)
 
 synth:
 	scripts/synth.sh $(BUILD)/synth

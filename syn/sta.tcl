@@ -10,8 +10,6 @@ set model_block [expr {[info exists ::env(KLV_STA_MODEL)] ? $::env(KLV_STA_MODEL
 foreach lib [concat $cell_libs $macro_libs $extra_libs] {
   read_liberty $lib
 }
-read_verilog $netlist
-
 # Module names in the netlist, with the suffix slang adds to a parameterized copy
 set modules {}
 set netlist_file [open $netlist r]
@@ -27,10 +25,10 @@ proc block_figures {} {
   set area 0.0
   set macros 0
   foreach inst [get_cells -hierarchical *] {
-    set lib_cell [get_property $inst liberty_cell]
-    if {$lib_cell eq ""} {
+    if {[get_property $inst is_hierarchical]} {
       continue
     }
+    set lib_cell [get_property $inst liberty_cell]
     incr cells
     set area [expr {$area + [get_property $lib_cell area]}]
     if {[string match fake* [get_property $lib_cell name]]} {
@@ -54,7 +52,10 @@ foreach block $blocks {
       continue
     }
     lappend places $place
-    link_design $module
+
+    # Linking frees the parsed netlist, so it is read again for every block
+    read_verilog $netlist
+    link_design [string map {[ \\[ ] \\]} $module]
     read_sdc syn/klv.sdc
     set tag [regsub -all {[^A-Za-z0-9_]+} $module _]
 

@@ -82,3 +82,17 @@ foreach lib $macro_libs {
 }
 tee -o $out_dir/$top.stat stat {*}$lib_args
 write_verilog -noexpr -noattr -nohex -nodec $out_dir/$top.v
+
+# A blackbox instance keeps the parameters slang elaborated, which OpenSTA's
+# reader does not take, so they are removed from the written netlist
+if {$blackboxes ne ""} {
+  set handle [open $out_dir/$top.v r]
+  set text [read $handle]
+  close $handle
+  foreach module $blackboxes {
+    regsub -all -line "^(\\s*$module) #\\((?:\\n\\s+\\..*)+\\n\\s*\\) " $text {\1 } text
+  }
+  set handle [open $out_dir/$top.v w]
+  puts -nonewline $handle $text
+  close $handle
+}
