@@ -404,3 +404,59 @@ A head that is sampled from the ``rx`` pins by clock edge 1 leaves on the
      - link output register
 
 Two edges are spare against the limit of 16.
+
+RAM macros
+----------
+
+Arrays go through ``klv_ram_1r1w`` and ``klv_ram_1rw``. With
+``KLV_ASAP7_MACROS`` defined, as ``make synth`` does, an array of more than
+4,096 bits is tiled from ASAP7 macros and a smaller one stays in flops. The
+wrapper chooses the macro type with ``klv_pkg::macro_pick``, which takes the
+type whose tiling, including a 2 um placement halo on every side, has the
+least area. Two-port arrays use the register-file macros (one read and one
+write port), single-port arrays the ``fakeram7`` macros. The unused columns
+of the last macro are tied off, and the unused rows are never addressed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - size
+     - wrapper
+     - macro
+     - per instance
+     - per tile
+     - per router
+   * - input buffer
+     - 256 x 529
+     - ``klv_ram_1r1w``
+     - ``fakeregfile_128x64``
+     - 18 (2 rows of 9)
+     - 18
+     - 1,152
+   * - group table, one per bank
+     - 1,024 x 16
+     - ``klv_ram_1rw``
+     - ``fakeram7_256x32``
+     - 4 (4 rows of 1)
+     - 8
+     - 512
+   * - row buffer, one per row input
+     - 16 x 512
+     - ``klv_ram_1r1w``
+     - ``fakeregfile_32x46``
+     - 12 (1 row of 12)
+     - 96
+     - 6,144
+   * - column buffer, one per row
+     - 16 x 512
+     - ``klv_ram_1r1w``
+     - ``fakeregfile_32x46``
+     - 12 (1 row of 12)
+     - 96
+     - 6,144
+
+A tile holds 218 macros and the router 13,952. The in-group tables (64 x 7)
+and every other array are flops. The row and column buffers use only half the
+depth of the 32-word macro, because 12 small macros still take less area than
+the eight 64 x 64 macros that would fit the depth better.

@@ -50,8 +50,11 @@ done
 echo
 echo "ASAP7 slow corner, 2222 ps clock, pre-placement (reports in $out)"
 echo
+printf '%-52s %9s %11s %6s %9s %9s\n' block cells "area um2" macros "WNS ps" "reg2reg"
 awk '$1 == "BLOCK" {
-       printf "%-28s %9s cells %11s um2 %4s macros   WNS %8s ps\n", $2, $4, $6, $8, $10
+       name = $2
+       sub(/\$klv_tile\./, " in ", name)
+       printf "%-52s %9s %11s %6s %9s %9s\n", name, $4, $6, $8, $10, $12
      }' "$out/summary.txt"
 echo
 echo "Ten worst paths (tile, register block, top)"

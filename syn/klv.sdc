@@ -10,8 +10,8 @@ set data_inputs [all_inputs -no_clocks]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.898 [all_outputs]
 
-# Unit boundaries inside a tile: each side gets a quarter of the cycle.
-# The tile run times the real path across both units.
+# Ports between units inside a tile get a quarter of the cycle on each side,
+# and the tile run times the real path across both units
 set_input_delay 555 -clock clk $data_inputs
 set_output_delay 555 -clock clk [all_outputs]
 
@@ -52,12 +52,12 @@ if {[llength $array_outputs] > 0} {
   set_output_delay 1333 -clock clk $array_outputs
 }
 
-# Exception: the reset input is asynchronous, and its recovery is timed
-# after placement, once the reset tree is buffered
+# Exception, reset: rst_n is asynchronous, and its recovery is timed after
+# placement, once the reset tree is buffered
 set_false_path -from [get_ports rst_n]
 
-# Exception: tile_row, tile_col and port_id are tied to constants at each
-# tile instance and never change
+# Exception, static inputs: tile_row, tile_col and port_id are tied to
+# constants at each tile instance and never change
 set static_ports [get_ports -quiet {tile_row* tile_col* port_id*}]
 if {[llength $static_ports] > 0} {
   set_false_path -from $static_ports

@@ -65,8 +65,16 @@ foreach block $blocks {
 
     lassign [block_figures] cells area macros
     set slack [worst_slack -max]
-    puts $summary [format "BLOCK %s cells %d area_um2 %.1f macros %d wns_ps %.1f" \
-      $place $cells $area $macros $slack]
+
+    # Worst path between two flops of the block, with no port on it
+    set internal NA
+    set internal_paths [find_timing_paths -path_delay max -from [all_registers -clock_pins] \
+                          -to [all_registers -data_pins] -group_path_count 1]
+    if {[llength $internal_paths] > 0} {
+      set internal [format %.1f [get_property [lindex $internal_paths 0] slack]]
+    }
+    puts $summary [format "BLOCK %s cells %d area_um2 %.1f macros %d wns_ps %.1f reg2reg_ps %s" \
+      $place $cells $area $macros $slack $internal]
     foreach path_end [find_timing_paths -path_delay max -group_path_count 10 \
                         -endpoint_path_count 1 -sort_by_slack] {
       puts $summary [format "PATH %s %s -> %s slack_ps %.1f" $place \
