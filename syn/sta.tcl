@@ -75,12 +75,22 @@ foreach block $blocks {
     }
     puts $summary [format "BLOCK %s cells %d area_um2 %.1f macros %d wns_ps %.1f reg2reg_ps %s" \
       $place $cells $area $macros $slack $internal]
-    foreach path_end [find_timing_paths -path_delay max -group_path_count 10 \
+    # Ten worst paths, counting the bits of one bus as one start or end point
+    set seen {}
+    foreach path_end [find_timing_paths -path_delay max -group_path_count 2000 \
                         -endpoint_path_count 1 -sort_by_slack] {
-      puts $summary [format "PATH %s %s -> %s slack_ps %.1f" $place \
-        [get_full_name [get_property $path_end startpoint]] \
-        [get_full_name [get_property $path_end endpoint]] \
+      set start [get_full_name [get_property $path_end startpoint]]
+      set end [get_full_name [get_property $path_end endpoint]]
+      set pair [regsub -all {\[[0-9]+\]} "$start $end" ""]
+      if {[lsearch -exact $seen $pair] >= 0} {
+        continue
+      }
+      lappend seen $pair
+      puts $summary [format "PATH %s %s -> %s slack_ps %.1f" $place $start $end \
         [get_property $path_end slack]]
+      if {[llength $seen] == 10} {
+        break
+      }
     }
     flush $summary
 
