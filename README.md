@@ -57,8 +57,8 @@ APB4 register block.
 
 ## How to run
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang` and GNU make.
-CI runs `bash .ci/run`, which calls the test command:
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, OpenSTA and
+GNU make. The test command is:
 
 ```
 make lint elab test
@@ -68,17 +68,56 @@ make lint elab test
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build |
 | `make elab` | Yosys reads both builds and fails on a latch, loop, undriven or multiply driven net |
-| `make test` | unit testbenches, then every line of `dv/tests/cases/regression.list` on the 64-port build |
-| `make mutants` | applies each row of the mutant table to a copy and runs its test; outside CI and not yet run |
+| `make tb` | builds the 64-port testbench once, in `build/tb` |
+| `make unit` | builds and runs every unit testbench, each with a cycle watchdog bound in |
+| `make mutants` | runs the mutant rows whose catching test is a unit testbench (see below) |
+| `make regress` | runs every line of `dv/tests/cases/regression.list` on the built testbench and prints the tally of all results |
+| `make test` | `tb`, `unit`, `mutants`, then `regress` |
+| `make mutants-top` | runs the mutant rows caught by top-level tests, one full testbench build each; outside CI |
+| `make soak` | runs `dv/tests/cases/soak.list` on the built testbench; outside CI |
+| `make synth` | synthesis and pre-placement timing on ASAP7 (see below); outside CI |
+
+`JOBS` sets the parallel builds and runs (default `nproc`). Full-size
+simulations run in parallel up to the free memory at about 2.6 GB each, and
+`KLV_SIM_JOBS` caps them further on a shared machine.
 
 The reduced build (2 x 2 tiles, 2 VCs, 4-flit buffers, 128-bit flits) is
 selected with `+define+KLV_SMALL`.
 
+### Continuous integration
+
+CI runs `bash .ci/run`. It installs its Debian packages (one `apt-get
+update`, then `apt-get install`), checks that Verilator, slang and Yosys are on
+the path, and runs the steps of `make lint elab test`. The full-size
+testbench build takes most of the time, so it runs in the background while
+lint, elaboration, the unit testbenches and their mutants run beside it.
+The regression then runs on the one binary, and the last line is the tally
+over unit tests, mutant rows and regression tests, `N passed, N failed`.
+
+One run of `.ci/run` from a clean clone was measured on the shared 8-core
+development machine, under a load average of about 17 from other work and
+with `KLV_SIM_JOBS=2`, because at most two full-size simulations may run at
+once there. Lint and elaboration took 3.5 minutes, the unit testbenches 5,
+their mutants 5.5, and the testbench build, beside them, 17.8 minutes.
+Each regression run took 47 to 135 seconds, except `framing_errors`, which
+took about 14 minutes per seed. The run had not finished when this was written. On a dedicated machine with memory
+for eight simulations, the regression is bound by one `framing_errors` seed.
+Splitting its 72 cases over several runs (the test already takes a case file
+through `+FRAMING_CASES`) is the next step toward ten minutes and has not
+been done.
+
+The unit testbenches run for a few seconds each but took minutes to compile
+at `-O1`, so they are built at `-O0` through ccache. The mutant builds differ
+from the clean ones in one line, so most of their objects come from the
+cache. The 64-port testbench keeps `-O1` for the simulation code, where the
+regression spends its time, and builds the run-once construction code at
+`-O0`.
+
 ## Measured results
 
 The figures below were printed by the tests of `make test` (64-port build,
-Verilator 5.052, random initial state, assertions on). Nothing has been
-synthesized, timed or laid out yet.
+Verilator 5.052, random initial state, assertions on). Nothing has been laid
+out yet.
 
 | figure | target | measured | test |
 |---|---|---|---|
@@ -93,6 +132,119 @@ one column VC hand it over 47 times with no idle cycle. In `tb_tile_output`
 back-to-back packets on one link VC from one, two or eight rows leave with no
 idle cycle.
 
+### Synthesis and timing
+
+`make synth` synthesizes with Yosys (`read_slang`) to the ASAP7 cells of
+OpenROAD-flow-scripts at the slow corner (SS, RVT) and times the netlists
+with OpenSTA before placement. The setup is in `syn/config.tcl` and the
+constraints in `syn/klv.sdc`, which is commented with the reason for every
+delay and exception. The clock is 2,222 ps (450 MHz) with 50 ps of setup
+uncertainty. Ports inside a tile get a quarter of the cycle on each side,
+link and APB pins a third, and the tile ports that cross the array (row
+buses, column channels, their credits and blocked bits, configuration and
+counters) 60 % of the cycle as wire budget, because they are meant to be
+registered at both ends. Only data pins are timed. The reset is unbuffered
+before placement, so its recovery is left to the layout run.
+
+One tile is about 374,000 cells, so the flattened router would be about 24
+million and does not fit the 24 GB machine. It is synthesized in three parts
+instead. The tile is synthesized once as a whole, with every unit kept as
+its own module so that each unit is also timed on its own, the register
+block is synthesized alone, and the top is synthesized with the 64 tiles and
+the register block as instances and timed against timing models written from
+their netlists. A unit placed several times (the VC buffer as row and as
+column buffer) is timed once per place. The tile run needs about 25 minutes
+and 0.9 GB, the timing about 15 minutes.
+
+| block | cells | area (um2) | macros | worst slack (ps) | worst flop-to-flop slack (ps) |
+|---|---|---|---|---|---|
+| `klv_tile` (whole tile) | 373,585 | 69,895 | 218 | -1185.9 | -280.1 |
+| `klv_input_port` | 76,866 | 17,873 | 26 | -847.0 | -280.1 |
+| `klv_input_front` | 16,655 | 2,516 | 0 | -472.7 | 692.8 |
+| `klv_route_unit` | 10,348 | 3,973 | 8 | -428.5 | 440.4 |
+| `klv_input_buffer` | 40,818 | 10,184 | 18 | 402.3 | 958.5 |
+| `klv_rowbus_arbiter` | 9,045 | 1,200 | 0 | -603.4 | 949.0 |
+| `klv_tile_switch` | 222,725 | 34,160 | 96 | -1185.9 | -268.7 |
+| `klv_subswitch_alloc` | 77,943 | 8,153 | 0 | -1034.5 | 481.8 |
+| `klv_crossbar` | 65,696 | 7,837 | 0 | 704.5 | 1757.4 |
+| `klv_vc_buffer` (row buffer) | 7,819 | 1,933 | 12 | 541.2 | 1225.2 |
+| `klv_tile_output` | 73,990 | 17,862 | 96 | 307.4 | 518.0 |
+| `klv_output_alloc` | 2,015 | 249 | 0 | 463.1 | 1441.4 |
+| `klv_output_port` | 11,362 | 1,378 | 0 | 585.0 | 1525.0 |
+| `klv_vc_buffer` (column buffer) | 5,834 | 1,730 | 12 | 755.9 | 1359.6 |
+| `klv_regs` | 99,944 | 12,723 | 0 | 582.9 | 1480.9 |
+
+The worst slack covers all paths, including those that start or end at a
+port with the budgets above. The flop-to-flop slack leaves the ports out.
+These are the ten worst paths, with the bits of one bus counted once. The
+first eight start at a tile input that crosses the array and feeds
+allocation logic with no register at the receiving tile, and the last two
+run between flops of the input port and of the switch slice:
+
+| slack (ps) | block | start | end |
+|---|---|---|---|
+| -1185.9 | `klv_tile` | `subsw_colbuf_blocked[6]` | `u_tile_switch/g_row_input[7].u_row_buffer/front_meta_q[23]` |
+| -1034.5 | `klv_subswitch_alloc` | `colbuf_blocked[6]` | `column_source[20]` |
+| -1000.5 | `klv_subswitch_alloc` | `colbuf_blocked[6]` | `read_valid[7]` |
+| -847.0 | `klv_input_port` | `rowbuf_input_blocked[40]` | `u_input_buffer/freed_slot_q[4]` |
+| -770.3 | `klv_input_port` | `rowbuf_input_blocked[40]` | `u_input_buffer/link_q[552]` |
+| -603.4 | `klv_rowbus_arbiter` | `rowbuf_input_blocked[40]` | `arbiter_buffer_bypass` |
+| -472.7 | `klv_input_front` | `cfg_port[162]` | `delta_claim_q[4]` |
+| -428.5 | `klv_route_unit` | `cfg_global[101]` | `route_front_port_s4[4]` |
+| -280.1 | `klv_input_port` | `u_input_front/write_control_q[0]` | `u_input_buffer/link_q[552]` |
+| -268.7 | `klv_tile_switch` | `g_row_input[7].u_row_buffer/count_q` | `g_row_input[7].u_row_buffer/front_meta_q` |
+
+Each failing path is listed with its logic and a proposed fix in the known
+issues below. The top's own logic is the reset synchronizer and 72 cells in
+all. Its worst path, `table_write` from the register block to all 64 tiles,
+shows -15,048 ps because it is one unbuffered net before placement, so it
+is not a figure of the logic but a reminder that the broadcast needs a
+buffer tree.
+
+These figures come from the scripts behind `make synth` (`syn/synth.tcl`,
+then `syn/sta.tcl` on its netlists), run one step at a time on this branch,
+whose RTL is main's plus the reset synchronizer and RAM wrapper changes
+described here. A complete `make synth` run from a
+clean clone was started but cancelled in the queue for the large-build
+slots, so the printed table of the target itself has not been seen yet.
+
+## Mutants
+
+`dv/mutants/mutants.tsv` holds 30 deliberate test bugs, one-line RTL faults
+drawn once by `scripts/draw_mutants.sh` and committed before any run. Each
+row is applied to a copy of the tree, never to the product. A row keeps the
+text of its line as drawn, and the runner applies it to the line with exactly
+that text nearest to the recorded number (within 200 lines), so rows follow
+their lines while the designers edit the files. A row leaves the table only
+when its line is gone or when the mutant does not build.
+
+A row is killed only by a failing check of its testbench or by the cycle
+watchdog. A build error or a wall-clock time-out is not a kill. A survivor
+gets a new test or is shown equivalent in `dv/mutants/waivers.tsv`, and at most
+two may be waived. Rows in a file with a unit testbench name that testbench,
+and the others name a top-level test. `make mutants` runs the unit rows and
+is part of `make test` and CI.
+
+| result | rows |
+|---|---|
+| killed | M01, M02, M03, M04, M05, M07, M08, M10, M11, M12, M13, M14, M15, M17, M22, M23, M25, M26, M27, M29 |
+| shown equivalent | M19, M21, M24 (an extra loop pass that only writes an element past the end of an array) |
+| left, does not build | M18 (macro build of `klv_ram_1r1w`), M30 (the width check of `klv_lfsr` rejects the 32-bit LFSR of `tb_klv_misc`) |
+| left, line gone | M28 (the macro choice moved from `klv_ram_1r1w` into `klv_pkg::macro_pick`) |
+| waived | none |
+| not run | M06 (`routing`), M09, M16, M20 (`allotment_sum`) |
+
+The four rows with a top-level catching test are not run. Each needs its own
+full-size testbench build with the mutant in it, which took 17.8 minutes in
+the measured CI run, and then its test (105 to 121 seconds for `routing`,
+and the time of `allotment_sum`, not yet measured,). That is over an hour of builds for four
+rows, each needing one of the two machine-wide slots for large builds, so
+they stay outside CI in `make mutants-top`, which has not been run.
+
+M04 survived the first run. It was killed after `tb_klv_input_front` gained a
+check that a body flit without credit between packets starts no discard, so
+the next body flit counts as an orphan.
+
 ## Known issues
 
 | issue | reason |
@@ -101,10 +253,10 @@ idle cycle.
 | UGAL adaptive and progressive non-minimal routing, congestion estimator | not built; the `CTRL` adaptive bit has no effect and `DS_ALLOTMENT` is stored only |
 | Service-class weights, requester-count weighting and aging at the arbiters | not built; every arbiter is plain round robin, so DR-1, DR-4, DR-12 and the hotspot targets have no test yet |
 | Dead-link watchdog, drain and port reset | not built; reasons 13 and 14 are reserved |
-| Formal proofs, coverage, `make synth` and `make pnr` | not built; no timing figure exists. Two estimates from unsized runs of single units put the subswitch switch allocation and the row-bus arbiter loop near 2.2 ns against the 2.22 ns clock, so both are at risk |
-| Mutants | the table of 30 deliberate test bugs is drawn and committed in `dv/mutants/mutants.tsv`, and `make mutants` runs it, but it has not been run and is not part of CI |
+| Formal proofs, coverage and `make pnr` | not built |
+| Timing at 450 MHz (`make synth`) | missed by the tile. Column-buffer blocked bits from other tiles feed subswitch VC and switch allocation and the row buffer read without a register at the tile (2.0 ns of logic after the port, -1186 ps with the wire budget). Row-buffer blocked bits feed the row-bus arbiter and the input buffer's free list the same way (-847 ps). The input front's credit sums and the route unit take `cfg_port` and `cfg_global` straight from the register block (-473 and -429 ps). Inside the input port, a written flit goes through the buffer's bypass, the arbiter and the free-list update in one cycle (-280 ps flop to flop). The fixes are with the owners of those units: register the crossing credit and blocked bits and the configuration at the receiving tile, split VC from switch allocation, and register the arbiter's pop. The configuration broadcast from the register block to 64 tiles also needs a buffer tree or a pipelined distribution that keeps the bank swap at the cycle the interface specification fixes. |
+| Mutant rows caught by top-level tests | M06, M09, M16 and M20 are not run in CI because each needs its own full-size testbench build; `make mutants-top` runs them and has not been run yet |
 | Full-size lint and elaboration | Verilator `-Wall` and Yosys run on one full-size tile and on the whole router in the reduced build, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB, so CI does not run them |
 | Input bypass handover | one idle row-bus cycle can appear when an input switches from the zero-load bypass to reading its buffer |
 | Register block | has no unit testbench of its own; it is exercised by every top-level test through the APB model |
-| Bound checkers at time zero | in simulation, with `rst_n` low from time zero and no falling edge, some checkers fire in the first cycle from random initial state; the testbench drives a reset edge at 0.5 ns, and the checkers should be disabled on the raw reset |
 | Arrival order across service classes | packets of different service classes on one input VC may pass each other, as the interface specification now states; `+ORDER_PER_VC` makes the scoreboard check the stricter order and shows it |
