@@ -453,7 +453,8 @@ output and one non-minimal output when all of the following hold:
 * its minimal route is neither unroutable nor a route error,
 * the input holds a usable non-minimal candidate (below).
 
-Every other packet is routed minimally as in the sections above.
+Every other packet is routed minimally as in the sections above. Whether
+adaptive routing is on is taken in the cycle of the head's lookup.
 
 The non-minimal candidate is drawn before the packet arrives. Each input
 holds one pre-drawn intermediate group ``I`` with its group table entry and
@@ -493,8 +494,9 @@ The compare is made when the head reaches the front of its queue in the
 input buffer, with the estimates of that moment. For a head written into an
 empty queue it is made in the cycle before the write, three cycles after
 the head is presented on ``rx``. For a head queued behind other packets it is
-made in the cycle after the head reaches the front, or later when several
-queues of one input have a head waiting, one per cycle. The estimates that
+made in the cycle in which the head reaches the front, or later when
+several queues of one input have a head waiting (one compare per cycle),
+and the head can leave from the next cycle on. The estimates that
 a compare in cycle ``T`` uses are the filter values ``F`` of cycle ``T - 3``
 (Congestion estimate, below). The minimal output itself, including the
 least congested choice among parallel links, is fixed at the lookup.
@@ -552,8 +554,8 @@ cycle as
 
 ``F(t + 1) = F(t) - (F(t) >> s) + (L(t - 4) << (15 - s))``
 
-so ``F >> 15`` settles exactly at a constant ``L``, and ``s`` = 0 gives
-``F >> 15 = L`` four cycles late. The estimate is
+so ``F >> 15`` settles exactly at a constant ``L``, and with ``s`` = 0
+``F(t) >> 15 = L(t - 5)``. The estimate is
 
 ``q(t) = min(63, (F(t) >> 15) >> CONG_CTRL[11:8])``
 
@@ -1041,8 +1043,11 @@ the bit reads the state. Access RC means that a read returns the counter and
 a write of any value clears it.
 
 Group table entries that no packet looks up need not be written, and
-entries never written read as undefined in a lookup. In-group entries reset
-to not valid in both banks.
+entries never written read as undefined in a lookup. With adaptive routing
+on, the draw of intermediate groups looks up every entry below
+``GROUP_COUNT``, so software must write all of them (an invalid entry is a
+correct way to exclude a group) before it sets ``CTRL[0]``. In-group entries
+reset to not valid in both banks.
 
 The fault and drain controller owns the meaning of ``WATCHDOG``,
 ``RESET_MIN_TIME``, ``PORT_RESET``, ``LINK_DEAD``, ``DRAIN_DONE`` and
