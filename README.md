@@ -102,7 +102,7 @@ their mutants 5.5, and the testbench build, beside them, 17.8 minutes.
 Each regression run took 47 to 135 seconds, except `framing_errors`, which
 took about 14 minutes per seed. The run had not finished when this was written. On a dedicated machine with memory
 for eight simulations, the regression is bound by one `framing_errors` seed.
-Splitting its 72 cases over several runs (the test already takes a case file
+Splitting its 59 cases over several runs (the test already takes a case file
 through `+FRAMING_CASES`) is the next step toward ten minutes and has not
 been done.
 
