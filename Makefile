@@ -17,9 +17,9 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS)
 TB_BIN       := $(BUILD)/tb/V$(TB_TOP)
 # UNOPTFLAT is off because the hierarchical tile hides its output registers, so the
-# row-bus and column-channel feedback between tiles looks combinational to Verilator
+# row-bus and column-channel feedback between tiles looks combinational to Verilator.
 # The simulation loops are built with -O1. Construction and initial code runs once, so it
-# is built with -O0 to save compile time
+# is built with -O0 to save compile time.
 TB_FLAGS     := --main --exe --timing --assert --hierarchical --x-assign unique --x-initial unique \
                 -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT --top-module $(TB_TOP) \
                 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" dv/tb/sim.vlt
