@@ -99,8 +99,9 @@ development machine, under a load average of about 17 from other work and
 with `KLV_SIM_JOBS=2`, because at most two full-size simulations may run at
 once there. Lint and elaboration took 3.5 minutes, the unit testbenches 5,
 their mutants 5.5, and the testbench build, beside them, 17.8 minutes.
-Each regression run took 47 to 135 seconds, except `framing_errors`, which
-took about 14 minutes per seed. The run had not finished when this was written. On a dedicated machine with memory
+The regression runs took 47 to 263 seconds each, except the two seeds of
+`framing_errors`, which took 964 and 1,128 seconds, with the simulations
+getting about a quarter of a core each on the loaded machine. The run had not finished when this was written. On a dedicated machine with memory
 for eight simulations, the regression is bound by one `framing_errors` seed.
 Splitting its 59 cases over several runs (the test already takes a case file
 through `+FRAMING_CASES`) is the next step toward ten minutes and has not
