@@ -101,8 +101,11 @@ once there. Lint and elaboration took 3.5 minutes, the unit testbenches 5,
 their mutants 5.5, and the testbench build, beside them, 17.8 minutes.
 The regression runs took 47 to 263 seconds each, except the two seeds of
 `framing_errors`, which took 964 and 1,128 seconds, with the simulations
-getting about a quarter of a core each on the loaded machine. The run had not finished when this was written. On a dedicated machine with memory
-for eight simulations, the regression is bound by one `framing_errors` seed.
+getting about a quarter of a core each on the loaded machine. The whole run took 52 minutes 44 seconds and
+closed with `51 passed, 0 failed` (9 unit runs, 20 killed mutant rows and 22
+regression runs, besides the known failure and 6 mutant rows that left the
+table or are equivalent). On a dedicated machine with memory for eight
+simulations, the regression is bound by one `framing_errors` seed.
 Splitting its 59 cases over several runs (the test already takes a case file
 through `+FRAMING_CASES`) is the next step toward ten minutes and has not
 been done.
@@ -243,7 +246,7 @@ is part of `make test` and CI.
 The four rows with a top-level catching test are not run. Each needs its own
 full-size testbench build with the mutant in it, which took 17.8 minutes in
 the measured CI run, and then its test (105 to 121 seconds for `routing`,
-and the time of `allotment_sum`, not yet measured,). That is over an hour of builds for four
+and 107 seconds for `allotment_sum`). That is over an hour of builds for four
 rows, each needing one of the two machine-wide slots for large builds, so
 they stay outside CI in `make mutants-top`, which has not been run.
 
