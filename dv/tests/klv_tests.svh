@@ -25,6 +25,7 @@
 `include "test_adaptive_staleness.svh"
 `include "test_adaptive_latency.svh"
 `include "test_adaptive_random.svh"
+`include "test_reset_from_time_zero.svh"
 
 // Each test runs from its own process, which keeps the generated code of one test apart
 // from the others and lets the C++ build run in parallel
@@ -62,3 +63,4 @@
 `KLV_TEST(adaptive_staleness)
 `KLV_TEST(adaptive_latency)
 `KLV_TEST(adaptive_random)
+`KLV_TEST(reset_from_time_zero)
