@@ -858,9 +858,10 @@ Register map
 
 ``p`` is a port number and ``v`` a VC number. Per-port per-VC registers keep
 a stride of eight VCs in both builds. Registers that hold one bit per port
-take ports 31:0 at the lower address and ports 63:32 at the higher one. In
-the reduced build the higher word reads 0 and ignores writes. Bits that a
-register does not name read 0 and ignore writes.
+take ports 31:0 at the lower address and ports 63:32 at the higher one. The
+reduced build has no higher word, so an access to it completes with
+``apb_pslverr``. Bits that a register does not name read 0 and ignore
+writes.
 
 .. list-table:: Registers
    :header-rows: 1
@@ -1112,8 +1113,8 @@ often.
        drain
 
 An output VC stalls in a cycle when its link is up, a flit for that VC waits
-at the front of one of the output's column buffers, and the VC has no
-downstream credit left for it. The sum of the per-VC stall counts of a port
+at the front of one of the output's column buffers, and the output's credit
+counter for that VC is zero. The sum of the per-VC stall counts of a port
 is therefore at least its port stall count, and larger when several VCs
 stall at once.
 
@@ -1153,7 +1154,8 @@ bank, and one presented in cycle ``P - 2`` or earlier by the old bank. Every
 other flit of a packet follows its head. A head that is dropped at the input
 by its own checks is not looked up at all. For example, with a transfer whose
 access phase starts in cycle 100, the completer holds ``apb_pready`` high in
-cycle 105, and heads on ``rx`` from cycle 104 on take the new bank.
+cycle 107, the eighth cycle of the access phase, and heads on ``rx`` from
+cycle 106 on take the new bank.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~

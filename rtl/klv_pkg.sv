@@ -47,6 +47,37 @@ package klv_pkg;
   localparam int IG_INDEX_W = $clog2(INGROUP_TABLE_DEPTH);
   localparam int REQCOUNT_W = $clog2(TILE_COLS + 1);
 
+  // RAM macro selection for the wrappers
+  localparam int MACRO_MAX_TYPES = 4;
+  localparam longint MACRO_HALO_NM = 2000;
+
+  typedef longint macro_table_t[MACRO_MAX_TYPES];
+
+  // Index of the macro type whose tiling of a depth x width array takes the
+  // least area, the placement halo around each macro included
+  function automatic int macro_pick(input int depth, input int width, input int num_types,
+                                    input macro_table_t type_depth, input macro_table_t type_width,
+                                    input macro_table_t type_x_nm, input macro_table_t type_y_nm);
+    longint best_area;
+    int best;
+    best = 0;
+    best_area = 0;
+    for (int kind = 0; kind < num_types; kind++) begin
+      longint rows;
+      longint columns;
+      longint area;
+      rows = (longint'(depth) + type_depth[kind] - 1) / type_depth[kind];
+      columns = (longint'(width) + type_width[kind] - 1) / type_width[kind];
+      area = rows * columns * (type_x_nm[kind] + 2 * MACRO_HALO_NM)
+           * (type_y_nm[kind] + 2 * MACRO_HALO_NM);
+      if (kind == 0 || area < best_area) begin
+        best = kind;
+        best_area = area;
+      end
+    end
+    return best;
+  endfunction
+
   // Packet and header
   localparam int HEADER_W = 128;
   localparam int MAX_PKT_LEN = 33;
@@ -161,14 +192,34 @@ package klv_pkg;
     REASON_RESERVED = 4'd15
   } reason_e;
 
-  // Counter selects beyond the reasons
-  localparam int CNT_SEL_W = 5;
+  // Input counter selects beyond the reasons
   localparam int CNT_IN_FLITS = 16;
   localparam int CNT_IN_PACKETS = 17;
   localparam int CNT_IN_NONMINIMAL = 18;
+  localparam int NUM_IN_COUNTERS = 19;
+
+  // Output counter selects
   localparam int CNT_OUT_FLITS = 0;
   localparam int CNT_OUT_PACKETS = 1;
   localparam int CNT_OUT_LINK_DOWN = 2;
+  localparam int CNT_OUT_DRAIN = 3;
+  localparam int CNT_OUT_STALL = 4;
+  localparam int NUM_OUT_COUNTERS = 5;
+
+  // Per-VC counter kinds
+  localparam int CNT_VC_IN_DISCARD = 0;
+  localparam int CNT_VC_OUT_FLITS = 1;
+  localparam int CNT_VC_OUT_PACKETS = 2;
+  localparam int CNT_VC_OUT_STALL = 3;
+  localparam int CNT_VC_OUT_DISCARD = 4;
+  localparam int NUM_VC_COUNTER_KINDS = 5;
+
+  // Counter bank of one tile: input selects, then output selects, then the
+  // per-VC kinds with the VC in the low bits
+  localparam int BANK_OUT_BASE = NUM_IN_COUNTERS;
+  localparam int BANK_VC_BASE = NUM_IN_COUNTERS + NUM_OUT_COUNTERS;
+  localparam int NUM_BANK_COUNTERS = BANK_VC_BASE + NUM_VC_COUNTER_KINDS * NUM_VCS;
+  localparam int BANK_INDEX_W = $clog2(NUM_BANK_COUNTERS);
 
   // Configuration seen by every tile
   typedef struct packed {
@@ -212,7 +263,6 @@ package klv_pkg;
     vc_t drop_vc;
     logic flit;
     logic packet;
-    logic nonminimal;
   } in_event_t;
 
   // Counter events of one output, per link VC
@@ -223,6 +273,14 @@ package klv_pkg;
     logic [NUM_VCS-1:0] link_down_discard;
     logic [NUM_VCS-1:0] drain_discard;
   } out_event_t;
+
+  // Counter read or clear, broadcast from the register block to every tile
+  typedef struct packed {
+    logic valid;
+    logic clear;
+    port_t port;
+    logic [BANK_INDEX_W-1:0] index;
+  } counter_request_t;
 
   // Configuration of one port
   typedef struct packed {
@@ -337,6 +395,7 @@ package klv_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_INGROUP_TABLE_BASE = 16'h6000;
   localparam logic [APB_ADDR_W-1:0] REG_IN_COUNTER_BASE = 16'h8000;
   localparam logic [APB_ADDR_W-1:0] REG_OUT_COUNTER_BASE = 16'hA000;
+  localparam logic [APB_ADDR_W-1:0] REG_VC_COUNTER_BASE = 16'hC000;
   localparam logic [31:0] KLV_ID_VALUE = 32'h4B4C_5652;
 
   // Reset values

@@ -34,11 +34,15 @@ endfunction
 
 function automatic int live_port(input int id);
   route_t route;
-  logic [NUM_PORTS-1:0] down;
-  down = m_port_down;
-  m_port_down = '0;
+  logic [NUM_PORTS-1:0] dead;
+  logic [NUM_PORTS-1:0] in_reset;
+  dead = m_link_dead;
+  in_reset = m_port_in_reset;
+  m_link_dead = '0;
+  m_port_in_reset = '0;
   route = model_head(header_t'(pkt_header[id]), pkt_src[id], pkt_in_vc[id], m_bank);
-  m_port_down = down;
+  m_link_dead = dead;
+  m_port_in_reset = in_reset;
   return (route.kind == ROUTE_OK) ? route.port : -1;
 endfunction
 
@@ -146,7 +150,7 @@ endtask
 
 // The port goes down or up in the mirror; queued packets take the new expectation
 function automatic void port_down_mirror(input int port, input bit down);
-  m_port_down[port] = down;
+  m_link_dead[port] = down;
   sb_reexpect_queued();
 endfunction
 

@@ -21,6 +21,16 @@
 `include "test_port_reset.svh"
 `include "test_table_swap_inflight.svh"
 `include "test_counters.svh"
+`include "adaptive_helpers.svh"
+`include "test_adaptive_target.svh"
+`include "test_adaptive_progressive.svh"
+`include "test_dr3_terminal_hotspot.svh"
+`include "test_dr5_estimate_rises.svh"
+`include "test_dr6_adaptive.svh"
+`include "test_adaptive_staleness.svh"
+`include "test_adaptive_latency.svh"
+`include "test_adaptive_random.svh"
+`include "test_reset_from_time_zero.svh"
 
 // Each test runs from its own process, which keeps the generated code of one test apart
 // from the others and lets the C++ build run in parallel
@@ -59,3 +69,12 @@
 `KLV_TEST(table_swap_inflight)
 `KLV_TEST(counters_random)
 `KLV_TEST(counters_same_cycle)
+`KLV_TEST(adaptive_target)
+`KLV_TEST(adaptive_progressive)
+`KLV_TEST(dr3_terminal_hotspot)
+`KLV_TEST(dr5_estimate_rises)
+`KLV_TEST(dr6_adaptive)
+`KLV_TEST(adaptive_staleness)
+`KLV_TEST(adaptive_latency)
+`KLV_TEST(adaptive_random)
+`KLV_TEST(reset_from_time_zero)

@@ -27,12 +27,12 @@ bit cut_running = 1'b0;
 
 function automatic int cut_live_pick(input int flow);
   route_t route;
-  logic [NUM_PORTS-1:0] down;
-  down = m_port_down;
-  m_port_down = '0;
+  logic [NUM_PORTS-1:0] dead;
+  dead = m_link_dead;
+  m_link_dead = '0;
   route = model_route(header_t'(cut_flow_header[flow]), cut_flow_input[flow], cut_flow_vc[flow],
                       m_bank);
-  m_port_down = down;
+  m_link_dead = dead;
   return (route.kind == ROUTE_OK) ? route.port : -1;
 endfunction
 

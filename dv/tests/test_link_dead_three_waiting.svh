@@ -175,8 +175,8 @@ task automatic test_link_dead_three_waiting();
   unordered_id = pkt_create(waiters[0], 0, header);
   header = hdr_make(terminal_address(dead_port), terminal_address(waiters[1]), 4, 0, 0, 1'b1);
   ordered_id = pkt_create(waiters[1], 0, header);
-  if (pkt_exp_reason[unordered_id] != REASON_UNROUTABLE ||
-      pkt_exp_reason[ordered_id] != REASON_UNROUTABLE) begin
+  if (pkt_exp_reason[unordered_id] != REASON_UNROUTABLE || pkt_exp_kind[ordered_id] != EXP_DROP)
+  begin
     sb_error("the model does not drop heads toward the dead port");
   end
   pkt_send(unordered_id);

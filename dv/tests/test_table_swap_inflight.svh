@@ -97,7 +97,7 @@ task automatic test_table_swap_inflight();
   join_none
   tb_wait(SwapWarmUp);
   for (int k = 0; k < SwapCount; k++) begin
-    apb_write_timed(REG_CTRL, {23'b0, 1'b1, 6'b0, m_read_clears, m_adaptive}, pready_cycle);
+    apb_write_timed(REG_CTRL, {23'b0, 1'b1, 6'b0, m_read_clear, m_adaptive}, pready_cycle);
     swap_pready.push_back(pready_cycle);
     reg_expect(REG_STATUS, {31'b0, m_bank});
     tb_wait(rand_range(100, 300));

@@ -28,9 +28,7 @@ module tb_klv_adaptive_port;
   cfg_global_t                            cfg_global;
   cfg_port_t                              cfg_port;
   table_write_t                           table_write;
-  logic        [    CNT_SEL_W-1:0]        counter_select;
-  logic        [    COUNTER_W-1:0]        counter_value;
-  logic        [  NUM_REASONS-1:0]        reason_event;
+  in_event_t                              input_event;
   logic        [    NUM_PORTS-1:0]        port_dead;
   logic        [    NUM_PORTS-1:0][CONG_W-1:0] cong_estimate;
   logic                                   nonminimal_event;
@@ -54,9 +52,7 @@ module tb_klv_adaptive_port;
       .cfg_global          (cfg_global),
       .cfg_port            (cfg_port),
       .table_write         (table_write),
-      .counter_select      (counter_select),
-      .counter_value       (counter_value),
-      .reason_event        (reason_event),
+      .input_event         (input_event),
       .port_dead           (port_dead),
       .cong_estimate       (cong_estimate),
       .nonminimal_event    (nonminimal_event),
@@ -239,7 +235,6 @@ module tb_klv_adaptive_port;
     rx_vc = '0;
     rx_data = '0;
     table_write = '0;
-    counter_select = '0;
     port_dead = '0;
     cong_estimate = '0;
     column_hold = '0;
