@@ -1,6 +1,7 @@
 // Link partner of one router port: injects queued packets on held credits, grants credits
 // to the router output by the programmed return mode and hands every output flit to the
-// scoreboard. Everything is sampled and driven on the rising edge.
+// scoreboard. Everything is sampled and driven on the rising edge. Packets wait in one
+// queue per VC and service class, and the next packet of a VC is taken by the class weights.
 module klv_tb_link_bfm
   import klv_pkg::*;
   import klv_tb_model_pkg::*;
@@ -44,12 +45,16 @@ module klv_tb_link_bfm
   bit link_up_q;
   int unsigned rate_state;
   int unsigned return_slot[DELAY_SLOTS][NUM_VCS];
+  int deficit[NUM_VCS][NUM_SCLASSES];
+  int class_pointer[NUM_VCS];
+  int next_class[NUM_VCS];
 
   initial begin
     link_up_q = 1'b0;
     last_sent_id = 0;
     open_count = 0;
     for (int v = 0; v < NUM_VCS; v++) open_id[v] = 0;
+    clear_class_state();
   end
 
   // Link went down: the router drops our open packets and we restart from zero credits
@@ -82,6 +87,54 @@ module klv_tb_link_bfm
     end
     bfm_in_flight[port] = 0;
     quarter_wait = 0;
+    clear_class_state();
+  endfunction
+
+  function automatic void clear_class_state();
+    for (int v = 0; v < NUM_VCS; v++) begin
+      class_pointer[v] = 0;
+      for (int c = 0; c < NUM_SCLASSES; c++) deficit[v][c] = 0;
+    end
+  endfunction
+
+  // Deficit round robin in flits: a class is served while its deficit is positive, a packet
+  // takes its length off and the remainder carries over. When no waiting class has deficit
+  // left every waiting class gains its weight, and an empty class keeps no surplus.
+  function automatic int class_pick(int vc);
+    int sclass;
+    int weight_sum;
+    bit waiting[NUM_SCLASSES];
+    bit any_waiting;
+    any_waiting = 1'b0;
+    weight_sum = 0;
+    for (int c = 0; c < NUM_SCLASSES; c++) begin
+      waiting[c] = sb_queue_front(port, vc, c) != 0;
+      any_waiting |= waiting[c];
+      if (waiting[c]) weight_sum += bfm_class_weight[port][c];
+    end
+    if (!any_waiting) return -1;
+
+    // Waiting classes that all have weight 0 share by plain round robin
+    if (weight_sum == 0) begin
+      for (int k = 0; k < NUM_SCLASSES; k++) begin
+        sclass = (class_pointer[vc] + k) % NUM_SCLASSES;
+        if (waiting[sclass]) return sclass;
+      end
+    end
+
+    // A deficit never falls below 1 - MAX_PKT_LEN, so this many rounds always find a class
+    for (int round = 0; round <= MAX_PKT_LEN; round++) begin
+      for (int k = 0; k < NUM_SCLASSES; k++) begin
+        sclass = (class_pointer[vc] + k) % NUM_SCLASSES;
+        if (waiting[sclass] && deficit[vc][sclass] > 0) return sclass;
+      end
+      for (int c = 0; c < NUM_SCLASSES; c++) begin
+        if (waiting[c]) deficit[vc][c] += bfm_class_weight[port][c];
+        else if (deficit[vc][c] > 0) deficit[vc][c] = 0;
+      end
+    end
+    sb_error($sformatf("port %0d vc %0d: no service class found by the weights", port, vc));
+    return -1;
   endfunction
 
   function automatic bit rate_allows();
@@ -167,7 +220,8 @@ module klv_tb_link_bfm
             v = (send_pointer + k) % NUM_VCS;
             candidate = open_id[v];
             if (candidate == 0 && (bfm_interleave[port] || open_count == 0)) begin
-              candidate = sb_queue_front(port, v);
+              next_class[v] = class_pick(v);
+              if (next_class[v] >= 0) candidate = sb_queue_front(port, v, next_class[v]);
             end
             if (candidate != 0 &&
                 (bfm_credits_held[port][v] > 0 || pkt_ignore_credit[candidate])) begin
@@ -181,7 +235,9 @@ module klv_tb_link_bfm
         // Send it
         if (chosen >= 0) begin
           if (open_id[chosen] == 0) begin
-            sb_queue_pop(port, chosen);
+            sb_queue_pop(port, chosen, next_class[chosen]);
+            deficit[chosen][next_class[chosen]] -= pkt_flits[id];
+            class_pointer[chosen] = next_class[chosen];
             open_id[chosen] = id;
             open_index[chosen] = 0;
             open_count++;

@@ -64,10 +64,11 @@ package klv_tb_sb_pkg;
   bit pkt_done[PKT_MAX];
   int outstanding = 0;
 
-  // Injection queues, one per port and VC
-  int queue_id[NUM_PORTS][NUM_VCS][QUEUE_DEPTH];
-  int queue_rd[NUM_PORTS][NUM_VCS];
-  int queue_wr[NUM_PORTS][NUM_VCS];
+  // Injection queues, one per port, VC and service class
+  int queue_id[NUM_PORTS][NUM_VCS][NUM_SCLASSES][QUEUE_DEPTH];
+  int queue_rd[NUM_PORTS][NUM_VCS][NUM_SCLASSES];
+  int queue_wr[NUM_PORTS][NUM_VCS][NUM_SCLASSES];
+  int queue_count[NUM_PORTS][NUM_VCS];
   int queued[NUM_PORTS];
   int vc_seq[NUM_PORTS][NUM_VCS];
 
@@ -79,6 +80,7 @@ package klv_tb_sb_pkg;
   int bfm_return_delay[NUM_PORTS];
   int bfm_allotment[NUM_PORTS][NUM_VCS];
   bit bfm_check_grant_limit = 1'b1;
+  int bfm_class_weight[NUM_PORTS][NUM_SCLASSES];
 
   // Link partner state seen by checks
   bit bfm_link_up[NUM_PORTS];
@@ -129,6 +131,7 @@ package klv_tb_sb_pkg;
       bfm_return_mode[p] = RETURN_IDEAL;
       bfm_return_delay[p] = 1;
       for (int v = 0; v < NUM_VCS; v++) bfm_allotment[p][v] = DS_ALLOTMENT_RESET;
+      for (int c = 0; c < NUM_SCLASSES; c++) bfm_class_weight[p][c] = CLASS_WEIGHT_RESET[c];
     end
   endfunction
 
@@ -174,8 +177,11 @@ package klv_tb_sb_pkg;
     for (int p = 0; p < NUM_PORTS; p++) begin
       queued[p] = 0;
       for (int v = 0; v < NUM_VCS; v++) begin
-        queue_rd[p][v] = 0;
-        queue_wr[p][v] = 0;
+        for (int c = 0; c < NUM_SCLASSES; c++) begin
+          queue_rd[p][v][c] = 0;
+          queue_wr[p][v][c] = 0;
+        end
+        queue_count[p][v] = 0;
         vc_seq[p][v] = 0;
         open_out_id[p][v] = 0;
         for (int c = 0; c < NUM_SCLASSES; c++) begin
@@ -462,21 +468,25 @@ package klv_tb_sb_pkg;
   endfunction
 
   function automatic bit sb_queue_full(int port, int vc);
-    return queue_wr[port][vc] - queue_rd[port][vc] >= QUEUE_DEPTH;
+    return queue_count[port][vc] >= QUEUE_DEPTH;
   endfunction
 
-  // Queue a packet at its port; the caller checks for room first
+  // Queue a packet at its port, behind the packets of its VC and service class; the caller
+  // checks for room first
   function automatic void sb_queue_packet(int id);
     int port;
     int vc;
+    int sclass;
     port = pkt_src[id];
     vc = pkt_in_vc[id];
+    sclass = int'(pkt_header[id][48:47]);
     if (sb_queue_full(port, vc)) begin
       sb_error($sformatf("injection queue full at port %0d vc %0d", port, vc));
       return;
     end
-    queue_id[port][vc][queue_wr[port][vc] % QUEUE_DEPTH] = id;
-    queue_wr[port][vc]++;
+    queue_id[port][vc][sclass][queue_wr[port][vc][sclass] % QUEUE_DEPTH] = id;
+    queue_wr[port][vc][sclass]++;
+    queue_count[port][vc]++;
     queued[port]++;
     pkt_seq[id] = vc_seq[port][vc]++;
     pkt_state[id] = PKT_QUEUED;
@@ -484,13 +494,14 @@ package klv_tb_sb_pkg;
     outstanding++;
   endfunction
 
-  function automatic int sb_queue_front(int port, int vc);
-    if (queue_wr[port][vc] == queue_rd[port][vc]) return 0;
-    return queue_id[port][vc][queue_rd[port][vc] % QUEUE_DEPTH];
+  function automatic int sb_queue_front(int port, int vc, int sclass);
+    if (queue_wr[port][vc][sclass] == queue_rd[port][vc][sclass]) return 0;
+    return queue_id[port][vc][sclass][queue_rd[port][vc][sclass] % QUEUE_DEPTH];
   endfunction
 
-  function automatic void sb_queue_pop(int port, int vc);
-    queue_rd[port][vc]++;
+  function automatic void sb_queue_pop(int port, int vc, int sclass);
+    queue_rd[port][vc][sclass]++;
+    queue_count[port][vc]--;
     queued[port]--;
   endfunction
 

@@ -16,6 +16,11 @@
 `include "test_dr13_latency.svh"
 `include "test_partner_ready.svh"
 `include "test_allotment_sum.svh"
+`include "test_hotspot_fair.svh"
+`include "test_hotspot_classes.svh"
+`include "test_hotspot_rows.svh"
+`include "test_hotspot_age_default.svh"
+`include "test_hotspot_age_min.svh"
 
 // Each test runs from its own process, which keeps the generated code of one test apart
 // from the others and lets the C++ build run in parallel
@@ -45,3 +50,8 @@
 `KLV_TEST(dr13_latency)
 `KLV_TEST(partner_ready)
 `KLV_TEST(allotment_sum)
+`KLV_TEST(hotspot_fair)
+`KLV_TEST(hotspot_classes)
+`KLV_TEST(hotspot_rows)
+`KLV_TEST(hotspot_age_default)
+`KLV_TEST(hotspot_age_min)

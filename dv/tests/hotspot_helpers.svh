@@ -1,0 +1,260 @@
+// Hotspot traffic: many inputs saturate one output, shares counted at its pins
+`ifndef HOTSPOT_HELPERS_SVH
+`define HOTSPOT_HELPERS_SVH
+
+localparam int HotspotWindow = 100_000;
+localparam int HotspotWarmUp = 3_000;
+localparam int HotspotQueued = 2;
+localparam real HotspotTolerance = 0.05;
+
+// Traffic set-up
+int hs_output = -1;
+bit hs_sender[NUM_PORTS];
+int hs_vc[NUM_PORTS];
+bit hs_offers[NUM_PORTS][NUM_SCLASSES];
+int hs_length[2];
+bit hs_stop;
+bit hs_one_in_flight;
+int hs_last_id[NUM_PORTS];
+string hs_failures[$];
+
+// Counts over the window
+bit hs_measure = 1'b0;
+longint hs_flits_from[NUM_PORTS];
+longint hs_flits_class[NUM_SCLASSES];
+longint hs_flits_total;
+
+// Head waits over the window
+int hs_tail_cycle[TILE_ROWS][NUM_VCS];
+int hs_wait_max;
+int hs_wait_max_id;
+longint hs_wait_sum;
+int hs_wait_count;
+
+always @(posedge clk) begin
+  int id;
+  int row;
+  int vc;
+  int arrival;
+  int front;
+  int wait_cycles;
+  if (hs_output >= 0 && tx_valid[hs_output]) begin
+    id = flit_id(tx_data[hs_output]);
+    vc = int'(tx_vc[hs_output]);
+    if (id > 0 && id < next_id) begin
+      row = pkt_src[id] / TILE_COLS;
+      if (hs_measure) begin
+        hs_flits_from[pkt_src[id]]++;
+        hs_flits_class[int'(pkt_header[id][48:47])]++;
+      end
+      if (hs_measure && tx_head[hs_output]) begin
+        arrival = pkt_head_cycle[id];
+        front = (hs_tail_cycle[row][vc] + 1 > arrival) ? hs_tail_cycle[row][vc] + 1 : arrival;
+        wait_cycles = int'(tb_cycle) - front;
+        if (front - arrival > wait_cycles) wait_cycles = front - arrival;
+        hs_wait_sum += wait_cycles;
+        hs_wait_count++;
+        if (wait_cycles > hs_wait_max) begin
+          hs_wait_max = wait_cycles;
+          hs_wait_max_id = id;
+        end
+      end
+      if (tx_tail[hs_output]) hs_tail_cycle[row][vc] = int'(tb_cycle);
+    end
+    if (hs_measure) hs_flits_total++;
+  end
+end
+
+// Class weights at the router and at every link partner
+task automatic hs_class_weights(input int weight[NUM_SCLASSES]);
+  logic [31:0] data;
+  for (int c = 0; c < NUM_SCLASSES; c++) data[8*c+:8] = 8'(weight[c]);
+  reg_write(REG_CLASS_WEIGHT, data);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int c = 0; c < NUM_SCLASSES; c++) bfm_class_weight[p][c] = weight[c];
+  end
+endtask
+
+// Every port but the output sends on VC 0 in class 0
+function automatic void hs_setup(input int output_port);
+  hs_output = output_port;
+  hs_one_in_flight = 1'b0;
+  hs_length[0] = 8;
+  hs_length[1] = 8;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    hs_sender[p] = p != output_port;
+    hs_vc[p] = 0;
+    for (int c = 0; c < NUM_SCLASSES; c++) hs_offers[p][c] = c == 0;
+  end
+endfunction
+
+function automatic int hs_senders();
+  int count;
+  count = 0;
+  for (int p = 0; p < NUM_PORTS; p++) count += int'(hs_sender[p]);
+  return count;
+endfunction
+
+// One packet from a sender to the hotspot
+task automatic hs_queue_one(input int port, input int sclass);
+  logic [HEADER_W-1:0] header;
+  int id;
+  header = hdr_make(terminal_address(hs_output), terminal_address(port),
+                    hs_length[rand_range(0, 1)], hs_vc[port] / NUM_LEVELS, sclass);
+  id = pkt_create(port, hs_vc[port], header);
+  if (pkt_exp_kind[id] != EXP_DELIVER || pkt_exp_port[id] != hs_output) begin
+    tb_fail($sformatf("model does not deliver %s to the hotspot", pkt_text(id)));
+  end
+  sb_queue_packet(id);
+  hs_last_id[port] = id;
+endtask
+
+// Keeps each offered partner queue a few packets deep, or with one in flight, sends the
+// next packet of a sender once the last one has left the router
+task automatic hs_refill();
+  int vc;
+  int sclass;
+  while (!hs_stop) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!hs_sender[p]) continue;
+      vc = hs_vc[p];
+      if (hs_one_in_flight) begin
+        if (hs_last_id[p] != 0 && !pkt_out_done[hs_last_id[p]]) continue;
+        do sclass = rand_range(0, NUM_SCLASSES - 1); while (!hs_offers[p][sclass]);
+        hs_queue_one(p, sclass);
+      end else begin
+        for (int c = 0; c < NUM_SCLASSES; c++) begin
+          if (!hs_offers[p][c]) continue;
+          while (queue_wr[p][vc][c] - queue_rd[p][vc][c] < HotspotQueued) hs_queue_one(p, c);
+        end
+      end
+    end
+    tb_wait(hs_one_in_flight ? 1 : 8);
+  end
+endtask
+
+// Warm up, count for the window, then let everything drain
+task automatic hs_run(input string name);
+  hs_stop = 1'b0;
+  hs_flits_total = 0;
+  for (int p = 0; p < NUM_PORTS; p++) hs_flits_from[p] = 0;
+  for (int c = 0; c < NUM_SCLASSES; c++) hs_flits_class[c] = 0;
+  for (int p = 0; p < NUM_PORTS; p++) hs_last_id[p] = 0;
+  for (int r = 0; r < TILE_ROWS; r++) begin
+    for (int v = 0; v < NUM_VCS; v++) hs_tail_cycle[r][v] = -1;
+  end
+  hs_wait_max = 0;
+  hs_wait_max_id = 0;
+  hs_wait_sum = 0;
+  hs_wait_count = 0;
+  fork
+    hs_refill();
+  join_none
+  tb_wait(HotspotWarmUp);
+  hs_measure = 1'b1;
+  tb_wait(HotspotWindow);
+  hs_measure = 1'b0;
+  hs_stop = 1'b1;
+  $display("%s: output %0d moved %0d flits in %0d cycles (%0.4f per cycle) from %0d inputs",
+           name, hs_output, hs_flits_total, HotspotWindow,
+           real'(hs_flits_total) / real'(HotspotWindow), hs_senders());
+  tb_drain();
+endtask
+
+// Each sender's share of the output against an equal share
+function automatic void hs_check_inputs(input string name);
+  real ratio;
+  real low;
+  real high;
+  int low_port;
+  int high_port;
+  int senders;
+  string line;
+  senders = hs_senders();
+  low = 1.0e9;
+  high = 0.0;
+  low_port = -1;
+  high_port = -1;
+  for (int row = 0; row < TILE_ROWS; row++) begin
+    line = $sformatf("%s: row %0d shares x %0d:", name, row, senders);
+    for (int col = 0; col < TILE_COLS; col++) begin
+      int p;
+      p = row * TILE_COLS + col;
+      if (!hs_sender[p]) begin
+        line = {line, "     -"};
+        continue;
+      end
+      ratio = real'(hs_flits_from[p]) * real'(senders) / real'(hs_flits_total);
+      line = {line, $sformatf(" %5.3f", ratio)};
+      if (ratio < low) begin
+        low = ratio;
+        low_port = p;
+      end
+      if (ratio > high) begin
+        high = ratio;
+        high_port = p;
+      end
+    end
+    $display("%s", line);
+  end
+  tb_figure({name, "_min_input_share"}, low, ">=", 1.0 - HotspotTolerance);
+  tb_figure({name, "_max_input_share"}, high, "<=", 1.0 + HotspotTolerance);
+  if (hs_flits_total == 0) begin
+    hs_failures.push_back($sformatf("%s: nothing reached output %0d", name, hs_output));
+  end else if (low < 1.0 - HotspotTolerance || high > 1.0 + HotspotTolerance) begin
+    hs_failures.push_back($sformatf("%s: input %0d has %0.3f and input %0d %0.3f of an equal share",
+                                    name, low_port, low, high_port, high));
+  end
+endfunction
+
+// Each class's share of the output against its share of the weights
+function automatic void hs_check_classes(input string name, input int weight[NUM_SCLASSES]);
+  real ratio;
+  real low;
+  real high;
+  int weight_sum;
+  string line;
+  weight_sum = 0;
+  for (int c = 0; c < NUM_SCLASSES; c++) weight_sum += weight[c];
+  low = 1.0e9;
+  high = 0.0;
+  line = $sformatf("%s: class shares", name);
+  for (int c = 0; c < NUM_SCLASSES; c++) begin
+    ratio = real'(hs_flits_class[c]) * real'(weight_sum) /
+            (real'(weight[c]) * real'(hs_flits_total));
+    line = {line, $sformatf(" %0d: %0.4f (weight %0.4f)", c,
+                            real'(hs_flits_class[c]) / real'(hs_flits_total),
+                            real'(weight[c]) / real'(weight_sum))};
+    if (ratio < low) low = ratio;
+    if (ratio > high) high = ratio;
+  end
+  $display("%s", line);
+  tb_figure({name, "_min_class_share_per_weight"}, low, ">=", 1.0 - HotspotTolerance);
+  tb_figure({name, "_max_class_share_per_weight"}, high, "<=", 1.0 + HotspotTolerance);
+  if (hs_flits_total == 0 || low < 1.0 - HotspotTolerance || high > 1.0 + HotspotTolerance) begin
+    hs_failures.push_back($sformatf("%s: class shares %0.3f to %0.3f of their weights", name, low,
+                                    high));
+  end
+endfunction
+
+// Largest head wait against the threshold plus 64 cycles
+function automatic void hs_check_waits(input string name, input int threshold);
+  $display("%s: %0d heads, mean wait bound %0.1f, largest %0d cycles (%s)", name, hs_wait_count,
+           (hs_wait_count == 0) ? 0.0 : real'(hs_wait_sum) / real'(hs_wait_count), hs_wait_max,
+           (hs_wait_max_id == 0) ? "none" : pkt_text(hs_wait_max_id));
+  tb_figure({name, "_max_wait"}, real'(hs_wait_max), "<=", real'(threshold + 64));
+  if (hs_wait_count == 0) begin
+    hs_failures.push_back($sformatf("%s: no head left in the window", name));
+  end else if (hs_wait_max > threshold + 64) begin
+    hs_failures.push_back($sformatf("%s: a head waited up to %0d cycles, threshold %0d", name,
+                                    hs_wait_max, threshold));
+  end
+endfunction
+
+// Every phase has printed its figures; now the test fails on any miss
+task automatic hs_finish();
+  foreach (hs_failures[i]) $display("%s", hs_failures[i]);
+  if (hs_failures.size() != 0) tb_fail(hs_failures[0]);
+endtask
+
+`endif
