@@ -1,7 +1,8 @@
 // Link partner of one router port: injects queued packets on held credits, grants credits
 // to the router output by the programmed return mode and hands every output flit to the
 // scoreboard. Everything is sampled and driven on the rising edge. Packets wait in one
-// queue per VC and service class, and the next packet of a VC is taken by the class weights.
+// queue per VC and service class, and the next packet of a VC is taken by the router's
+// class weights.
 module klv_tb_link_bfm
   import klv_pkg::*;
   import klv_tb_model_pkg::*;
@@ -48,6 +49,7 @@ module klv_tb_link_bfm
   int deficit[NUM_VCS][NUM_SCLASSES];
   int class_pointer[NUM_VCS];
   int next_class[NUM_VCS];
+  int open_class[NUM_VCS];
 
   initial begin
     link_up_q = 1'b0;
@@ -93,43 +95,36 @@ module klv_tb_link_bfm
   function automatic void clear_class_state();
     for (int v = 0; v < NUM_VCS; v++) begin
       class_pointer[v] = 0;
+      open_class[v] = 0;
       for (int c = 0; c < NUM_SCLASSES; c++) deficit[v][c] = 0;
     end
   endfunction
 
-  // Deficit round robin in flits: a class is served while its deficit is positive, a packet
-  // takes its length off and the remainder carries over. When no waiting class has deficit
-  // left every waiting class gains its weight, and an empty class keeps no surplus.
+  // Deficit rule of the router, with a deficit per VC and class: a class whose deficit is
+  // above zero goes first, round robin among equals, and every flit takes 1 off. When no
+  // waiting class has deficit left each waiting class gains its weight (0 counts as 1) and
+  // an idle class loses any surplus.
   function automatic int class_pick(int vc);
     int sclass;
-    int weight_sum;
     bit waiting[NUM_SCLASSES];
     bit any_waiting;
+    int weight[NUM_SCLASSES];
     any_waiting = 1'b0;
-    weight_sum = 0;
     for (int c = 0; c < NUM_SCLASSES; c++) begin
       waiting[c] = sb_queue_front(port, vc, c) != 0;
       any_waiting |= waiting[c];
-      if (waiting[c]) weight_sum += bfm_class_weight[port][c];
+      weight[c] = (m_class_weight[8*c+:8] == 0) ? 1 : int'(m_class_weight[8*c+:8]);
     end
     if (!any_waiting) return -1;
 
-    // Waiting classes that all have weight 0 share by plain round robin
-    if (weight_sum == 0) begin
-      for (int k = 0; k < NUM_SCLASSES; k++) begin
-        sclass = (class_pointer[vc] + k) % NUM_SCLASSES;
-        if (waiting[sclass]) return sclass;
-      end
-    end
-
-    // A deficit never falls below 1 - MAX_PKT_LEN, so this many rounds always find a class
-    for (int round = 0; round <= MAX_PKT_LEN; round++) begin
+    // A deficit never falls below -MAX_PKT_LEN, so this many refills always find a class
+    for (int refill = 0; refill <= MAX_PKT_LEN + 1; refill++) begin
       for (int k = 0; k < NUM_SCLASSES; k++) begin
         sclass = (class_pointer[vc] + k) % NUM_SCLASSES;
         if (waiting[sclass] && deficit[vc][sclass] > 0) return sclass;
       end
       for (int c = 0; c < NUM_SCLASSES; c++) begin
-        if (waiting[c]) deficit[vc][c] += bfm_class_weight[port][c];
+        if (waiting[c]) deficit[vc][c] += weight[c];
         else if (deficit[vc][c] > 0) deficit[vc][c] = 0;
       end
     end
@@ -236,8 +231,8 @@ module klv_tb_link_bfm
         if (chosen >= 0) begin
           if (open_id[chosen] == 0) begin
             sb_queue_pop(port, chosen, next_class[chosen]);
-            deficit[chosen][next_class[chosen]] -= pkt_flits[id];
-            class_pointer[chosen] = next_class[chosen];
+            open_class[chosen] = next_class[chosen];
+            class_pointer[chosen] = (next_class[chosen] + 1) % NUM_SCLASSES;
             open_id[chosen] = id;
             open_index[chosen] = 0;
             open_count++;
@@ -253,6 +248,7 @@ module klv_tb_link_bfm
           rx_vc <= vc_t'(chosen);
           rx_data <= flit_data(id, index, pkt_header[id], head);
           if (bfm_credits_held[port][chosen] > 0) bfm_credits_held[port][chosen]--;
+          deficit[chosen][open_class[chosen]]--;
           sb_flit_in(port, id, index, head, chosen);
           last_sent_id = id;
           if (last) begin

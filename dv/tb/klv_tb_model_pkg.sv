@@ -23,6 +23,8 @@ package klv_tb_model_pkg;
   int m_gw;
   logic m_adaptive;
   logic m_bank;
+  logic [31:0] m_class_weight;
+  int m_age_threshold;
   logic [15:0] m_input_timeout;
   logic [15:0] m_int_enable;
   logic [NUM_PORTS-1:0] m_port_valid;
@@ -33,8 +35,6 @@ package klv_tb_model_pkg;
   logic [15:0] m_group_table[2][GROUP_TABLE_DEPTH];
   bit m_group_written[2][GROUP_TABLE_DEPTH];
   logic [6:0] m_ingroup_table[2][INGROUP_TABLE_DEPTH];
-  int m_class_weight[NUM_SCLASSES];
-  int m_age_threshold;
 
   function automatic void model_reset();
     m_group = '0;
@@ -44,11 +44,11 @@ package klv_tb_model_pkg;
     m_gw = 10;
     m_adaptive = 1'b0;
     m_bank = 1'b0;
+    for (int c = 0; c < NUM_SCLASSES; c++) m_class_weight[8*c+:8] = 8'(CLASS_WEIGHT_RESET[c]);
+    m_age_threshold = AGE_THRESHOLD_RESET;
     m_input_timeout = 16'(INPUT_TIMEOUT_RESET);
     m_int_enable = '0;
     m_port_valid = '1;
-    for (int c = 0; c < NUM_SCLASSES; c++) m_class_weight[c] = CLASS_WEIGHT_RESET[c];
-    m_age_threshold = AGE_THRESHOLD_RESET;
     for (int p = 0; p < NUM_PORTS; p++) begin
       m_role[p] = 2'(ROLE_DISABLED);
       for (int v = 0; v < NUM_VCS; v++) begin
@@ -102,6 +102,15 @@ package klv_tb_model_pkg;
         if (data[8]) m_bank = ~m_bank;
         return 1'b0;
       end
+      if (addr == REG_CLASS_WEIGHT) begin
+        m_class_weight = data;
+        return 1'b0;
+      end
+      if (addr == REG_AGE_THRESHOLD) begin
+        if (int'(data[15:0]) < AGE_THRESHOLD_MIN) return 1'b1;
+        m_age_threshold = int'(data[15:0]);
+        return 1'b0;
+      end
       if (addr == REG_ROUTER_ID) begin
         m_group = data[9:0];
         m_router = data[21:16];
@@ -117,15 +126,6 @@ package klv_tb_model_pkg;
       end
       if (addr == REG_INPUT_TIMEOUT) begin
         m_input_timeout = data[15:0];
-        return 1'b0;
-      end
-      if (addr == REG_CLASS_WEIGHT) begin
-        for (int c = 0; c < NUM_SCLASSES; c++) m_class_weight[c] = int'(data[8*c+:8]);
-        return 1'b0;
-      end
-      if (addr == REG_AGE_THRESHOLD) begin
-        if (int'(data[AGE_W-1:0]) < AGE_THRESHOLD_MIN) return 1'b1;
-        m_age_threshold = int'(data[AGE_W-1:0]);
         return 1'b0;
       end
       if (addr == REG_INT_STATUS) return 1'b0;
@@ -198,12 +198,11 @@ package klv_tb_model_pkg;
       else if (addr == REG_PARAMS) data = {16'(IBUF_DEPTH), 8'(NUM_VCS), 8'(NUM_PORTS)};
       else if (addr == REG_CTRL) data = {31'b0, m_adaptive};
       else if (addr == REG_STATUS) data = {31'b0, m_bank};
+      else if (addr == REG_CLASS_WEIGHT) data = m_class_weight;
+      else if (addr == REG_AGE_THRESHOLD) data = {16'b0, 16'(m_age_threshold)};
       else if (addr == REG_ROUTER_ID) data = {10'b0, m_router, 6'b0, m_group};
       else if (addr == REG_FIELD_WIDTHS) data = {12'b0, 4'(m_gw), 5'b0, 3'(m_rw), 5'b0, 3'(m_tw)};
       else if (addr == REG_INPUT_TIMEOUT) data = {16'b0, m_input_timeout};
-      else if (addr == REG_CLASS_WEIGHT) begin
-        for (int c = 0; c < NUM_SCLASSES; c++) data[8*c+:8] = 8'(m_class_weight[c]);
-      end else if (addr == REG_AGE_THRESHOLD) data = 32'(m_age_threshold);
       else if (addr == REG_INT_STATUS) known = 1'b0;
       else if (addr == REG_INT_ENABLE) data = {16'b0, m_int_enable};
       else if (addr == REG_PORT_VALID_LO || addr == REG_PORT_VALID_HI) begin

@@ -80,7 +80,6 @@ package klv_tb_sb_pkg;
   int bfm_return_delay[NUM_PORTS];
   int bfm_allotment[NUM_PORTS][NUM_VCS];
   bit bfm_check_grant_limit = 1'b1;
-  int bfm_class_weight[NUM_PORTS][NUM_SCLASSES];
 
   // Link partner state seen by checks
   bit bfm_link_up[NUM_PORTS];
@@ -131,7 +130,6 @@ package klv_tb_sb_pkg;
       bfm_return_mode[p] = RETURN_IDEAL;
       bfm_return_delay[p] = 1;
       for (int v = 0; v < NUM_VCS; v++) bfm_allotment[p][v] = DS_ALLOTMENT_RESET;
-      for (int c = 0; c < NUM_SCLASSES; c++) bfm_class_weight[p][c] = CLASS_WEIGHT_RESET[c];
     end
   endfunction
 

@@ -14,8 +14,6 @@ int hs_vc[NUM_PORTS];
 bit hs_offers[NUM_PORTS][NUM_SCLASSES];
 int hs_length[2];
 bit hs_stop;
-bit hs_one_in_flight;
-int hs_last_id[NUM_PORTS];
 string hs_failures[$];
 
 // Counts over the window
@@ -24,8 +22,11 @@ longint hs_flits_from[NUM_PORTS];
 longint hs_flits_class[NUM_SCLASSES];
 longint hs_flits_total;
 
-// Head waits over the window
-int hs_tail_cycle[TILE_ROWS][NUM_VCS];
+// Head waits over the window. The wait is taken from the later of the head's arrival on rx
+// and the departure on tx of the previous tail of its input queue (input, arrival VC and
+// class). The head cannot reach the front of that queue earlier, so this never exceeds the
+// true wait.
+int hs_queue_tail[NUM_PORTS][NUM_VCS][NUM_SCLASSES];
 int hs_wait_max;
 int hs_wait_max_id;
 longint hs_wait_sum;
@@ -33,52 +34,46 @@ int hs_wait_count;
 
 always @(posedge clk) begin
   int id;
-  int row;
+  int source;
   int vc;
-  int arrival;
-  int front;
-  int wait_cycles;
+  int sclass;
+  int start;
   if (hs_output >= 0 && tx_valid[hs_output]) begin
     id = flit_id(tx_data[hs_output]);
-    vc = int'(tx_vc[hs_output]);
     if (id > 0 && id < next_id) begin
-      row = pkt_src[id] / TILE_COLS;
+      source = pkt_src[id];
+      vc = pkt_in_vc[id];
+      sclass = int'(pkt_header[id][48:47]);
       if (hs_measure) begin
-        hs_flits_from[pkt_src[id]]++;
-        hs_flits_class[int'(pkt_header[id][48:47])]++;
+        hs_flits_from[source]++;
+        hs_flits_class[sclass]++;
       end
       if (hs_measure && tx_head[hs_output]) begin
-        arrival = pkt_head_cycle[id];
-        front = (hs_tail_cycle[row][vc] + 1 > arrival) ? hs_tail_cycle[row][vc] + 1 : arrival;
-        wait_cycles = int'(tb_cycle) - front;
-        if (front - arrival > wait_cycles) wait_cycles = front - arrival;
-        hs_wait_sum += wait_cycles;
+        start = pkt_head_cycle[id];
+        if (hs_queue_tail[source][vc][sclass] > start) start = hs_queue_tail[source][vc][sclass];
+        hs_wait_sum += int'(tb_cycle) - start;
         hs_wait_count++;
-        if (wait_cycles > hs_wait_max) begin
-          hs_wait_max = wait_cycles;
+        if (int'(tb_cycle) - start > hs_wait_max) begin
+          hs_wait_max = int'(tb_cycle) - start;
           hs_wait_max_id = id;
         end
       end
-      if (tx_tail[hs_output]) hs_tail_cycle[row][vc] = int'(tb_cycle);
+      if (tx_tail[hs_output]) hs_queue_tail[source][vc][sclass] = int'(tb_cycle);
     end
     if (hs_measure) hs_flits_total++;
   end
 end
 
-// Class weights at the router and at every link partner
+// Class weights; the link partners take them from the register mirror
 task automatic hs_class_weights(input int weight[NUM_SCLASSES]);
   logic [31:0] data;
   for (int c = 0; c < NUM_SCLASSES; c++) data[8*c+:8] = 8'(weight[c]);
   reg_write(REG_CLASS_WEIGHT, data);
-  for (int p = 0; p < NUM_PORTS; p++) begin
-    for (int c = 0; c < NUM_SCLASSES; c++) bfm_class_weight[p][c] = weight[c];
-  end
 endtask
 
 // Every port but the output sends on VC 0 in class 0
 function automatic void hs_setup(input int output_port);
   hs_output = output_port;
-  hs_one_in_flight = 1'b0;
   hs_length[0] = 8;
   hs_length[1] = 8;
   for (int p = 0; p < NUM_PORTS; p++) begin
@@ -106,42 +101,34 @@ task automatic hs_queue_one(input int port, input int sclass);
     tb_fail($sformatf("model does not deliver %s to the hotspot", pkt_text(id)));
   end
   sb_queue_packet(id);
-  hs_last_id[port] = id;
 endtask
 
-// Keeps each offered partner queue a few packets deep, or with one in flight, sends the
-// next packet of a sender once the last one has left the router
+// Keeps each offered partner queue a few packets deep
 task automatic hs_refill();
-  int vc;
-  int sclass;
   while (!hs_stop) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (!hs_sender[p]) continue;
-      vc = hs_vc[p];
-      if (hs_one_in_flight) begin
-        if (hs_last_id[p] != 0 && !pkt_out_done[hs_last_id[p]]) continue;
-        do sclass = rand_range(0, NUM_SCLASSES - 1); while (!hs_offers[p][sclass]);
-        hs_queue_one(p, sclass);
-      end else begin
-        for (int c = 0; c < NUM_SCLASSES; c++) begin
-          if (!hs_offers[p][c]) continue;
-          while (queue_wr[p][vc][c] - queue_rd[p][vc][c] < HotspotQueued) hs_queue_one(p, c);
+      for (int c = 0; c < NUM_SCLASSES; c++) begin
+        if (!hs_offers[p][c]) continue;
+        while (queue_wr[p][hs_vc[p]][c] - queue_rd[p][hs_vc[p]][c] < HotspotQueued) begin
+          hs_queue_one(p, c);
         end
       end
     end
-    tb_wait(hs_one_in_flight ? 1 : 8);
+    tb_wait(8);
   end
 endtask
 
 // Warm up, count for the window, then let everything drain
-task automatic hs_run(input string name);
+task automatic hs_run(input string name, input int window = HotspotWindow);
   hs_stop = 1'b0;
   hs_flits_total = 0;
   for (int p = 0; p < NUM_PORTS; p++) hs_flits_from[p] = 0;
   for (int c = 0; c < NUM_SCLASSES; c++) hs_flits_class[c] = 0;
-  for (int p = 0; p < NUM_PORTS; p++) hs_last_id[p] = 0;
-  for (int r = 0; r < TILE_ROWS; r++) begin
-    for (int v = 0; v < NUM_VCS; v++) hs_tail_cycle[r][v] = -1;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_SCLASSES; c++) hs_queue_tail[p][v][c] = -1;
+    end
   end
   hs_wait_max = 0;
   hs_wait_max_id = 0;
@@ -152,12 +139,12 @@ task automatic hs_run(input string name);
   join_none
   tb_wait(HotspotWarmUp);
   hs_measure = 1'b1;
-  tb_wait(HotspotWindow);
+  tb_wait(window);
   hs_measure = 1'b0;
   hs_stop = 1'b1;
   $display("%s: output %0d moved %0d flits in %0d cycles (%0.4f per cycle) from %0d inputs",
-           name, hs_output, hs_flits_total, HotspotWindow,
-           real'(hs_flits_total) / real'(HotspotWindow), hs_senders());
+           name, hs_output, hs_flits_total, window, real'(hs_flits_total) / real'(window),
+           hs_senders());
   tb_drain();
 endtask
 
