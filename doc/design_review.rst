@@ -26,7 +26,8 @@ otherwise.
      - One linked list per VC and service class at the input (32 per port),
        and class deficit counters at the row bus, the subswitch column-VC
        allocation and the output.
-     - None yet. The 32 input lists are built; the class weights are not.
+     - ``hotspot_classes``, once with the four classes on every input and
+       once with one class per input.
    * - DR-2
      - A packet that owns a column VC streams through one reserved row-buffer
        slot while a waiting packet of another VC of the same input fills the
@@ -50,8 +51,9 @@ otherwise.
      - Requester counts per column output and VC, token-weighted switch
        allocation, counts sent with the column channel, flit deficit
        counters at the output.
-     - None yet. The counts are carried on the column channel; the weighting
-       is not built.
+     - ``hotspot_rows``: two rows of 7 senders, the others of 8, and one row
+       with inputs alone on arrival levels 1 and 2. ``hotspot_fair`` is the
+       plain 63-to-1 case.
    * - DR-5
      - Flits sent minus credits returned is never positive under grant
        initialisation, so the congestion estimate reads zero.
@@ -109,7 +111,8 @@ otherwise.
      - The wait counts from the front of the queue whatever it waits for,
        escalation lifts the owner too, and the minimum threshold is derived
        from the longest fair-share wait.
-     - None yet. Aging is not built.
+     - ``hotspot_age_min`` with 8-flit and with 33-flit packets, and
+       ``hotspot_age_default`` at the reset threshold.
    * - DR-13
      - The latency budget had two adds in one stage and shared the row-bus
        wire with the SRAM read-out.
@@ -157,4 +160,5 @@ otherwise.
      - Every sender queues by class and applies the class weights when it
        picks the next packet for a VC. The link partner rule is in the
        interface specification.
-     - None yet. The hotspot test comes with the class weights.
+     - ``hotspot_classes``. Every link partner of the testbench queues by
+       class and follows the deficit rule.

@@ -216,6 +216,27 @@ function automatic void hs_check_classes(input string name, input int weight[NUM
     if (ratio > high) high = ratio;
   end
   $display("%s", line);
+
+  // Inputs of one class share it equally; shown, not checked
+  for (int c = 0; c < NUM_SCLASSES; c++) begin
+    int members;
+    real member_low;
+    real member_high;
+    members = 0;
+    for (int p = 0; p < NUM_PORTS; p++) members += int'(hs_sender[p] && hs_offers[p][c]);
+    member_low = 1.0e9;
+    member_high = 0.0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!hs_sender[p] || !hs_offers[p][c] || hs_flits_class[c] == 0) continue;
+      ratio = real'(hs_flits_from[p]) * real'(members) / real'(hs_flits_class[c]);
+      if (ratio < member_low) member_low = ratio;
+      if (ratio > member_high) member_high = ratio;
+    end
+    if (members != 0 && members < hs_senders()) begin
+      $display("%s: class %0d, %0d inputs, each %0.3f to %0.3f of an equal share", name, c,
+               members, member_low, member_high);
+    end
+  end
   tb_figure({name, "_min_class_share_per_weight"}, low, ">=", 1.0 - HotspotTolerance);
   tb_figure({name, "_max_class_share_per_weight"}, high, "<=", 1.0 + HotspotTolerance);
   if (hs_flits_total == 0 || low < 1.0 - HotspotTolerance || high > 1.0 + HotspotTolerance) begin
