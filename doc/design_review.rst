@@ -26,8 +26,8 @@ otherwise.
      - One linked list per VC and service class at the input (32 per port),
        and class deficit counters at the row bus, the subswitch column-VC
        allocation and the output.
-     - ``hotspot_classes``, once with the four classes on every input and
-       once with one class per input.
+     - ``hotspot_classes`` with the four classes on every input and
+       ``hotspot_classes_split`` with one class per input.
    * - DR-2
      - A packet that owns a column VC streams through one reserved row-buffer
        slot while a waiting packet of another VC of the same input fills the

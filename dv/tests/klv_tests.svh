@@ -52,6 +52,7 @@
 `KLV_TEST(allotment_sum)
 `KLV_TEST(hotspot_fair)
 `KLV_TEST(hotspot_classes)
+`KLV_TEST(hotspot_classes_split)
 `KLV_TEST(hotspot_rows)
 `KLV_TEST(hotspot_age_default)
 `KLV_TEST(hotspot_age_min)

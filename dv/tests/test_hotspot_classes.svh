@@ -1,8 +1,8 @@
-// 63-to-1 hotspot with class weights 8:4:2:1, first with every input offering the four
-// classes, then with one class per input; each class gets its share of the weights
+// 63-to-1 hotspot with class weights 8:4:2:1; each class gets its share of the weights,
+// whether every input offers the four classes or each input offers one
 `include "hotspot_helpers.svh"
 
-task automatic test_hotspot_classes();
+task automatic hs_classes_test(input string name, input bit one_per_input);
   int weight[NUM_SCLASSES];
   int index;
 
@@ -11,23 +11,23 @@ task automatic test_hotspot_classes();
   hs_class_weights(weight);
   hs_setup(rand_range(0, NUM_PORTS - 1));
 
-  // Four classes on every input
-  for (int p = 0; p < NUM_PORTS; p++) begin
-    for (int c = 0; c < NUM_SCLASSES; c++) hs_offers[p][c] = 1'b1;
-  end
-  $display("hotspot_classes: %0d inputs to output %0d, all classes on every input", hs_senders(),
-           hs_output);
-  hs_run("hotspot_classes_mixed");
-  hs_check_classes("hotspot_classes_mixed", weight);
-
-  // One class per input, classes dealt out in turn so that every row holds all four
+  // One class per input is dealt out in turn, so every row holds all four
   index = rand_range(0, NUM_SCLASSES - 1);
   for (int p = 0; p < NUM_PORTS; p++) begin
-    for (int c = 0; c < NUM_SCLASSES; c++) hs_offers[p][c] = 1'b0;
-    if (hs_sender[p]) hs_offers[p][index++ % NUM_SCLASSES] = 1'b1;
+    for (int c = 0; c < NUM_SCLASSES; c++) hs_offers[p][c] = !one_per_input;
+    if (one_per_input && hs_sender[p]) hs_offers[p][index++ % NUM_SCLASSES] = 1'b1;
   end
-  $display("hotspot_classes: one class per input");
-  hs_run("hotspot_classes_split");
-  hs_check_classes("hotspot_classes_split", weight);
+  $display("%s: %0d inputs to output %0d, %s", name, hs_senders(), hs_output,
+           one_per_input ? "one class per input" : "four classes on every input");
+  hs_run(name);
+  hs_check_classes(name, weight);
   hs_finish();
+endtask
+
+task automatic test_hotspot_classes();
+  hs_classes_test("hotspot_classes", 1'b0);
+endtask
+
+task automatic test_hotspot_classes_split();
+  hs_classes_test("hotspot_classes_split", 1'b1);
 endtask
