@@ -25,12 +25,40 @@ longint hs_flits_total;
 // Head waits over the window. The wait is taken from the later of the head's arrival on rx
 // and the departure on tx of the previous tail of its input queue (input, arrival VC and
 // class). The head cannot reach the front of that queue earlier, so this never exceeds the
-// true wait.
+// true wait, and only a wait past the limit is proved.
+//
+// We also bound the true wait from above. The head reaches the front no earlier than its
+// arrival plus one cycle per flit still ahead of it in the input queue. Of the flits of its
+// queue that had arrived and not yet left on tx, at most a row buffer, a column buffer and
+// one flit per pipeline stage (16 at most, by the latency target) sit beyond the input queue.
+localparam int HotspotBeyondQueue = RBUF_DEPTH + CBUF_DEPTH + 16;
+
 int hs_queue_tail[NUM_PORTS][NUM_VCS][NUM_SCLASSES];
+int hs_queue_in[NUM_PORTS][NUM_VCS][NUM_SCLASSES];
+int hs_queue_out[NUM_PORTS][NUM_VCS][NUM_SCLASSES];
+int hs_ahead[int];
 int hs_wait_max;
 int hs_wait_max_id;
 longint hs_wait_sum;
 int hs_wait_count;
+int hs_upper_max;
+
+always @(posedge clk) begin
+  int id;
+  int sclass;
+  int vc;
+  if (hs_output >= 0) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!rx_valid[p]) continue;
+      id = flit_id(rx_data[p]);
+      if (id <= 0 || id >= next_id) continue;
+      vc = int'(rx_vc[p]);
+      sclass = int'(pkt_header[id][48:47]);
+      if (rx_head[p]) hs_ahead[id] = hs_queue_in[p][vc][sclass] - hs_queue_out[p][vc][sclass];
+      hs_queue_in[p][vc][sclass]++;
+    end
+  end
+end
 
 always @(posedge clk) begin
   int id;
@@ -38,12 +66,14 @@ always @(posedge clk) begin
   int vc;
   int sclass;
   int start;
+  int upper;
   if (hs_output >= 0 && tx_valid[hs_output]) begin
     id = flit_id(tx_data[hs_output]);
     if (id > 0 && id < next_id) begin
       source = pkt_src[id];
       vc = pkt_in_vc[id];
       sclass = int'(pkt_header[id][48:47]);
+      hs_queue_out[source][vc][sclass]++;
       if (hs_measure) begin
         hs_flits_from[source]++;
         hs_flits_class[sclass]++;
@@ -57,7 +87,13 @@ always @(posedge clk) begin
           hs_wait_max = int'(tb_cycle) - start;
           hs_wait_max_id = id;
         end
+        upper = int'(tb_cycle) - pkt_head_cycle[id];
+        if (hs_ahead.exists(id) && hs_ahead[id] > HotspotBeyondQueue) begin
+          upper -= hs_ahead[id] - HotspotBeyondQueue;
+        end
+        if (upper > hs_upper_max) hs_upper_max = upper;
       end
+      if (tx_head[hs_output]) hs_ahead.delete(id);
       if (tx_tail[hs_output]) hs_queue_tail[source][vc][sclass] = int'(tb_cycle);
     end
     if (hs_measure) hs_flits_total++;
@@ -127,13 +163,19 @@ task automatic hs_run(input string name, input int window = HotspotWindow);
   for (int c = 0; c < NUM_SCLASSES; c++) hs_flits_class[c] = 0;
   for (int p = 0; p < NUM_PORTS; p++) begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      for (int c = 0; c < NUM_SCLASSES; c++) hs_queue_tail[p][v][c] = -1;
+      for (int c = 0; c < NUM_SCLASSES; c++) begin
+        hs_queue_tail[p][v][c] = -1;
+        hs_queue_in[p][v][c] = 0;
+        hs_queue_out[p][v][c] = 0;
+      end
     end
   end
   hs_wait_max = 0;
   hs_wait_max_id = 0;
   hs_wait_sum = 0;
   hs_wait_count = 0;
+  hs_upper_max = 0;
+  hs_ahead.delete();
   fork
     hs_refill();
   join_none
@@ -250,6 +292,8 @@ function automatic void hs_check_waits(input string name, input int threshold);
   $display("%s: %0d heads, mean wait bound %0.1f, largest %0d cycles (%s)", name, hs_wait_count,
            (hs_wait_count == 0) ? 0.0 : real'(hs_wait_sum) / real'(hs_wait_count), hs_wait_max,
            (hs_wait_max_id == 0) ? "none" : pkt_text(hs_wait_max_id));
+  $display("%s: largest wait bounded from above %0d cycles, from arrival less the flits ahead",
+           name, hs_upper_max);
   tb_figure({name, "_max_wait"}, real'(hs_wait_max), "<=", real'(threshold + 64));
   if (hs_wait_count == 0) begin
     hs_failures.push_back($sformatf("%s: no head left in the window", name));
