@@ -20,7 +20,7 @@ task automatic hs_age_test(input string name, input int threshold, input bit all
     for (int c = 1; c < NUM_SCLASSES; c++) hs_offers[p][c] = all_classes;
   end
   $display("%s: %0d inputs to output %0d, %s, threshold %0d", name, hs_senders(), hs_output,
-           all_classes ? "classes 0 to 3" : "class 0", threshold);
+           all_classes ? string'("classes 0 to 3") : string'("class 0"), threshold);
 
   lengths = '{8, MAX_PKT_LEN};
   foreach (lengths[k]) begin

@@ -18,7 +18,7 @@ task automatic hs_classes_test(input string name, input bit one_per_input);
     if (one_per_input && hs_sender[p]) hs_offers[p][index++ % NUM_SCLASSES] = 1'b1;
   end
   $display("%s: %0d inputs to output %0d, %s", name, hs_senders(), hs_output,
-           one_per_input ? "one class per input" : "four classes on every input");
+           one_per_input ? string'("one class per input") : string'("four classes on every input"));
   hs_run(name);
   hs_check_classes(name, weight);
   hs_finish();
