@@ -105,7 +105,7 @@ checks decisions, header rewrite and queued heads in one input port.
 | `uniform_random` fails: 0.813 flits per port per cycle against the target of 0.87 | The test keeps all traffic of an input on two VCs and one service class, so one input queue blocks behind a packet whose row buffer is full. A head that waits for a column VC is blocked and holds only its reserved row-buffer slot, so after a handover its body arrives a few cycles behind the head. Neither cause has been measured apart yet. |
 | Adaptive routing at the top level | the tests `adaptive_target`, `adaptive_progressive`, `dr3_terminal_hotspot`, `dr5_estimate_rises` and `adaptive_staleness` are not written yet, so the four-times adaptive target has no figure, and the reference model gives exact ports only with adaptive routing off. With `+ADAPTIVE` the terminal-fabric latency tests pass but make no decision (DR-3) |
 | Adaptive registers | `CONG_CTRL`, `UGAL_BIAS`, `GROUP_COUNT` and `IN_COUNTER` select 18 are specified, but the register block still drives their reset values and does not count the non-minimal event; the dead-link vector of the route unit is tied to zero until the fault controller drives it |
-| Hotspot tests fail: `hotspot_fair`, `hotspot_rows`, `hotspot_classes`, `hotspot_classes_split`, `hotspot_age_default`, `hotspot_age_min` | Service-class weights, requester-count weighting and aging are not built, and every arbiter is plain round robin. In `hotspot_fair` the seven inputs in the output's own row get 1.129 of an equal share against at most 1.05, and in `hotspot_rows` an input alone on its VC in its row gets 20.6 times an equal share. The other four stop at the first write of `CLASS_WEIGHT` or `AGE_THRESHOLD`, which the register block does not have yet. |
+| Hotspot tests fail: `hotspot_fair`, `hotspot_rows`, `hotspot_classes`, `hotspot_classes_split`, `hotspot_age_default`, `hotspot_age_min` | Service-class weights, requester-count weighting and aging are not built, and every arbiter is plain round robin. Measured on the `make tb` build, in `hotspot_fair` the seven inputs in the output's own row get 1.129 of an equal share against at most 1.05, and in `hotspot_rows` an input alone on its VC in its row gets 20.6 times an equal share. The other four stop at the first write of `CLASS_WEIGHT` or `AGE_THRESHOLD`, which the register block does not have yet. |
 | Dead-link watchdog, drain and port reset | not built; reasons 13 and 14 are reserved |
 | Formal proofs, coverage, `make synth` and `make pnr` | not built; no timing figure exists. Two estimates from unsized runs of single units put the subswitch switch allocation and the row-bus arbiter loop near 2.2 ns against the 2.22 ns clock, so both are at risk |
 | Mutants | the table of 30 deliberate test bugs is drawn and committed in `dv/mutants/mutants.tsv`, and `make mutants` runs it, but it has not been run and is not part of CI |
