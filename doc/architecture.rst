@@ -42,7 +42,7 @@ Units and files
        arbiter
    * - ``klv_input_front``
      - link register, framing and length checks, credit grants, input
-       timeout, counters, route result joined to the head
+       timeout, counter events, route result joined to the head
    * - ``klv_route_unit``
      - double-banked group and in-group tables, routing function, level rule,
        least loaded parallel link, pre-drawn intermediate group
@@ -65,7 +65,12 @@ Units and files
    * - ``klv_congestion_relay``
      - the tile's two registers of the estimate broadcast
    * - ``klv_regs``
-     - APB4 completer, configuration, table writes, counters, interrupt
+     - APB4 completer, configuration, table writes, counter accesses
+   * - ``klv_regs_status``
+     - interrupt status and enable, port reset and re-enable, port status
+   * - ``klv_counter_bank``
+     - the counters of one tile in a RAM, with pending counts and a retire
+       scan
    * - primitives
      - ``klv_rr_arbiter``, ``klv_prio_arbiter``, ``klv_wrr_arbiter``,
        ``klv_wait_counter``, ``klv_fifo``, ``klv_ram_1r1w``,
@@ -188,13 +193,11 @@ Input port to the row
 ``klv_input_port`` ports: ``clk``, ``rst_n``, ``port_id``, ``link_up``,
 ``rx_valid``, ``rx_head``, ``rx_tail``, ``rx_poison``, ``rx_vc``,
 ``rx_data``, ``rx_credit[V-1:0]``, ``cfg_global``, ``cfg_port``
-(``cfg_port_t``), ``table_write``, ``counter_select[CNT_SEL_W-1:0]``,
-``counter_value[COUNTER_W-1:0]`` (registered, the selected input counter one
-cycle after the select), ``reason_event[NUM_REASONS-1:0]`` (one pulse per
-counted event), ``port_dead[NUM_PORTS-1:0]``,
+(``cfg_port_t``), ``table_write``, ``input_event`` (``in_event_t``,
+registered, one pulse per counted event), ``port_dead[NUM_PORTS-1:0]``,
 ``cong_estimate[NUM_PORTS-1:0][CONG_W-1:0]``, ``nonminimal_event``
 (registered, one pulse per packet that this input's decision sent
-non-minimally), and:
+non-minimally, counted by the tile), and:
 
 .. list-table::
    :header-rows: 1
@@ -277,7 +280,7 @@ Output slice
 ~~~~~~~~~~~~
 
 ``klv_tile_output`` ports: ``clk``, ``rst_n``, ``link_up``, ``cfg_global``,
-``cfg_port``, ``counter_select``, ``counter_value`` (registered),
+``cfg_port``, ``output_event`` (``out_event_t``, registered),
 ``colch_valid``, ``colch_flit``, ``colch_reqcount`` (inputs, ``[R-1:0]``,
 from subswitch output ``tile_row`` of tile ``(k, tile_col)`` for ``k`` = 0
 to ``R - 1``, unregistered), ``colbuf_credit`` and ``colbuf_blocked``
@@ -301,13 +304,48 @@ Register block
 ``klv_regs`` ports: ``clk``, ``rst_n`` (synchronized), the APB4 signals as
 at the top, ``irq``, ``cfg_global`` (``cfg_global_t``), ``cfg_port``
 (``cfg_port_t [NUM_PORTS-1:0]``), ``table_write`` (``table_write_t``),
-``counter_select`` (``[CNT_SEL_W-1:0]``, broadcast),
-``in_counter_value`` and ``out_counter_value``
-(``[NUM_PORTS-1:0][COUNTER_W-1:0]``, inputs), and ``reason_event``
-(``[NUM_PORTS-1:0][NUM_REASONS-1:0]``, input).
+``port_ctrl`` (``port_ctrl_t [NUM_PORTS-1:0]``, registered) and
+``port_status`` (``port_status_t [NUM_PORTS-1:0]``, input),
+``counter_request`` (``counter_request_t``, registered, broadcast),
+``counter_value`` (``[NUM_PORTS-1:0][COUNTER_W-1:0]``, input) and
+``reason_event`` (``[NUM_PORTS-1:0][NUM_REASONS-1:0]``, input).
 
-A counter read drives ``counter_select``, waits for the registered
-``counter_value`` of every tile and then selects the port.
+Every transfer takes the same eight cycles. A counter access leaves as a
+one-cycle ``counter_request`` at the end of decode. The tile whose port
+matches registers it, its counter bank samples the counter in the next cycle
+and registers the sum, and the block picks that tile's ``counter_value`` in
+two mux levels. Nothing in the sequence waits on the tile, so the read
+latency is fixed.
+
+Counter bank
+~~~~~~~~~~~~
+
+Each tile keeps its port's 64 counters (34 in the reduced build) in one
+``klv_ram_1r1w`` of 32-bit words instead of 64 incrementers. The tile maps
+``input_event`` and ``output_event`` onto one event bit per counter, and a
+cycle can carry many of them at once, for example a flit, a packet, a
+discard and stalls on all eight VCs. Every counter therefore owns a 7-bit
+pending count in flops that takes its event every cycle. A scan visits one
+counter per cycle, reads its word, adds the pending count and writes the sum
+back two cycles later, and the pending count restarts from the event of the
+visit cycle, so no event is lost or taken twice.
+
+A register access takes the scan's slot for one cycle and goes down the same
+read, add and write-back pipeline, with the sum also sent to the register
+block and a zero written back for a clear. Two write-back registers forward
+sums that are not in the RAM yet to a later access of the same word. Words
+are not cleared after reset: a stale bit per word, set by the reset and
+cleared by the first write-back, makes the old contents read as zero.
+
+At 2,048 bits the RAM is below the 4,096 bits from which the wrapper uses an
+ASAP7 macro, so today it is a flop array with one write port. What it saves
+over plain counters is 63 of the 64 incrementers and their enables.
+
+The scan comes back to a counter within 64 slots plus the ones taken by
+register accesses, at most one in eight cycles, so a pending count never
+exceeds 84 of its 127. The bound checker asserts this and the access
+spacing. The bank runs on the global reset only, so a port reset keeps the
+counts.
 
 Flow control inside the router
 ------------------------------
@@ -547,3 +585,158 @@ A head that is sampled from the ``rx`` pins by clock edge 1 leaves on the
      - link output register
 
 Two edges are spare against the limit of 16.
+
+Formal proofs
+-------------
+
+The invariants are proved with SymbiYosys on the reduced build
+(``KLV_SMALL``: 2 x 2 tiles, two VCs, four-flit buffers). We prove units, not
+the whole router, with a harness around each unit in ``formal/``. A harness
+drives the unit from free inputs, legalises them itself (a write waits for a
+free slot, a column buffer front holds until it is read), and keeps small
+monitor state machines, so every property is one expression over registered
+state. The only assumption is a reset in the first cycle, after which
+``rst_n`` stays high. The data is carried and never computed, so it is cut
+to a few symbolic bits.
+
+Every proof is unbounded (``abc pdr``), and each file also has a cover task
+(``smtbmc yices``, depth 24) that shows the monitors can reach their
+interesting states, for example a tracked flit leaving or a VC waiting on an
+empty credit counter.
+
+RAM macros
+----------
+
+Arrays go through ``klv_ram_1r1w`` and ``klv_ram_1rw``. With
+``KLV_ASAP7_MACROS`` defined, as ``make synth`` does, an array of more than
+4,096 bits is tiled from ASAP7 macros and a smaller one stays in flops. The
+wrapper chooses the macro type with ``klv_pkg::macro_pick``, which takes the
+type whose tiling, including a 2 um placement halo on every side, has the
+least area. Two-port arrays use the register-file macros (one read and one
+write port), single-port arrays the ``fakeram7`` macros. The unused columns
+of the last macro are tied off, and the unused rows are never addressed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof (``formal/``)
+     - unit and size
+     - what is proved
+   * - ``klv_formal_vc_buffer``
+     - ``klv_vc_buffer``, 4 slots, 2 queues, 2 data bits, 1 metadata bit
+     - Two tracked flits of one queue each leave exactly once, intact (data
+       and metadata) and in order, at the position a shadow count predicts.
+       The occupancy and front-valid outputs match the shadow count, and the
+       first tracked flit's metadata is on the queue front when it is next.
+   * - ``klv_formal_rr_arbiter``
+     - ``klv_rr_arbiter``, 4 requesters
+     - A request held until granted loses at most 3 advances. The grant is
+       one-hot, requested, and present whenever any request is.
+   * - ``klv_formal_output``
+     - ``klv_output_alloc`` and ``klv_output_port``, 2 rows, 2 link VCs,
+       4 downstream credits per VC, link up
+     - On the link, a head comes only on a closed VC and a body flit only on
+       an open one, and every flit of an open packet comes from the row of its
+       head. A flit leaves on the VC its queue asked for. No flit is picked
+       on a VC without a credit, and per VC the credit counter plus the
+       credits and flits in flight plus the partner's buffer and owed credits
+       always equals the allotment. A body flit of an open packet whose VC
+       has a credit is read within one lost cycle (the other VC's pick).
+   * - ``klv_formal_output_link``
+     - as above, with ``link_up`` free
+     - The link ownership checks above, with the link dropping at any cycle.
+       The partner clears its open packets when the link drops.
+
+``make formal`` gave these results (wall time with three proofs at once on
+a shared 8-core machine):
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - prove task
+     - cover task
+   * - ``klv_formal_vc_buffer``
+     - proved, 159 s
+     - every cover reached
+   * - ``klv_formal_rr_arbiter``
+     - proved, 1 s
+     - every cover reached
+   * - ``klv_formal_output``
+     - proved, 21 s
+     - every cover reached
+   * - ``klv_formal_output_link``
+     - proved, 10 s
+     - every cover reached
+
+The tracked-flit method works like this. The harness picks a flit at its
+write and records its data, metadata and the number of flits ahead of it in
+its queue. Every read of that queue counts the number down, and the read
+that finds it at zero must return the recorded flit one cycle later. A lost
+flit, a duplicate or a swap shifts the queue, so some choice of tracked
+flits sees the wrong data. The second flit is picked while the first waits,
+which covers the order of the two.
+
+Each property is also a concurrent assertion in the harness's checker
+(``klv_formal_*_checker.sv``, bound into the harness). ``make formal-sim``
+runs all four harnesses, with their checkers and the RTL checkers, for 20,000
+random cycles in Verilator.
+
+The proofs leave out the following:
+
+* The input port, the input buffer's 32 queues and the switch slice have no
+  proof yet, so exclusive ownership on the column channel, per-queue order
+  through the input buffer and drop accounting at the input are covered only
+  by simulation.
+* The buffer proof takes ``klv_vc_buffer`` alone with the read bypass on. It
+  does not cover the row and column buffers' reserved-slot rules or their
+  callers' writes.
+* The output proofs hold the credit checks only with the link up, because
+  the partner's credit state after a link drop is the link protocol's
+  business. They count dropped flits nowhere, and they do not prove that a
+  waiting head gets its VC within a bound, only that a packet in progress
+  keeps moving.
+* The arbiter proof covers ``klv_rr_arbiter`` only. The priority and
+  weighted arbiters are not proved.
+* Reset is taken only at the start, never in mid-traffic.
+
+   * - array
+     - size
+     - wrapper
+     - macro
+     - per instance
+     - per tile
+     - per router
+   * - input buffer
+     - 256 x 529
+     - ``klv_ram_1r1w``
+     - ``fakeregfile_128x64``
+     - 18 (2 rows of 9)
+     - 18
+     - 1,152
+   * - group table, one per bank
+     - 1,024 x 16
+     - ``klv_ram_1rw``
+     - ``fakeram7_256x32``
+     - 4 (4 rows of 1)
+     - 8
+     - 512
+   * - row buffer, one per row input
+     - 16 x 512
+     - ``klv_ram_1r1w``
+     - ``fakeregfile_32x46``
+     - 12 (1 row of 12)
+     - 96
+     - 6,144
+   * - column buffer, one per row
+     - 16 x 512
+     - ``klv_ram_1r1w``
+     - ``fakeregfile_32x46``
+     - 12 (1 row of 12)
+     - 96
+     - 6,144
+
+A tile holds 218 macros and the router 13,952. The in-group tables (64 x 7)
+and every other array are flops. The row and column buffers use only half the
+depth of the 32-word macro, because 12 small macros still take less area than
+the eight 64 x 64 macros that would fit the depth better.

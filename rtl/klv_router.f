@@ -27,8 +27,11 @@ rtl/klv_congestion_est.sv
 rtl/klv_congestion_est_checker.sv
 rtl/klv_tile_output.sv
 rtl/klv_tile_output_checker.sv
+rtl/klv_regs_status.sv
 rtl/klv_regs.sv
 rtl/klv_regs_checker.sv
+rtl/klv_counter_bank.sv
+rtl/klv_counter_bank_checker.sv
 rtl/klv_congestion_relay.sv
 rtl/klv_congestion_relay_checker.sv
 rtl/klv_tile.sv

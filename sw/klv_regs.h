@@ -16,6 +16,7 @@
 #define KLV_REG_INT_STATUS        0x0020u
 #define KLV_REG_INT_ENABLE        0x0024u
 #define KLV_REG_UGAL_BIAS         0x0028u
+#define KLV_REG_GROUP_COUNT       0x002Cu
 #define KLV_REG_PORT_VALID_LO     0x0030u
 #define KLV_REG_PORT_VALID_HI     0x0034u
 #define KLV_REG_PORT_ROLE(k)      (0x0040u + 4u * (uint32_t)(k))
@@ -88,15 +89,19 @@
 /* UGAL_BIAS */
 #define KLV_UGAL_BIAS_MASK        0xFFu
 
-/* CLASS_WEIGHT: service class c in byte c, a weight of 0 is refused */
+/* GROUP_COUNT: groups over which intermediate groups are drawn, 2 to the group table size */
+#define KLV_GROUP_COUNT_MASK      0x7FFu
+#define KLV_GROUP_COUNT_MIN       2u
+
+/* CLASS_WEIGHT: service class c in byte c, a weight of 0 is served as 1 */
 #define KLV_CLASS_WEIGHT(w0, w1, w2, w3) \
   (((uint32_t)(w0) & 0xFFu) | (((uint32_t)(w1) & 0xFFu) << 8) | \
    (((uint32_t)(w2) & 0xFFu) << 16) | (((uint32_t)(w3) & 0xFFu) << 24))
 #define KLV_CLASS_WEIGHT_RESET    0x01020408u
 
 /* AGE_THRESHOLD, WATCHDOG and RESET_MIN_TIME in cycles */
-#define KLV_AGE_THRESHOLD_RESET   1024u
-#define KLV_AGE_THRESHOLD_MIN     256u
+#define KLV_AGE_THRESHOLD_RESET   32768u
+#define KLV_AGE_THRESHOLD_MIN     2176u
 #define KLV_WATCHDOG_MASK         0xFFFFFu
 #define KLV_WATCHDOG_RESET        0u
 #define KLV_RESET_MIN_TIME_RESET  512u

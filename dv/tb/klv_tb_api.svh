@@ -174,6 +174,10 @@ task automatic cfg_swap();
   reg_write(REG_CTRL, {23'b0, 1'b1, 7'b0, m_adaptive});
 endtask
 
+task automatic cfg_adaptive(input bit enable);
+  reg_write(REG_CTRL, {31'b0, enable});
+endtask
+
 task automatic cfg_allotment(input int port, input int vc, input int credits);
   reg_write(16'(REG_ALLOTMENT_BASE + 4 * (VC_STRIDE * port + vc)), 32'(credits));
   bfm_grants_since_cfg[port][vc] = 0;
@@ -425,6 +429,13 @@ task automatic tb_check_counters();
       if (error || data != 32'(expected)) begin
         sb_error($sformatf("IN_COUNTER port %0d select %0d: %0d (pslverr %b), expected %0d", p,
                            s, data, error, expected));
+      end
+    end
+    if (m_adaptive_used) begin
+      apb_read_raw(16'(REG_IN_COUNTER_BASE + 128 * p + 4 * CNT_IN_NONMINIMAL), data, error);
+      if (error || data != 32'(nonminimal_out[p])) begin
+        sb_error($sformatf("IN_COUNTER port %0d non-minimal: %0d (pslverr %b), expected %0d", p,
+                           data, error, nonminimal_out[p]));
       end
     end
     if (skip_out_count[p]) continue;

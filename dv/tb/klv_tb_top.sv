@@ -50,10 +50,16 @@ module klv_tb_top;
   end
 
   // Power-on reset. rst_n starts high and falls before the first clock edge, so that the
-  // asynchronous reset sees an edge whatever the random initial state.
+  // asynchronous reset sees an edge whatever the random initial state. The test
+  // reset_from_time_zero holds it low from time zero instead, with no edge at all.
   initial begin
-    rst_n = 1'b1;
-    #0.5 rst_n = 1'b0;
+    string name;
+    if ($value$plusargs("TEST=%s", name) && name == "reset_from_time_zero") begin
+      rst_n = 1'b0;
+    end else begin
+      rst_n = 1'b1;
+      #0.5 rst_n = 1'b0;
+    end
   end
 
   always @(posedge clk) tb_cycle <= tb_cycle + 1;
@@ -152,6 +158,7 @@ module klv_tb_top;
     string name;
     string seed;
     int limit;
+    int adaptive;
     tb_cycle = '0;
     if (!$value$plusargs("TEST=%s", name)) name = "all_pairs";
     if (!$value$plusargs("SEED=%s", seed)) seed = "default";
@@ -166,7 +173,14 @@ module klv_tb_top;
     model_reset();
     model_forget_group_table();
     tb_reset(8);
-    if ($test$plusargs("ADAPTIVE")) reg_write(REG_CTRL, 32'h1);
+    // +ADAPTIVE or +ADAPTIVE=1 turns adaptive routing on before the test starts
+    adaptive = 1;
+    if ($test$plusargs("ADAPTIVE")) void'($value$plusargs("ADAPTIVE=%d", adaptive));
+    else adaptive = 0;
+    if (adaptive != 0) begin
+      $display("adaptive routing on");
+      cfg_adaptive_start();
+    end
 
     tb_test_start = 1'b1;
     @(posedge clk);

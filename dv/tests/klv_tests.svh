@@ -16,6 +16,16 @@
 `include "test_dr13_latency.svh"
 `include "test_partner_ready.svh"
 `include "test_allotment_sum.svh"
+`include "adaptive_helpers.svh"
+`include "test_adaptive_target.svh"
+`include "test_adaptive_progressive.svh"
+`include "test_dr3_terminal_hotspot.svh"
+`include "test_dr5_estimate_rises.svh"
+`include "test_dr6_adaptive.svh"
+`include "test_adaptive_staleness.svh"
+`include "test_adaptive_latency.svh"
+`include "test_adaptive_random.svh"
+`include "test_reset_from_time_zero.svh"
 `include "test_hotspot_fair.svh"
 `include "test_hotspot_classes.svh"
 `include "test_hotspot_rows.svh"
@@ -50,6 +60,15 @@
 `KLV_TEST(dr13_latency)
 `KLV_TEST(partner_ready)
 `KLV_TEST(allotment_sum)
+`KLV_TEST(adaptive_target)
+`KLV_TEST(adaptive_progressive)
+`KLV_TEST(dr3_terminal_hotspot)
+`KLV_TEST(dr5_estimate_rises)
+`KLV_TEST(dr6_adaptive)
+`KLV_TEST(adaptive_staleness)
+`KLV_TEST(adaptive_latency)
+`KLV_TEST(adaptive_random)
+`KLV_TEST(reset_from_time_zero)
 `KLV_TEST(hotspot_fair)
 `KLV_TEST(hotspot_classes)
 `KLV_TEST(hotspot_classes_split)

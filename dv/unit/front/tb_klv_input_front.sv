@@ -45,9 +45,7 @@ module tb_klv_input_front;
   logic                           trunc_valid;
   vc_t                            trunc_vc;
   logic         [    NUM_VCS-1:0] release_vc;
-  logic         [  CNT_SEL_W-1:0] counter_select;
-  logic         [  COUNTER_W-1:0] counter_value;
-  logic         [NUM_REASONS-1:0] reason_event;
+  in_event_t                      front_event;
 
   klv_input_front u_front (
       .clk                     (clk),
@@ -76,9 +74,7 @@ module tb_klv_input_front;
       .front_buffer_trunc_valid(trunc_valid),
       .front_buffer_trunc_vc   (trunc_vc),
       .buffer_front_release    (release_vc),
-      .counter_select          (counter_select),
-      .counter_value           (counter_value),
-      .reason_event            (reason_event)
+      .front_event             (front_event)
   );
 
   klv_route_unit u_route (
@@ -185,13 +181,26 @@ module tb_klv_input_front;
   int      expected_counts[NUM_COUNTERS];
   longint  counts_before  [NUM_COUNTERS];
 
+  // Event totals in input counter order, cleared by the reset like the
+  // counters of the tile
+  longint event_total[NUM_COUNTERS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NUM_COUNTERS; i++) event_total[i] = 0;
+    end else begin
+      for (int r = 0; r < NUM_REASONS; r++) event_total[r] += longint'(front_event.reason[r]);
+      event_total[CNT_IN_FLITS] += longint'(front_event.flit);
+      event_total[CNT_IN_PACKETS] += longint'(front_event.packet);
+    end
+  end
+
   task automatic read_counters(output longint values[NUM_COUNTERS]);
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       @(negedge clk);
-      counter_select = CNT_SEL_W'(i);
       @(negedge clk);
       @(negedge clk);
-      values[i] = longint'(counter_value);
+      values[i] = event_total[i];
     end
   endtask
 
@@ -702,6 +711,24 @@ module tb_klv_input_front;
     end_test("no credit");
   endtask
 
+  // A body flit without credit between packets is dropped and starts no
+  // discard, so the next body flit is an orphan
+  task automatic test_no_credit_body();
+    begin_test();
+    release_enable = 1'b0;
+    terminal_packet(SMALL_VC, 2, 2, 1, 1'b0, 2, 1'b0);
+    wait_idle();
+    send(1'b0, 1'b0, 1'b0, SMALL_VC, random_data(), 1'b1);
+    expected_counts[REASON_NO_CREDIT] = 1;
+    wait_idle();
+    release_enable = 1'b1;
+    send(1'b0, 1'b0, 1'b0, SMALL_VC, random_data());
+    expected_counts[REASON_ORPHAN_FLIT] = 1;
+    expected_counts[CNT_IN_FLITS] = 4;
+    expected_counts[CNT_IN_PACKETS] = 1;
+    end_test("no credit on a body flit between packets");
+  endtask
+
   task automatic test_timeout();
     begin_test();
     cfg_global.input_timeout = TIMEOUT_W'(20);
@@ -1127,7 +1154,6 @@ module tb_klv_input_front;
     rx_vc = '0;
     rx_data = '0;
     release_vc = '0;
-    counter_select = '0;
     for (int v = 0; v < NUM_VCS; v++) begin
       credits[v] = 0;
     end
@@ -1141,6 +1167,7 @@ module tb_klv_input_front;
     test_framing();
     test_routing_drops();
     test_no_credit();
+    test_no_credit_body();
     test_timeout();
     test_link_down();
     test_random_routes();
