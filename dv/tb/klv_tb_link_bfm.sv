@@ -1,6 +1,8 @@
 // Link partner of one router port: injects queued packets on held credits, grants credits
 // to the router output by the programmed return mode and hands every output flit to the
-// scoreboard. Everything is sampled and driven on the rising edge.
+// scoreboard. Everything is sampled and driven on the rising edge. Packets wait in one
+// queue per VC and service class, and the next packet of a VC is taken by the router's
+// class weights.
 module klv_tb_link_bfm
   import klv_pkg::*;
   import klv_tb_model_pkg::*;
@@ -44,12 +46,17 @@ module klv_tb_link_bfm
   bit link_up_q;
   int unsigned rate_state;
   int unsigned return_slot[DELAY_SLOTS][NUM_VCS];
+  int deficit[NUM_VCS][NUM_SCLASSES];
+  int class_pointer[NUM_VCS];
+  int next_class[NUM_VCS];
+  int open_class[NUM_VCS];
 
   initial begin
     link_up_q = 1'b0;
     last_sent_id = 0;
     open_count = 0;
     for (int v = 0; v < NUM_VCS; v++) open_id[v] = 0;
+    clear_class_state();
   end
 
   // Link went down: the router drops our open packets and we restart from zero credits
@@ -82,6 +89,47 @@ module klv_tb_link_bfm
     end
     bfm_in_flight[port] = 0;
     quarter_wait = 0;
+    clear_class_state();
+  endfunction
+
+  function automatic void clear_class_state();
+    for (int v = 0; v < NUM_VCS; v++) begin
+      class_pointer[v] = 0;
+      open_class[v] = 0;
+      for (int c = 0; c < NUM_SCLASSES; c++) deficit[v][c] = 0;
+    end
+  endfunction
+
+  // Deficit rule of the router, with a deficit per VC and class: a class whose deficit is
+  // above zero goes first, round robin among equals, and every flit takes 1 off. When no
+  // waiting class has deficit left each waiting class gains its weight (0 counts as 1) and
+  // an idle class loses any surplus.
+  function automatic int class_pick(int vc);
+    int sclass;
+    bit waiting[NUM_SCLASSES];
+    bit any_waiting;
+    int weight[NUM_SCLASSES];
+    any_waiting = 1'b0;
+    for (int c = 0; c < NUM_SCLASSES; c++) begin
+      waiting[c] = sb_queue_front(port, vc, c) != 0;
+      any_waiting |= waiting[c];
+      weight[c] = (m_class_weight[8*c+:8] == 0) ? 1 : int'(m_class_weight[8*c+:8]);
+    end
+    if (!any_waiting) return -1;
+
+    // A deficit never falls below -MAX_PKT_LEN, so this many refills always find a class
+    for (int refill = 0; refill <= MAX_PKT_LEN + 1; refill++) begin
+      for (int k = 0; k < NUM_SCLASSES; k++) begin
+        sclass = (class_pointer[vc] + k) % NUM_SCLASSES;
+        if (waiting[sclass] && deficit[vc][sclass] > 0) return sclass;
+      end
+      for (int c = 0; c < NUM_SCLASSES; c++) begin
+        if (waiting[c]) deficit[vc][c] += weight[c];
+        else if (deficit[vc][c] > 0) deficit[vc][c] = 0;
+      end
+    end
+    sb_error($sformatf("port %0d vc %0d: no service class found by the weights", port, vc));
+    return -1;
   endfunction
 
   function automatic bit rate_allows();
@@ -167,7 +215,8 @@ module klv_tb_link_bfm
             v = (send_pointer + k) % NUM_VCS;
             candidate = open_id[v];
             if (candidate == 0 && (bfm_interleave[port] || open_count == 0)) begin
-              candidate = sb_queue_front(port, v);
+              next_class[v] = class_pick(v);
+              if (next_class[v] >= 0) candidate = sb_queue_front(port, v, next_class[v]);
             end
             if (candidate != 0 &&
                 (bfm_credits_held[port][v] > 0 || pkt_ignore_credit[candidate])) begin
@@ -181,7 +230,9 @@ module klv_tb_link_bfm
         // Send it
         if (chosen >= 0) begin
           if (open_id[chosen] == 0) begin
-            sb_queue_pop(port, chosen);
+            sb_queue_pop(port, chosen, next_class[chosen]);
+            open_class[chosen] = next_class[chosen];
+            class_pointer[chosen] = (next_class[chosen] + 1) % NUM_SCLASSES;
             open_id[chosen] = id;
             open_index[chosen] = 0;
             open_count++;
@@ -197,6 +248,7 @@ module klv_tb_link_bfm
           rx_vc <= vc_t'(chosen);
           rx_data <= flit_data(id, index, pkt_header[id], head);
           if (bfm_credits_held[port][chosen] > 0) bfm_credits_held[port][chosen]--;
+          deficit[chosen][open_class[chosen]]--;
           sb_flit_in(port, id, index, head, chosen);
           last_sent_id = id;
           if (last) begin

@@ -31,6 +31,11 @@
 `include "test_adaptive_latency.svh"
 `include "test_adaptive_random.svh"
 `include "test_reset_from_time_zero.svh"
+`include "test_hotspot_fair.svh"
+`include "test_hotspot_classes.svh"
+`include "test_hotspot_rows.svh"
+`include "test_hotspot_age_default.svh"
+`include "test_hotspot_age_min.svh"
 
 // Each test runs from its own process, which keeps the generated code of one test apart
 // from the others and lets the C++ build run in parallel
@@ -78,3 +83,9 @@
 `KLV_TEST(adaptive_latency)
 `KLV_TEST(adaptive_random)
 `KLV_TEST(reset_from_time_zero)
+`KLV_TEST(hotspot_fair)
+`KLV_TEST(hotspot_classes)
+`KLV_TEST(hotspot_classes_split)
+`KLV_TEST(hotspot_rows)
+`KLV_TEST(hotspot_age_default)
+`KLV_TEST(hotspot_age_min)

@@ -1,0 +1,312 @@
+// Hotspot traffic: many inputs saturate one output, shares counted at its pins
+`ifndef HOTSPOT_HELPERS_SVH
+`define HOTSPOT_HELPERS_SVH
+
+localparam int HotspotWindow = 100_000;
+localparam int HotspotWarmUp = 3_000;
+localparam int HotspotQueued = 2;
+localparam real HotspotTolerance = 0.05;
+
+// Traffic set-up
+int hs_output = -1;
+bit hs_sender[NUM_PORTS];
+int hs_vc[NUM_PORTS];
+bit hs_offers[NUM_PORTS][NUM_SCLASSES];
+int hs_length[2];
+bit hs_stop;
+string hs_failures[$];
+
+// Counts over the window
+bit hs_measure = 1'b0;
+longint hs_flits_from[NUM_PORTS];
+longint hs_flits_class[NUM_SCLASSES];
+longint hs_flits_total;
+
+// Head waits over the window. The wait is taken from the later of the head's arrival on rx
+// and the departure on tx of the previous tail of its input queue (input, arrival VC and
+// class). The head cannot reach the front of that queue earlier, so this never exceeds the
+// true wait, and only a wait past the limit is proved.
+//
+// We also bound the true wait from above. The head reaches the front no earlier than its
+// arrival plus one cycle per flit still ahead of it in the input queue. Of the flits of its
+// queue that had arrived and not yet left on tx, at most a row buffer, a column buffer and
+// one flit per pipeline stage (16 at most, by the latency target) sit beyond the input queue.
+localparam int HotspotBeyondQueue = RBUF_DEPTH + CBUF_DEPTH + 16;
+
+int hs_queue_tail[NUM_PORTS][NUM_VCS][NUM_SCLASSES];
+int hs_queue_in[NUM_PORTS][NUM_VCS][NUM_SCLASSES];
+int hs_queue_out[NUM_PORTS][NUM_VCS][NUM_SCLASSES];
+int hs_ahead[int];
+int hs_wait_max;
+int hs_wait_max_id;
+longint hs_wait_sum;
+int hs_wait_count;
+int hs_upper_max;
+
+always @(posedge clk) begin
+  int id;
+  int sclass;
+  int vc;
+  if (hs_output >= 0) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!rx_valid[p]) continue;
+      id = flit_id(rx_data[p]);
+      if (id <= 0 || id >= next_id) continue;
+      vc = int'(rx_vc[p]);
+      sclass = int'(pkt_header[id][48:47]);
+      if (rx_head[p]) hs_ahead[id] = hs_queue_in[p][vc][sclass] - hs_queue_out[p][vc][sclass];
+      hs_queue_in[p][vc][sclass]++;
+    end
+  end
+end
+
+always @(posedge clk) begin
+  int id;
+  int source;
+  int vc;
+  int sclass;
+  int start;
+  int upper;
+  if (hs_output >= 0 && tx_valid[hs_output]) begin
+    id = flit_id(tx_data[hs_output]);
+    if (id > 0 && id < next_id) begin
+      source = pkt_src[id];
+      vc = pkt_in_vc[id];
+      sclass = int'(pkt_header[id][48:47]);
+      hs_queue_out[source][vc][sclass]++;
+      if (hs_measure) begin
+        hs_flits_from[source]++;
+        hs_flits_class[sclass]++;
+      end
+      if (hs_measure && tx_head[hs_output]) begin
+        start = pkt_head_cycle[id];
+        if (hs_queue_tail[source][vc][sclass] > start) start = hs_queue_tail[source][vc][sclass];
+        hs_wait_sum += int'(tb_cycle) - start;
+        hs_wait_count++;
+        if (int'(tb_cycle) - start > hs_wait_max) begin
+          hs_wait_max = int'(tb_cycle) - start;
+          hs_wait_max_id = id;
+        end
+        upper = int'(tb_cycle) - pkt_head_cycle[id];
+        if (hs_ahead.exists(id) && hs_ahead[id] > HotspotBeyondQueue) begin
+          upper -= hs_ahead[id] - HotspotBeyondQueue;
+        end
+        if (upper > hs_upper_max) hs_upper_max = upper;
+      end
+      if (tx_head[hs_output]) hs_ahead.delete(id);
+      if (tx_tail[hs_output]) hs_queue_tail[source][vc][sclass] = int'(tb_cycle);
+    end
+    if (hs_measure) hs_flits_total++;
+  end
+end
+
+// Class weights; the link partners take them from the register mirror
+task automatic hs_class_weights(input int weight[NUM_SCLASSES]);
+  logic [31:0] data;
+  for (int c = 0; c < NUM_SCLASSES; c++) data[8*c+:8] = 8'(weight[c]);
+  reg_write(REG_CLASS_WEIGHT, data);
+endtask
+
+// Every port but the output sends on VC 0 in class 0
+function automatic void hs_setup(input int output_port);
+  hs_output = output_port;
+  hs_length[0] = 8;
+  hs_length[1] = 8;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    hs_sender[p] = p != output_port;
+    hs_vc[p] = 0;
+    for (int c = 0; c < NUM_SCLASSES; c++) hs_offers[p][c] = c == 0;
+  end
+endfunction
+
+function automatic int hs_senders();
+  int count;
+  count = 0;
+  for (int p = 0; p < NUM_PORTS; p++) count += int'(hs_sender[p]);
+  return count;
+endfunction
+
+// One packet from a sender to the hotspot
+task automatic hs_queue_one(input int port, input int sclass);
+  logic [HEADER_W-1:0] header;
+  int id;
+  header = hdr_make(terminal_address(hs_output), terminal_address(port),
+                    hs_length[rand_range(0, 1)], hs_vc[port] / NUM_LEVELS, sclass);
+  id = pkt_create(port, hs_vc[port], header);
+  if (pkt_exp_kind[id] != EXP_DELIVER || pkt_exp_port[id] != hs_output) begin
+    tb_fail($sformatf("model does not deliver %s to the hotspot", pkt_text(id)));
+  end
+  sb_queue_packet(id);
+endtask
+
+// Keeps each offered partner queue a few packets deep
+task automatic hs_refill();
+  while (!hs_stop) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!hs_sender[p]) continue;
+      for (int c = 0; c < NUM_SCLASSES; c++) begin
+        if (!hs_offers[p][c]) continue;
+        while (queue_wr[p][hs_vc[p]][c] - queue_rd[p][hs_vc[p]][c] < HotspotQueued) begin
+          hs_queue_one(p, c);
+        end
+      end
+    end
+    tb_wait(8);
+  end
+endtask
+
+// Warm up, count for the window, then let everything drain
+task automatic hs_run(input string name, input int window = HotspotWindow);
+  hs_stop = 1'b0;
+  hs_flits_total = 0;
+  for (int p = 0; p < NUM_PORTS; p++) hs_flits_from[p] = 0;
+  for (int c = 0; c < NUM_SCLASSES; c++) hs_flits_class[c] = 0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_SCLASSES; c++) begin
+        hs_queue_tail[p][v][c] = -1;
+        hs_queue_in[p][v][c] = 0;
+        hs_queue_out[p][v][c] = 0;
+      end
+    end
+  end
+  hs_wait_max = 0;
+  hs_wait_max_id = 0;
+  hs_wait_sum = 0;
+  hs_wait_count = 0;
+  hs_upper_max = 0;
+  hs_ahead.delete();
+  fork
+    hs_refill();
+  join_none
+  tb_wait(HotspotWarmUp);
+  hs_measure = 1'b1;
+  tb_wait(window);
+  hs_measure = 1'b0;
+  hs_stop = 1'b1;
+  $display("%s: output %0d moved %0d flits in %0d cycles (%0.4f per cycle) from %0d inputs",
+           name, hs_output, hs_flits_total, window, real'(hs_flits_total) / real'(window),
+           hs_senders());
+  tb_drain();
+endtask
+
+// Each sender's share of the output against an equal share
+function automatic void hs_check_inputs(input string name);
+  real ratio;
+  real low;
+  real high;
+  int low_port;
+  int high_port;
+  int senders;
+  string line;
+  senders = hs_senders();
+  low = 1.0e9;
+  high = 0.0;
+  low_port = -1;
+  high_port = -1;
+  for (int row = 0; row < TILE_ROWS; row++) begin
+    line = $sformatf("%s: row %0d shares x %0d:", name, row, senders);
+    for (int col = 0; col < TILE_COLS; col++) begin
+      int p;
+      p = row * TILE_COLS + col;
+      if (!hs_sender[p]) begin
+        line = {line, "     -"};
+        continue;
+      end
+      ratio = real'(hs_flits_from[p]) * real'(senders) / real'(hs_flits_total);
+      line = {line, $sformatf(" %5.3f", ratio)};
+      if (ratio < low) begin
+        low = ratio;
+        low_port = p;
+      end
+      if (ratio > high) begin
+        high = ratio;
+        high_port = p;
+      end
+    end
+    $display("%s", line);
+  end
+  tb_figure({name, "_min_input_share"}, low, ">=", 1.0 - HotspotTolerance);
+  tb_figure({name, "_max_input_share"}, high, "<=", 1.0 + HotspotTolerance);
+  if (hs_flits_total == 0) begin
+    hs_failures.push_back($sformatf("%s: nothing reached output %0d", name, hs_output));
+  end else if (low < 1.0 - HotspotTolerance || high > 1.0 + HotspotTolerance) begin
+    hs_failures.push_back($sformatf("%s: input %0d has %0.3f and input %0d %0.3f of an equal share",
+                                    name, low_port, low, high_port, high));
+  end
+endfunction
+
+// Each class's share of the output against its share of the weights
+function automatic void hs_check_classes(input string name, input int weight[NUM_SCLASSES]);
+  real ratio;
+  real low;
+  real high;
+  int weight_sum;
+  string line;
+  weight_sum = 0;
+  for (int c = 0; c < NUM_SCLASSES; c++) weight_sum += weight[c];
+  low = 1.0e9;
+  high = 0.0;
+  line = $sformatf("%s: class shares", name);
+  for (int c = 0; c < NUM_SCLASSES; c++) begin
+    ratio = real'(hs_flits_class[c]) * real'(weight_sum) /
+            (real'(weight[c]) * real'(hs_flits_total));
+    line = {line, $sformatf(" %0d: %0.4f (weight %0.4f)", c,
+                            real'(hs_flits_class[c]) / real'(hs_flits_total),
+                            real'(weight[c]) / real'(weight_sum))};
+    if (ratio < low) low = ratio;
+    if (ratio > high) high = ratio;
+  end
+  $display("%s", line);
+
+  // Inputs of one class share it equally; shown, not checked
+  for (int c = 0; c < NUM_SCLASSES; c++) begin
+    int members;
+    real member_low;
+    real member_high;
+    members = 0;
+    for (int p = 0; p < NUM_PORTS; p++) members += int'(hs_sender[p] && hs_offers[p][c]);
+    member_low = 1.0e9;
+    member_high = 0.0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!hs_sender[p] || !hs_offers[p][c] || hs_flits_class[c] == 0) continue;
+      ratio = real'(hs_flits_from[p]) * real'(members) / real'(hs_flits_class[c]);
+      if (ratio < member_low) member_low = ratio;
+      if (ratio > member_high) member_high = ratio;
+    end
+    if (members != 0 && members < hs_senders()) begin
+      $display("%s: class %0d, %0d inputs, each %0.3f to %0.3f of an equal share", name, c,
+               members, member_low, member_high);
+    end
+  end
+  tb_figure({name, "_min_class_share_per_weight"}, low, ">=", 1.0 - HotspotTolerance);
+  tb_figure({name, "_max_class_share_per_weight"}, high, "<=", 1.0 + HotspotTolerance);
+  if (hs_flits_total == 0 || low < 1.0 - HotspotTolerance || high > 1.0 + HotspotTolerance) begin
+    hs_failures.push_back($sformatf("%s: class shares %0.3f to %0.3f of their weights", name, low,
+                                    high));
+  end
+endfunction
+
+// Largest head wait against the threshold plus 64 cycles
+function automatic void hs_check_waits(input string name, input int threshold);
+  $display("%s: %0d heads, mean wait bound %0.1f, largest %0d cycles (%s)", name, hs_wait_count,
+           (hs_wait_count == 0) ? 0.0 : real'(hs_wait_sum) / real'(hs_wait_count), hs_wait_max,
+           (hs_wait_max_id == 0) ? "none" : pkt_text(hs_wait_max_id));
+  $display("%s: largest wait bounded from above %0d cycles, from arrival less the flits ahead",
+           name, hs_upper_max);
+  tb_figure({name, "_max_wait"}, real'(hs_wait_max), "<=", real'(threshold + 64));
+  if (hs_wait_count == 0) begin
+    hs_failures.push_back($sformatf("%s: no head left in the window", name));
+  end else if (hs_wait_max > threshold + 64) begin
+    hs_failures.push_back($sformatf("%s: a head waited up to %0d cycles, threshold %0d", name,
+                                    hs_wait_max, threshold));
+  end
+endfunction
+
+// Every phase has printed its figures; now the test fails on any miss
+task automatic hs_finish();
+  foreach (hs_failures[i]) $display("%s", hs_failures[i]);
+  if (hs_failures.size() != 0) tb_fail(hs_failures[0]);
+endtask
+
+`endif

@@ -268,7 +268,7 @@ the next body flit counts as an orphan.
 | `uniform_random` fails: 0.813 flits per port per cycle against the target of 0.87 | The test keeps all traffic of an input on two VCs and one service class, so one input queue blocks behind a packet whose row buffer is full. A head that waits for a column VC is blocked and holds only its reserved row-buffer slot, so after a handover its body arrives a few cycles behind the head. Neither cause has been measured apart yet. |
 | Adaptive routing at the top level | the tests `adaptive_target`, `adaptive_progressive`, `dr3_terminal_hotspot`, `dr5_estimate_rises`, `dr6_adaptive`, `adaptive_staleness`, `adaptive_latency` and `adaptive_random`, and the `+ADAPTIVE=1` seeds of the other tests, are in `make test` but listed as known failures. Each of them writes `GROUP_COUNT`, `CONG_CTRL` or `UGAL_BIAS` before it turns adaptive routing on, as the specification requires, and the register block refuses these writes, so every run stops at its setup. The four-times adaptive target therefore has no figure yet. The reference model checks each adaptive exit against its legal set (minimal candidates, or a non-minimal port of an intermediate group below `GROUP_COUNT`), and the UGAL compare alone passes `tb_ugal_model` |
 | Adaptive registers | `CONG_CTRL`, `UGAL_BIAS`, `GROUP_COUNT` and `IN_COUNTER` select 18 are specified, but the register block still drives their reset values and does not count the non-minimal event; the dead-link vector of the route unit is tied to zero until the fault controller drives it |
-| Service-class weights, requester-count weighting and aging at the arbiters | not built; every arbiter is plain round robin, so DR-1, DR-4, DR-12 and the hotspot targets have no test yet |
+| Hotspot tests fail: `hotspot_fair`, `hotspot_rows`, `hotspot_classes`, `hotspot_classes_split`, `hotspot_age_default`, `hotspot_age_min` | Service-class weights, requester-count weighting and aging are not built, and every arbiter is plain round robin. Measured on the `make tb` build, in `hotspot_fair` the seven inputs in the output's own row get 1.129 of an equal share against at most 1.05, and in `hotspot_rows` an input alone on its VC in its row gets 20.6 times an equal share. The other four stop at the first write of `CLASS_WEIGHT` or `AGE_THRESHOLD`, which the register block does not have yet. |
 | Dead-link watchdog, drain and port reset | not built; reasons 13 and 14 are reserved |
 | Coverage, `make synth` and `make pnr` | not built; no timing figure exists. Two estimates from unsized runs of single units put the subswitch switch allocation and the row-bus arbiter loop near 2.2 ns against the 2.22 ns clock, so both are at risk |
 | Formal coverage | the input port, the input buffer and the switch slice have no proof, so ownership on the column channel and drop accounting rest on simulation; the output proofs check credits only with the link up, and reset is proved only at the start (see the microarchitecture's "Formal proofs" section) |
