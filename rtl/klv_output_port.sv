@@ -4,13 +4,22 @@
 // send, counting the flit that is between the pick and the decrement. A
 // picked flit is read out of its column buffer in stage 13 and sent in stage
 // 14. A flit that sees the link down anywhere on its way out, or that belongs to
-// a packet cut off by the link going down, is dropped and counted instead.
+// a packet cut off by the link going down, is dropped and counted instead. In
+// drain mode every VC may go, every picked flit is discarded, and packets
+// left open on the wire are closed with error tails.
 module klv_output_port
   import klv_pkg::*;
 (
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic                             link_up,
+    input  logic                             fault_drain,
+    input  logic [  NUM_VCS-1:0]             alloc_port_waiting,
+    input  logic                             buffer_port_busy,
+    output logic                             port_alloc_link_up,
+    output logic                             port_fault_starved,
+    output logic                             port_fault_activity,
+    output logic                             port_fault_busy,
     input  logic [  NUM_VCS-1:0]             tx_credit,
     input  logic                             alloc_port_grant_valid_s12,
     input  logic [    ROW_W-1:0]             alloc_port_grant_row_s12,
@@ -50,6 +59,19 @@ module klv_output_port
   logic                               send;
   logic                               drop;
 
+  // Drain mode and the packets it cuts
+  logic                               drain_q;
+  logic [  NUM_VCS-1:0]               pick_open_q;
+  logic [  NUM_VCS-1:0]               cut_open_q;
+  logic [  NUM_VCS-1:0]               wire_open_q;
+  logic                               flit_drain_s13_q;
+  logic                               grant_cut_s12;
+  logic                               error_tail;
+  vc_t                                error_tail_vc;
+  logic [  NUM_VCS-1:0]               error_tail_spend;
+  logic [  NUM_VCS-1:0]               drain_discard_q;
+  logic [COUNTER_W-1:0]               drain_discards_q;
+
   logic [COUNTER_W-1:0]               flits_sent_q;
   logic [COUNTER_W-1:0]               packets_sent_q;
   logic [COUNTER_W-1:0]               link_down_drops_q;
@@ -65,10 +87,14 @@ module klv_output_port
 
   // Credit counters, decremented at edge 13
   for (genvar w = 0; w < NUM_VCS; w++) begin : g_credit
-    assign spend[w] = alloc_port_grant_valid_s12 && !alloc_port_grant_discard_s12
-                      && (alloc_port_grant_vc_s12 == vc_t'(w));
+    logic take;
 
-    assign port_alloc_credit_ok[w] = (credit_q[w] > ONE_CREDIT)
+    assign spend[w] = alloc_port_grant_valid_s12 && !alloc_port_grant_discard_s12
+                      && !grant_cut_s12 && (alloc_port_grant_vc_s12 == vc_t'(w));
+    assign take = spend[w] || error_tail_spend[w];
+
+    // In drain mode every VC may go, since nothing it picks is sent
+    assign port_alloc_credit_ok[w] = drain_q || cut_open_q[w] || (credit_q[w] > ONE_CREDIT)
                                      || ((credit_q[w] == ONE_CREDIT) && !spend[w]);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -76,8 +102,45 @@ module klv_output_port
         credit_q[w] <= '0;
       end else if (!link_up) begin
         credit_q[w] <= '0;
-      end else if (credit_in_q[w] != spend[w]) begin
+      end else if (credit_in_q[w] != take) begin
         credit_q[w] <= credit_in_q[w] ? credit_q[w] + ONE_CREDIT : credit_q[w] - ONE_CREDIT;
+      end
+    end
+  end
+
+  // Drain mode lasts until the error tails of the packets open on the wire
+  // have gone out
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q <= 1'b0;
+    end else begin
+      drain_q <= fault_drain || (drain_q && link_up && (|wire_open_q));
+    end
+  end
+
+  assign port_alloc_link_up = link_up || drain_q;
+
+  // Packets open at the pick, and the ones being discarded. A packet picked
+  // in drain mode, or open at the pick while drain mode runs, is discarded up
+  // to its tail even if drain mode ends first.
+  assign grant_cut_s12 = drain_q || cut_open_q[alloc_port_grant_vc_s12];
+
+  for (genvar w = 0; w < NUM_VCS; w++) begin : g_cut
+    logic pick_here;
+    logic pick_tail;
+
+    assign pick_here = alloc_port_grant_valid_s12 && (alloc_port_grant_vc_s12 == vc_t'(w));
+    assign pick_tail = buffer_port_read_tail[alloc_port_grant_row_s12];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pick_open_q[w] <= 1'b0;
+        cut_open_q[w]  <= 1'b0;
+      end else if (pick_here) begin
+        pick_open_q[w] <= !pick_tail;
+        cut_open_q[w]  <= !pick_tail && grant_cut_s12;
+      end else if (drain_q && pick_open_q[w]) begin
+        cut_open_q[w] <= 1'b1;
       end
     end
   end
@@ -94,12 +157,14 @@ module klv_output_port
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flit_discard_s13_q <= 1'b0;
+      flit_drain_s13_q   <= 1'b0;
       flit_head_s13_q    <= 1'b0;
       flit_tail_s13_q    <= 1'b0;
       flit_poison_s13_q  <= 1'b0;
       flit_vc_s13_q      <= '0;
     end else if (alloc_port_grant_valid_s12) begin
-      flit_discard_s13_q <= alloc_port_grant_discard_s12 || !link_up;
+      flit_discard_s13_q <= alloc_port_grant_discard_s12 || !link_up || grant_cut_s12;
+      flit_drain_s13_q   <= grant_cut_s12;
       flit_head_s13_q    <= buffer_port_read_head[alloc_port_grant_row_s12];
       flit_tail_s13_q    <= buffer_port_read_tail[alloc_port_grant_row_s12];
       flit_poison_s13_q  <= buffer_port_read_poison[alloc_port_grant_row_s12];
@@ -115,13 +180,43 @@ module klv_output_port
 
   // Link output register, edge 14
   assign send = flit_valid_s13_q && !flit_discard_s13_q && link_up;
-  assign drop = flit_valid_s13_q && !send;
+  assign drop = flit_valid_s13_q && !send && !flit_drain_s13_q;
+
+  // Error tails for the packets open on the wire, lowest VC first, in
+  // cycles with nothing else to send. One goes out without a credit if the
+  // VC has none, because the downstream ends its packet on that as well.
+  assign error_tail = drain_q && link_up && (|wire_open_q) && !send;
+
+  always_comb begin
+    error_tail_vc = '0;
+    for (int w = NUM_VCS - 1; w >= 0; w--) begin
+      if (wire_open_q[w]) begin
+        error_tail_vc = vc_t'(w);
+      end
+    end
+  end
+
+  for (genvar w = 0; w < NUM_VCS; w++) begin : g_wire
+    assign error_tail_spend[w] = error_tail && (error_tail_vc == vc_t'(w)) && (credit_q[w] != '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wire_open_q[w] <= 1'b0;
+      end else if (!link_up) begin
+        wire_open_q[w] <= 1'b0;
+      end else if (send && (flit_vc_s13_q == vc_t'(w))) begin
+        wire_open_q[w] <= !flit_tail_s13_q;
+      end else if (error_tail && (error_tail_vc == vc_t'(w))) begin
+        wire_open_q[w] <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_valid <= 1'b0;
     end else begin
-      tx_valid <= send;
+      tx_valid <= send || error_tail;
     end
   end
 
@@ -136,12 +231,42 @@ module klv_output_port
       tx_tail   <= flit_tail_s13_q;
       tx_poison <= flit_poison_s13_q;
       tx_vc     <= flit_vc_s13_q;
+    end else if (error_tail) begin
+      tx_head   <= 1'b0;
+      tx_tail   <= 1'b1;
+      tx_poison <= 1'b1;
+      tx_vc     <= error_tail_vc;
     end
   end
 
   always_ff @(posedge clk) begin
     if (send) begin
       tx_data <= flit_data_s13_q;
+    end else if (error_tail) begin
+      tx_data <= '0;
+    end
+  end
+
+  // Watchdog inputs, drain discards and busy
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_fault_starved  <= 1'b0;
+      port_fault_activity <= 1'b0;
+      port_fault_busy     <= 1'b0;
+      drain_discard_q     <= '0;
+    end else begin
+      port_fault_starved <= 1'b0;
+      for (int w = 0; w < NUM_VCS; w++) begin
+        if (alloc_port_waiting[w] && (credit_q[w] == '0)) begin
+          port_fault_starved <= 1'b1;
+        end
+      end
+      port_fault_activity <= (|credit_in_q) || send || error_tail;
+      port_fault_busy <= buffer_port_busy || (|pick_open_q) || alloc_port_grant_valid_s12
+                         || flit_valid_s13_q || (drain_q && link_up && (|wire_open_q));
+      for (int w = 0; w < NUM_VCS; w++) begin
+        drain_discard_q[w] <= flit_valid_s13_q && flit_drain_s13_q && (flit_vc_s13_q == vc_t'(w));
+      end
     end
   end
 
@@ -172,12 +297,21 @@ module klv_output_port
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      drain_discards_q <= '0;
+    end else if (|drain_discard_q) begin
+      drain_discards_q <= drain_discards_q + COUNTER_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       counter_value <= '0;
     end else begin
       unique case (int'(counter_select))
         CNT_OUT_FLITS:     counter_value <= flits_sent_q;
         CNT_OUT_PACKETS:   counter_value <= packets_sent_q;
         CNT_OUT_LINK_DOWN: counter_value <= link_down_drops_q;
+        CNT_OUT_DRAIN:     counter_value <= drain_discards_q;
         default:           counter_value <= '0;
       endcase
     end

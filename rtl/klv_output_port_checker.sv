@@ -15,6 +15,7 @@ module klv_output_port_checker
     input logic                             tx_valid,
     input logic                             tx_head,
     input logic                             tx_tail,
+    input logic                             tx_poison,
     input vc_t                              tx_vc
 );
 
@@ -25,6 +26,11 @@ module klv_output_port_checker
 
   assign in_reset = !rst_n;
   assign tx_live  = tx_valid && link_up;
+
+  // A drain may close a packet with an error tail that has no credit
+  logic tx_error_tail;
+
+  assign tx_error_tail = tx_live && tx_tail && tx_poison && !tx_head;
 
   // Credits seen at the pins less flits sent, and packets open on the wire
   always_ff @(posedge clk or negedge rst_n) begin
@@ -38,7 +44,7 @@ module klv_output_port_checker
           open_q[w]   <= 1'b0;
         end else begin
           shadow_q[w] <= shadow_q[w] + SHADOW_W'(tx_credit[w])
-                         - SHADOW_W'(tx_live && tx_vc == vc_t'(w));
+                         - SHADOW_W'(tx_live && tx_vc == vc_t'(w) && shadow_q[w] != '0);
           if (tx_live && tx_vc == vc_t'(w)) begin
             open_q[w] <= tx_head ? !tx_tail : (open_q[w] && !tx_tail);
           end
@@ -63,7 +69,8 @@ module klv_output_port_checker
   else $error("output sent a flit while the link was down");
 
   send_with_pin_credit :
-  assert property (@(posedge clk) disable iff (in_reset) tx_live |-> shadow_q[tx_vc] != '0)
+  assert property (@(posedge clk) disable iff (in_reset)
+      tx_live && !tx_error_tail |-> shadow_q[tx_vc] != '0)
   else $error("output sent on VC %0d with no credit from the partner", tx_vc);
 
   head_opens_packet :
@@ -89,5 +96,6 @@ bind klv_output_port klv_output_port_checker #(
     .tx_valid (tx_valid),
     .tx_head  (tx_head),
     .tx_tail  (tx_tail),
+    .tx_poison(tx_poison),
     .tx_vc    (tx_vc)
 );

@@ -142,6 +142,7 @@ package klv_pkg;
   localparam int CNT_OUT_FLITS = 0;
   localparam int CNT_OUT_PACKETS = 1;
   localparam int CNT_OUT_LINK_DOWN = 2;
+  localparam int CNT_OUT_DRAIN = 3;
 
   // Configuration seen by every tile
   typedef struct packed {

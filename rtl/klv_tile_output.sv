@@ -10,6 +10,10 @@ module klv_tile_output
     input  logic                                                     clk,
     input  logic                                                     rst_n,
     input  logic                                                     link_up,
+    input  logic                                                     fault_drain,
+    output logic                                                     output_fault_starved,
+    output logic                                                     output_fault_activity,
+    output logic                                                     output_fault_busy,
     /* verilator lint_off UNUSEDSIGNAL */  // weights are not built yet
     input  cfg_global_t                                              cfg_global,
     input  cfg_port_t                                                cfg_port,
@@ -52,9 +56,7 @@ module klv_tile_output
   column_meta_t [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_meta;
   logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_head;
   logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_tail;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
   logic         [TILE_ROWS-1:0][NUM_VCS-1:0][CBUF_CNT_W-1:0] occupancy;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic         [TILE_ROWS-1:0]                              read_valid;
   vc_t                                                       read_vc;
@@ -69,6 +71,9 @@ module klv_tile_output
   vc_t                                                       grant_vc_s12;
   logic                                                      grant_discard_s12;
   logic         [  NUM_VCS-1:0]                              credit_ok;
+  logic                                                      alloc_link_up;
+  logic         [  NUM_VCS-1:0]                              vc_waiting;
+  logic                                                      buffer_busy;
 
   // Column channel registers, edge 10
   always_ff @(posedge clk or negedge rst_n) begin
@@ -153,10 +158,22 @@ module klv_tile_output
     end
   end
 
+  // Flits waiting per link VC, and anything held, for the fault controller
+  always_comb begin
+    vc_waiting  = '0;
+    buffer_busy = |colch_valid_s10_q;
+    for (int k = 0; k < TILE_ROWS; k++) begin
+      vc_waiting = vc_waiting | front_valid[k];
+      for (int w = 0; w < NUM_VCS; w++) begin
+        buffer_busy = buffer_busy || (occupancy[k][w] != '0);
+      end
+    end
+  end
+
   klv_output_alloc u_output_alloc (
       .clk                         (clk),
       .rst_n                       (rst_n),
-      .link_up                     (link_up),
+      .link_up                     (alloc_link_up),
       .buffer_alloc_front_valid    (front_valid),
       .buffer_alloc_front_head     (front_head),
       .buffer_alloc_front_tail     (front_tail),
@@ -174,6 +191,13 @@ module klv_tile_output
       .clk                         (clk),
       .rst_n                       (rst_n),
       .link_up                     (link_up),
+      .fault_drain                 (fault_drain),
+      .alloc_port_waiting          (vc_waiting),
+      .buffer_port_busy            (buffer_busy),
+      .port_alloc_link_up          (alloc_link_up),
+      .port_fault_starved          (output_fault_starved),
+      .port_fault_activity         (output_fault_activity),
+      .port_fault_busy             (output_fault_busy),
       .tx_credit                   (tx_credit),
       .alloc_port_grant_valid_s12  (grant_valid_s12),
       .alloc_port_grant_row_s12    (grant_row_s12),

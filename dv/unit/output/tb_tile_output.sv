@@ -40,6 +40,7 @@ module tb_tile_output;
       .clk           (clk),
       .rst_n         (rst_n),
       .link_up       (link_up),
+      .fault_drain   (1'b0),
       .cfg_global    (cfg_global),
       .cfg_port      (cfg_port),
       .counter_select(counter_select),
