@@ -11,6 +11,7 @@ module klv_input_buffer
 (
     input logic clk,
     input logic rst_n,
+    input logic fault_input_flush,
 
     // Input front
     input  logic                    front_buffer_valid,
@@ -263,6 +264,8 @@ module klv_input_buffer
       if (!rst_n) begin
         entry_q[q] <= '0;
         entry_valid_q[q] <= '0;
+      end else if (fault_input_flush) begin
+        entry_valid_q[q] <= '0;
       end else if (pop_here || push || mark_hit) begin
         entry_q[q] <= entry_next;
         entry_valid_q[q] <= entry_valid_next;
@@ -275,6 +278,8 @@ module klv_input_buffer
         list_valid_q[q] <= 1'b0;
         list_first_q[q] <= '0;
         list_last_q[q]  <= '0;
+      end else if (fault_input_flush) begin
+        list_valid_q[q] <= 1'b0;
       end else if (refill_hit[q] || store_to_list[q]) begin
         if (refill_hit[q] && refill_last && !store_to_list[q]) begin
           list_valid_q[q] <= 1'b0;
@@ -330,6 +335,8 @@ module klv_input_buffer
     if (!rst_n) begin
       freed_valid_q <= 1'b0;
       freed_slot_q  <= '0;
+    end else if (fault_input_flush) begin
+      freed_valid_q <= 1'b0;
     end else begin
       freed_valid_q <= pop;
       if (pop) begin
@@ -351,6 +358,8 @@ module klv_input_buffer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_count_q <= '0;
+    end else if (fault_input_flush) begin
+      free_count_q <= '0;
     end else if (push_freed || take_stack) begin
       free_count_q <= push_freed ? free_count_q + IBUF_CNT_W'(1) : free_count_q - IBUF_CNT_W'(1);
     end
@@ -358,6 +367,8 @@ module klv_input_buffer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fill_q <= '0;
+    end else if (fault_input_flush) begin
       fill_q <= '0;
     end else if (take_fill) begin
       fill_q <= fill_q + IBUF_CNT_W'(1);
@@ -367,6 +378,8 @@ module klv_input_buffer
   // Refill target
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      refill_q <= '0;
+    end else if (fault_input_flush) begin
       refill_q <= '0;
     end else begin
       refill_q <= arbiter_buffer_pop;

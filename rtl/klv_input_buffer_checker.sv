@@ -6,6 +6,7 @@ module klv_input_buffer_checker
 ) (
     input logic                                clk,
     input logic                                rst_n,
+    input logic                                flush,
     input logic                                front_buffer_valid,
     input logic                                front_buffer_trunc_valid,
     input logic                                store,
@@ -38,6 +39,8 @@ module klv_input_buffer_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
+    end else if (flush) begin
+      held_q <= '0;
     end else begin
       held_q <= held_q + HELD_W'(store) - HELD_W'(pop != '0);
     end
@@ -51,6 +54,8 @@ module klv_input_buffer_checker
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        queue_count_q[q] <= '0;
+      end else if (flush) begin
         queue_count_q[q] <= '0;
       end else begin
         queue_count_q[q] <= queue_count_q[q] + HELD_W'(store_here) - HELD_W'(pop[q]);
@@ -123,6 +128,7 @@ endmodule
 bind klv_input_buffer klv_input_buffer_checker u_input_buffer_checker (
     .clk                     (clk),
     .rst_n                   (rst_n),
+    .flush                   (fault_input_flush),
     .front_buffer_valid      (front_buffer_valid),
     .front_buffer_trunc_valid(front_buffer_trunc_valid),
     .store                   (store),

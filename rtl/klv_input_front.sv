@@ -14,6 +14,8 @@ module klv_input_front
     input  logic                          rst_n,
     input  port_t                         port_id,
     input  logic                          link_up,
+    input  logic                          fault_input_end,
+    input  logic                          fault_input_flush,
     input  logic                          rx_valid,
     input  logic                          rx_head,
     input  logic                          rx_tail,
@@ -248,6 +250,26 @@ module klv_input_front
     end
   end
 
+  // Open packets to end after a dead-link declaration. A VC that carries a
+  // flit in that cycle is ended in its next cycle without one.
+  logic [NUM_VCS-1:0] end_request_q;
+  logic [NUM_VCS-1:0] end_fire;
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_end
+    assign end_fire[v] = end_request_q[v] && !flit_on_vc[v] && link_up_s2
+                         && (packet_state_q[v] == PACKET_OPEN);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        end_request_q[v] <= 1'b0;
+      end else if (fault_input_end) begin
+        end_request_q[v] <= 1'b1;
+      end else if (!flit_on_vc[v]) begin
+        end_request_q[v] <= 1'b0;
+      end
+    end
+  end
+
   // Per-VC packet state
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_packet
     always_ff @(posedge clk or negedge rst_n) begin
@@ -257,7 +279,7 @@ module klv_input_front
         packet_state_q[v] <= PACKET_IDLE;
       end else if (flit_on_vc[v]) begin
         packet_state_q[v] <= state_next;
-      end else if (timer_fire[v]) begin
+      end else if (timer_fire[v] || end_fire[v]) begin
         packet_state_q[v] <= PACKET_DISCARD;
       end
     end
@@ -283,7 +305,7 @@ module klv_input_front
   logic               async_down_s4;
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_async
-    assign async_request_s2[v] = timer_fire[v] ||
+    assign async_request_s2[v] = timer_fire[v] || end_fire[v] ||
         (!link_up_s2 && (packet_state_q[v] == PACKET_OPEN));
   end
 
@@ -326,7 +348,7 @@ module klv_input_front
       slot_s4 <= slot_s3;
       async_request_s3 <= async_request_s2;
       async_request_s4 <= async_request_s3;
-      async_down_s3 <= !link_up_s2;
+      async_down_s3 <= !link_up_s2 || (|end_fire);
       async_down_s4 <= async_down_s3;
     end
   end
@@ -708,6 +730,9 @@ module klv_input_front
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        committed_q[v]   <= '0;
+        outstanding_q[v] <= '0;
+      end else if (fault_input_flush) begin
         committed_q[v]   <= '0;
         outstanding_q[v] <= '0;
       end else if (!link_up_s2) begin

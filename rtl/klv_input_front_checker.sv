@@ -5,6 +5,7 @@ module klv_input_front_checker
     input logic                                      clk,
     input logic                                      rst_n,
     input logic                                      link_up,
+    input logic                                      flush,
     input logic                                      rx_valid,
     input vc_t                                       rx_vc,
     /* verilator lint_off UNUSEDSIGNAL */  // only the allotments are checked
@@ -131,7 +132,8 @@ module klv_input_front_checker
       open_q <= '0;
     end else begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        held_q[v] <= held_q[v] + HELD_W'(write_vc[v]) - HELD_W'(buffer_front_release[v]);
+        held_q[v] <= flush ? '0 :
+            held_q[v] + HELD_W'(write_vc[v]) - HELD_W'(buffer_front_release[v]);
         if (write_vc[v]) begin
           open_q[v] <= !front_buffer_flit.tail;
         end else if (truncate_vc[v]) begin
@@ -186,6 +188,7 @@ bind klv_input_front klv_input_front_checker u_input_front_checker (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .link_up                 (link_up),
+    .flush                   (fault_input_flush),
     .rx_valid                (rx_valid),
     .rx_vc                   (rx_vc),
     .cfg_port                (cfg_port),

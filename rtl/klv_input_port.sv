@@ -7,6 +7,12 @@ module klv_input_port
     input port_t port_id,
     input logic  link_up,
 
+    // Fault controller
+    input  logic                 fault_input_end,
+    input  logic                 fault_input_flush,
+    output logic [NUM_PORTS-1:0] input_busy,
+    output logic                 input_quiet,
+
     // Link input
     input  logic               rx_valid,
     input  logic               rx_head,
@@ -66,6 +72,8 @@ module klv_input_port
       .rst_n                   (rst_n),
       .port_id                 (port_id),
       .link_up                 (link_up),
+      .fault_input_end         (fault_input_end),
+      .fault_input_flush       (fault_input_flush),
       .rx_valid                (rx_valid),
       .rx_head                 (rx_head),
       .rx_tail                 (rx_tail),
@@ -112,6 +120,7 @@ module klv_input_port
   klv_input_buffer u_input_buffer (
       .clk                        (clk),
       .rst_n                      (rst_n),
+      .fault_input_flush          (fault_input_flush),
       .front_buffer_valid         (front_buffer_valid),
       .front_buffer_flit          (front_buffer_flit),
       .front_buffer_trunc_valid   (front_buffer_trunc_valid),
@@ -133,6 +142,7 @@ module klv_input_port
   klv_rowbus_arbiter u_rowbus_arbiter (
       .clk                        (clk),
       .rst_n                      (rst_n),
+      .fault_input_flush          (fault_input_flush),
       .buffer_arbiter_front_valid (buffer_arbiter_front_valid),
       .buffer_arbiter_front_head  (buffer_arbiter_front_head),
       .buffer_arbiter_front_tail  (buffer_arbiter_front_tail),
@@ -148,6 +158,18 @@ module klv_input_port
       .rowbuf_input_blocked       (rowbuf_input_blocked),
       .input_rowbus_valid         (input_rowbus_valid),
       .input_rowbus_flit          (input_rowbus_flit)
+  );
+
+  klv_input_busy u_input_busy (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fault_input_flush (fault_input_flush),
+      .front_buffer_valid(front_buffer_valid),
+      .front_buffer_flit (front_buffer_flit),
+      .input_rowbus_flit (input_rowbus_flit),
+      .input_rowbus_valid(input_rowbus_valid),
+      .input_busy        (input_busy),
+      .input_quiet       (input_quiet)
   );
 
 endmodule

@@ -10,6 +10,7 @@ module klv_rowbus_arbiter
 (
     input logic clk,
     input logic rst_n,
+    input logic fault_input_flush,
 
     // Input buffer
     input  logic      [NUM_QUEUES-1:0]            buffer_arbiter_front_valid,
@@ -132,7 +133,8 @@ module klv_rowbus_arbiter
         && credit_ok[bypass_column][VC];
     assign error_tail_request[q] = error_tail_q[VC] && (lock_class_q[VC] == CLASS)
         && credit_ok[lock_column_q[VC]][VC];
-    assign request[q] = ram_request[q] || bypass_request[q] || error_tail_request[q];
+    assign request[q] = (ram_request[q] || bypass_request[q] || error_tail_request[q])
+        && !fault_input_flush;
 
     // Decided before the grant, so that the grant only selects
     always_comb begin
@@ -238,6 +240,8 @@ module klv_rowbus_arbiter
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         error_tail_q[vc] <= 1'b0;
+      end else if (fault_input_flush) begin
+        error_tail_q[vc] <= error_tail_q[vc] || lock_valid_q[vc];
       end else if (buffer_arbiter_error_tail[vc] || vc_error_tail[vc]) begin
         error_tail_q[vc] <= buffer_arbiter_error_tail[vc];
       end

@@ -48,6 +48,7 @@ module tb_input_buffer;
   klv_input_buffer u_input_buffer (
       .clk                        (clk),
       .rst_n                      (rst_n),
+      .fault_input_flush          (1'b0),
       .front_buffer_valid         (front_buffer_valid),
       .front_buffer_flit          (front_buffer_flit),
       .front_buffer_trunc_valid   (front_buffer_trunc_valid),
@@ -69,6 +70,7 @@ module tb_input_buffer;
   klv_rowbus_arbiter u_rowbus_arbiter (
       .clk                        (clk),
       .rst_n                      (rst_n),
+      .fault_input_flush          (1'b0),
       .buffer_arbiter_front_valid (buffer_arbiter_front_valid),
       .buffer_arbiter_front_head  (buffer_arbiter_front_head),
       .buffer_arbiter_front_tail  (buffer_arbiter_front_tail),
