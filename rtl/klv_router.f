@@ -8,6 +8,7 @@ rtl/klv_input_buffer.sv
 rtl/klv_input_buffer_checker.sv
 rtl/klv_rowbus_arbiter.sv
 rtl/klv_rowbus_arbiter_checker.sv
+rtl/klv_input_busy.sv
 rtl/klv_input_port.sv
 rtl/klv_vc_buffer.sv
 rtl/klv_vc_buffer_checker.sv
@@ -23,5 +24,7 @@ rtl/klv_tile_output.sv
 rtl/klv_tile_output_checker.sv
 rtl/klv_regs.sv
 rtl/klv_regs_checker.sv
+rtl/klv_fault_ctrl.sv
+rtl/klv_fault_ctrl_checker.sv
 rtl/klv_tile.sv
 rtl/klv_router.sv

@@ -51,6 +51,16 @@ module klv_router
   logic [NUM_PORTS-1:0][COUNTER_W-1:0]           in_counter_value;
   logic [NUM_PORTS-1:0][COUNTER_W-1:0]           out_counter_value;
   logic [NUM_PORTS-1:0][NUM_REASONS-1:0]         reason_event;
+  port_ctrl_t [NUM_PORTS-1:0]                    port_ctrl;
+  port_status_t [NUM_PORTS-1:0]                  port_status;
+
+  // Down ports and drain busy, each crossing the array through one register
+  // stage here on top of the tile registers
+  logic [NUM_PORTS-1:0]                          port_down;
+  logic [NUM_PORTS-1:0]                          port_down_q;
+  logic [NUM_PORTS-1:0]                          drain_busy [R][C];
+  logic [R-1:0][NUM_PORTS-1:0]                   drain_busy_row_q;
+  logic [NUM_PORTS-1:0]                          drain_busy_all_q;
 
   // Tile-to-tile wiring, indexed [row][column] of the tile that drives it
   logic                                          input_rowbus_valid [R][C];
@@ -89,8 +99,49 @@ module klv_router
     .counter_select    (counter_select),
     .in_counter_value  (in_counter_value),
     .out_counter_value (out_counter_value),
-    .reason_event      (reason_event)
+    .reason_event      (reason_event),
+    .port_ctrl         (port_ctrl),
+    .port_status       (port_status)
   );
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      port_down_q <= '0;
+    end else begin
+      port_down_q <= port_down;
+    end
+  end
+
+  // Busy vectors OR-reduced over each row, then over the rows
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      drain_busy_row_q <= '0;
+    end else begin
+      for (int row = 0; row < R; row++) begin
+        logic [NUM_PORTS-1:0] row_busy;
+        row_busy = '0;
+        for (int col = 0; col < C; col++) begin
+          row_busy = row_busy | drain_busy[row][col];
+        end
+        drain_busy_row_q[row] <= row_busy;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      drain_busy_all_q <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        logic any_row;
+        any_row = 1'b0;
+        for (int row = 0; row < R; row++) begin
+          any_row = any_row || drain_busy_row_q[row][port];
+        end
+        drain_busy_all_q[port] <= any_row;
+      end
+    end
+  end
 
   for (genvar row = 0; row < R; row++) begin : g_row
     for (genvar col = 0; col < C; col++) begin : g_col
@@ -162,6 +213,12 @@ module klv_router
         .colbuf_colch_reqcount (col_colch_reqcount),
         .colbuf_credit         (colbuf_credit[row][col]),
         .colbuf_blocked        (colbuf_blocked[row][col]),
+        .port_ctrl             (port_ctrl[Port]),
+        .port_status           (port_status[Port]),
+        .port_down             (port_down[Port]),
+        .port_dead             (port_down_q),
+        .drain_busy            (drain_busy[row][col]),
+        .drain_busy_all        (drain_busy_all_q),
         .cfg_global            (cfg_global),
         .cfg_port              (cfg_port[Port]),
         .table_write           (table_write),

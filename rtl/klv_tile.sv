@@ -53,6 +53,14 @@ module klv_tile
   output logic [TILE_ROWS-1:0][NUM_VCS-1:0]      colbuf_credit,
   output logic [TILE_ROWS-1:0][NUM_VCS-1:0]      colbuf_blocked,
 
+  // Fault control, down ports and drain busy
+  input  port_ctrl_t                             port_ctrl,
+  output port_status_t                           port_status,
+  output logic                                   port_down,
+  input  logic [NUM_PORTS-1:0]                   port_dead,
+  output logic [NUM_PORTS-1:0]                   drain_busy,
+  input  logic [NUM_PORTS-1:0]                   drain_busy_all,
+
   // Configuration and counters
   input  cfg_global_t                            cfg_global,
   input  cfg_port_t                              cfg_port,
@@ -63,29 +71,96 @@ module klv_tile
   output logic [NUM_REASONS-1:0]                 reason_event
 );
 
-  port_t port_id;
-  logic  ready_q;
-  logic  link_up;
+  port_t       port_id;
+  logic        ready_q;
+  logic        link_up;
+  cfg_global_t cfg_tile;
+
+  port_ctrl_t         port_ctrl_q;
+  logic [NUM_PORTS-1:0] port_dead_q;
+  logic               drain_busy_q;
+  logic               fault_drain;
+  logic               fault_down;
+  logic               fault_input_end;
+  logic               fault_input_flush;
+  logic               output_fault_starved;
+  logic               output_fault_activity;
+  logic               output_fault_busy;
+  logic [NUM_PORTS-1:0] input_busy;
+  logic               input_quiet;
+  logic [TILE_ROWS-1:0] switch_busy;
 
   assign port_id = port_t'({tile_row, tile_col});
 
-  // Port ready follows the synchronized reset
+  // Array-crossing fault signals are registered on entry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q <= 1'b0;
+      port_ctrl_q  <= '0;
+      port_dead_q  <= '0;
+      drain_busy_q <= 1'b0;
     end else begin
-      ready_q <= 1'b1;
+      port_ctrl_q  <= port_ctrl;
+      port_dead_q  <= port_dead;
+      drain_busy_q <= drain_busy_all[port_id];
     end
   end
 
+  // Down ports leave routing through the valid mask
+  always_comb begin
+    cfg_tile = cfg_global;
+    cfg_tile.port_valid = cfg_global.port_valid & ~port_dead_q;
+  end
+
+  klv_fault_ctrl u_fault_ctrl (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .watchdog_interval     (cfg_global.watchdog_interval),
+    .reset_min_time        (cfg_global.reset_min_time),
+    .port_ctrl             (port_ctrl_q),
+    .output_fault_starved  (output_fault_starved),
+    .output_fault_activity (output_fault_activity),
+    .router_fault_busy     (drain_busy_q),
+    .input_fault_quiet     (input_quiet),
+    .fault_ready           (ready_q),
+    .fault_down            (fault_down),
+    .fault_drain           (fault_drain),
+    .fault_input_end       (fault_input_end),
+    .fault_input_flush     (fault_input_flush),
+    .port_status           (port_status)
+  );
+
+  // Port ready comes from the controller, low in either reset
   assign ready   = ready_q;
   assign link_up = ready_q & partner_ready;
+
+  // Own down bit and drain busy vector, registered for the array
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_down  <= 1'b0;
+      drain_busy <= '0;
+    end else begin
+      port_down  <= fault_down;
+      drain_busy <= input_busy;
+      for (int row = 0; row < TILE_ROWS; row++) begin
+        if (switch_busy[row]) begin
+          drain_busy[row*TILE_COLS+int'(tile_col)] <= 1'b1;
+        end
+      end
+      if (output_fault_busy) begin
+        drain_busy[port_id] <= 1'b1;
+      end
+    end
+  end
 
   klv_input_port u_input_port (
     .clk                  (clk),
     .rst_n                (rst_n),
     .port_id              (port_id),
     .link_up              (link_up),
+    .fault_input_end      (fault_input_end),
+    .fault_input_flush    (fault_input_flush),
+    .input_busy           (input_busy),
+    .input_quiet          (input_quiet),
     .rx_valid             (rx_valid),
     .rx_head              (rx_head),
     .rx_tail              (rx_tail),
@@ -93,7 +168,7 @@ module klv_tile
     .rx_vc                (rx_vc),
     .rx_data              (rx_data),
     .rx_credit            (rx_credit),
-    .cfg_global           (cfg_global),
+    .cfg_global           (cfg_tile),
     .cfg_port             (cfg_port),
     .table_write          (table_write),
     .counter_select       (counter_select),
@@ -118,13 +193,18 @@ module klv_tile
     .colch_flit     (subsw_colch_flit),
     .colch_reqcount (subsw_colch_reqcount),
     .colbuf_credit  (subsw_colbuf_credit),
-    .colbuf_blocked (subsw_colbuf_blocked)
+    .colbuf_blocked (subsw_colbuf_blocked),
+    .switch_busy    (switch_busy)
   );
 
   klv_tile_output u_tile_output (
     .clk            (clk),
     .rst_n          (rst_n),
     .link_up        (link_up),
+    .fault_drain    (fault_drain),
+    .output_fault_starved  (output_fault_starved),
+    .output_fault_activity (output_fault_activity),
+    .output_fault_busy     (output_fault_busy),
     .cfg_global     (cfg_global),
     .cfg_port       (cfg_port),
     .counter_select (counter_select),

@@ -27,7 +27,10 @@ module klv_tile_switch
     output int_flit_t [TILE_ROWS-1:0]                              colch_flit,
     output logic      [TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] colch_reqcount,
     input  logic      [TILE_ROWS-1:0][NUM_VCS-1:0]                 colbuf_credit,
-    input  logic      [TILE_ROWS-1:0][NUM_VCS-1:0]                 colbuf_blocked
+    input  logic      [TILE_ROWS-1:0][NUM_VCS-1:0]                 colbuf_blocked,
+
+    // Output rows that this tile still holds packets for
+    output logic [TILE_ROWS-1:0] switch_busy
 );
 
   // Row buffer metadata, int_flit_t without the data
@@ -192,5 +195,61 @@ module klv_tile_switch
   assign rowbuf_credit  = rowbuf_credit_q;
   assign rowbuf_blocked = rowbuf_blocked_q;
   assign colch_reqcount = colch_reqcount_q;
+
+  // Packets per row input and output row, from the head entering the row
+  // buffer to the tail leaving it. The column channel register covers the
+  // cycle after, until the output tile has the tail.
+  localparam int PACKETS_W = $clog2(RBUF_DEPTH + NUM_VCS + 2);
+
+  logic [TILE_COLS-1:0]                               read_valid_s9_q;
+  logic [TILE_COLS-1:0][TILE_ROWS-1:0][PACKETS_W-1:0] packets_q;
+  logic [TILE_ROWS-1:0]                               busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_s9_q <= '0;
+    end else begin
+      read_valid_s9_q <= read_valid_s8;
+    end
+  end
+
+  for (genvar col = 0; col < TILE_COLS; col++) begin : g_busy_input
+    for (genvar row = 0; row < TILE_ROWS; row++) begin : g_busy_row
+      logic up;
+      logic down;
+
+      assign up = rowbus_valid[col] && rowbus_flit[col].head
+                  && (rowbus_flit[col].out_port[COL_W-1:0] == tile_col)
+                  && (rowbus_flit[col].out_port[PORT_W-1:COL_W] == ROW_W'(row));
+      assign down = read_valid_s9_q[col] && read_flit_s9[col].tail
+                    && (read_flit_s9[col].out_port[PORT_W-1:COL_W] == ROW_W'(row));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          packets_q[col][row] <= '0;
+        end else if (up != down) begin
+          packets_q[col][row] <= up ? packets_q[col][row] + PACKETS_W'(1) :
+              packets_q[col][row] - PACKETS_W'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    busy = colch_valid;
+    for (int col = 0; col < TILE_COLS; col++) begin
+      for (int row = 0; row < TILE_ROWS; row++) begin
+        busy[row] = busy[row] || (packets_q[col][row] != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      switch_busy <= '0;
+    end else begin
+      switch_busy <= busy;
+    end
+  end
 
 endmodule
