@@ -34,7 +34,10 @@ module klv_regs
     output logic         [   CNT_SEL_W-1:0]                  counter_select,
     input  logic         [   NUM_PORTS-1:0][  COUNTER_W-1:0] in_counter_value,
     input  logic         [   NUM_PORTS-1:0][  COUNTER_W-1:0] out_counter_value,
-    input  logic         [   NUM_PORTS-1:0][NUM_REASONS-1:0] reason_event
+    input  logic         [   NUM_PORTS-1:0][NUM_REASONS-1:0] reason_event,
+    // Fault controllers
+    output port_ctrl_t   [   NUM_PORTS-1:0]                  port_ctrl,
+    input  port_status_t [   NUM_PORTS-1:0]                  port_status
 );
 
   // Address layout
@@ -85,7 +88,13 @@ module klv_regs
     KIND_GROUP_TABLE,
     KIND_INGROUP_TABLE,
     KIND_IN_COUNTER,
-    KIND_OUT_COUNTER
+    KIND_OUT_COUNTER,
+    KIND_WATCHDOG,
+    KIND_RESET_MIN_TIME,
+    KIND_PORT_RESET,
+    KIND_LINK_DEAD,
+    KIND_DRAIN_DONE,
+    KIND_RESET_DONE
   } access_kind_e;
 
   typedef enum logic [2:0] {
@@ -116,6 +125,13 @@ module klv_regs
   allot_t       [    NUM_PORTS-1:0][    NUM_VCS-1:0] ds_allotment_q;
   table_write_t                                      table_write_q;
   logic         [  NUM_REASONS-1:0]                  event_any_q;
+  logic         [   WATCHDOG_W-1:0]                  watchdog_q;
+  logic         [ RESET_TIME_W-1:0]                  reset_min_time_q;
+  logic         [    NUM_PORTS-1:0]                  port_reset_q;
+  logic         [    NUM_PORTS-1:0]                  dead_clear_q;
+  logic         [    NUM_PORTS-1:0]                  link_dead_q;
+  logic         [    NUM_PORTS-1:0]                  drain_done_q;
+  logic         [    NUM_PORTS-1:0]                  reset_done_q;
 
   // Transfer state
   step_e                                             step_q;
@@ -223,6 +239,21 @@ module klv_regs
         decode_kind   = KIND_PORT_VALID;
         decode_exists = NUM_PORTS > VALID_WORD_PORTS;
       end
+      REG_WATCHDOG: decode_kind = KIND_WATCHDOG;
+      REG_RESET_MIN_TIME: decode_kind = KIND_RESET_MIN_TIME;
+      REG_PORT_RESET_LO: decode_kind = KIND_PORT_RESET;
+      REG_LINK_DEAD_LO: decode_kind = KIND_LINK_DEAD;
+      REG_DRAIN_DONE_LO: decode_kind = KIND_DRAIN_DONE;
+      REG_RESET_DONE_LO: decode_kind = KIND_RESET_DONE;
+      REG_PORT_RESET_HI, REG_LINK_DEAD_HI, REG_DRAIN_DONE_HI, REG_RESET_DONE_HI: begin
+        unique case (request_addr_q & ~APB_ADDR_W'(3))
+          REG_PORT_RESET_HI: decode_kind = KIND_PORT_RESET;
+          REG_LINK_DEAD_HI:  decode_kind = KIND_LINK_DEAD;
+          REG_DRAIN_DONE_HI: decode_kind = KIND_DRAIN_DONE;
+          default:           decode_kind = KIND_RESET_DONE;
+        endcase
+        decode_exists = NUM_PORTS > VALID_WORD_PORTS;
+      end
       REG_PORT_ROLE_BASE, REG_PORT_ROLE_BASE + 16'h4, REG_PORT_ROLE_BASE + 16'h8,
           REG_PORT_ROLE_BASE + 16'hC: begin
         decode_kind   = KIND_PORT_ROLE;
@@ -258,7 +289,7 @@ module klv_regs
   end
 
   assign decode_read_only = decode_kind inside {KIND_ID, KIND_PARAMS, KIND_STATUS,
-      KIND_IN_COUNTER, KIND_OUT_COUNTER};
+      KIND_IN_COUNTER, KIND_OUT_COUNTER, KIND_DRAIN_DONE, KIND_RESET_DONE};
 
   // Write value checks, except the allotment sum
   assign write_allot = request_data_q[ALLOT_W-1:0];
@@ -325,6 +356,16 @@ module klv_regs
   logic [APB_DATA_W-1:0] global_read;
 
   assign port_valid_padded = (VALID_WORDS * APB_DATA_W)'(port_valid_q);
+
+  logic [VALID_WORDS*APB_DATA_W-1:0] port_reset_padded;
+  logic [VALID_WORDS*APB_DATA_W-1:0] link_dead_padded;
+  logic [VALID_WORDS*APB_DATA_W-1:0] drain_done_padded;
+  logic [VALID_WORDS*APB_DATA_W-1:0] reset_done_padded;
+
+  assign port_reset_padded = (VALID_WORDS * APB_DATA_W)'(port_reset_q);
+  assign link_dead_padded  = (VALID_WORDS * APB_DATA_W)'(link_dead_q);
+  assign drain_done_padded = (VALID_WORDS * APB_DATA_W)'(drain_done_q);
+  assign reset_done_padded = (VALID_WORDS * APB_DATA_W)'(reset_done_q);
   assign port_role_padded  = (ROLE_WORDS * APB_DATA_W)'(port_role_q);
 
   always_comb begin
@@ -342,6 +383,12 @@ module klv_regs
       KIND_INT_ENABLE: global_read = APB_DATA_W'(int_enable_q);
       KIND_PORT_VALID: global_read = port_valid_padded[word_q[0]*APB_DATA_W+:APB_DATA_W];
       KIND_PORT_ROLE: global_read = port_role_padded[word_q*APB_DATA_W+:APB_DATA_W];
+      KIND_WATCHDOG: global_read = APB_DATA_W'(watchdog_q);
+      KIND_RESET_MIN_TIME: global_read = APB_DATA_W'(reset_min_time_q);
+      KIND_PORT_RESET: global_read = port_reset_padded[word_q[0]*APB_DATA_W+:APB_DATA_W];
+      KIND_LINK_DEAD: global_read = link_dead_padded[word_q[0]*APB_DATA_W+:APB_DATA_W];
+      KIND_DRAIN_DONE: global_read = drain_done_padded[word_q[0]*APB_DATA_W+:APB_DATA_W];
+      KIND_RESET_DONE: global_read = reset_done_padded[word_q[0]*APB_DATA_W+:APB_DATA_W];
       default: global_read = '0;
     endcase
   end
@@ -542,6 +589,56 @@ module klv_regs
 
   assign irq = |(int_status_q & int_enable_q);
 
+  // Fault control and port status
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watchdog_q       <= WATCHDOG_W'(WATCHDOG_RESET);
+      reset_min_time_q <= RESET_TIME_W'(RESET_MIN_TIME_RESET);
+    end else begin
+      if (commit_write && kind_q == KIND_WATCHDOG) begin
+        watchdog_q <= request_data_q[WATCHDOG_W-1:0];
+      end
+      if (commit_write && kind_q == KIND_RESET_MIN_TIME) begin
+        reset_min_time_q <= request_data_q[RESET_TIME_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_reset_q <= '0;
+      dead_clear_q <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        logic word_hit;
+        word_hit = int'(word_q[0]) == port / VALID_WORD_PORTS;
+        dead_clear_q[port] <= commit_write && kind_q == KIND_LINK_DEAD && word_hit &&
+            request_data_q[port%VALID_WORD_PORTS];
+        if (commit_write && kind_q == KIND_PORT_RESET && word_hit) begin
+          port_reset_q[port] <= request_data_q[port%VALID_WORD_PORTS];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_dead_q  <= '0;
+      drain_done_q <= '0;
+      reset_done_q <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        link_dead_q[port]  <= port_status[port].link_dead;
+        drain_done_q[port] <= port_status[port].drain_done;
+        reset_done_q[port] <= port_status[port].reset_done;
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_ctrl
+    assign port_ctrl[port] = '{reset_hold: port_reset_q[port], dead_clear: dead_clear_q[port]};
+  end
+
   // Port valid mask and roles
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -617,23 +714,23 @@ module klv_regs
 
   // Configuration outputs
   always_comb begin
-    cfg_global.group_id        = group_id_q;
-    cfg_global.router_id       = router_id_q;
-    cfg_global.terminal_width  = terminal_width_q;
-    cfg_global.router_width    = router_width_q;
-    cfg_global.group_width     = group_width_q;
-    cfg_global.adaptive_enable = adaptive_enable_q;
-    cfg_global.active_bank     = active_bank_q;
-    cfg_global.input_timeout   = input_timeout_q;
-    cfg_global.port_role       = port_role_q;
-    cfg_global.port_valid      = port_valid_q;
+    cfg_global.group_id          = group_id_q;
+    cfg_global.router_id         = router_id_q;
+    cfg_global.terminal_width    = terminal_width_q;
+    cfg_global.router_width      = router_width_q;
+    cfg_global.group_width       = group_width_q;
+    cfg_global.adaptive_enable   = adaptive_enable_q;
+    cfg_global.active_bank       = active_bank_q;
+    cfg_global.input_timeout     = input_timeout_q;
+    cfg_global.port_role         = port_role_q;
+    cfg_global.port_valid        = port_valid_q;
     cfg_global.cong_filter_shift = CONG_SHIFT_W'(2);
     cfg_global.cong_scale        = CONG_SHIFT_W'(0);
     cfg_global.ugal_bias         = '0;
     cfg_global.class_weight      = {WEIGHT_W'(1), WEIGHT_W'(2), WEIGHT_W'(4), WEIGHT_W'(8)};
     cfg_global.age_threshold     = '1;
-    cfg_global.watchdog_interval = '0;
-    cfg_global.reset_min_time    = '1;
+    cfg_global.watchdog_interval = watchdog_q;
+    cfg_global.reset_min_time    = reset_min_time_q;
     for (int port = 0; port < NUM_PORTS; port++) begin
       cfg_port[port].allotment    = allotment_q[port];
       cfg_port[port].reservation  = reservation_q[port];
