@@ -56,6 +56,10 @@ Units and files
      - column buffers, output allocator and output port of one tile
    * - ``klv_regs``
      - APB4 completer, configuration, table writes, counters, interrupt
+   * - ``klv_fault_ctrl``
+     - watchdog, dead bit, drain completion, port reset sequence, ``ready``
+   * - ``klv_input_busy``
+     - outputs that one input still holds packets for
    * - primitives
      - ``klv_rr_arbiter``, ``klv_prio_arbiter``, ``klv_wrr_arbiter``,
        ``klv_wait_counter``, ``klv_fifo``, ``klv_ram_1r1w``,
@@ -347,6 +351,115 @@ at edge 13, and the pick subtracts the flit between pick and decrement. After
 a tail with nobody waiting, the owner stays parked on its VC, and a parked
 owner with nothing queued hands the VC to any row that asks. Without parking
 a row sending alone reached only 0.76 of the link in the unit testbench.
+
+Fault and drain controller
+--------------------------
+
+Each tile has one ``klv_fault_ctrl`` for its port. It holds the dead bit, the
+watchdog count and the port reset sequence, and it drives ``ready``. Three
+signals leave it: drain mode for the output, the down bit that takes the port
+out of routing, and two pulses to the input (end open packets after a death,
+flush the buffer in a port reset).
+
+.. list-table:: Fault signals of a tile
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - meaning
+   * - ``port_ctrl``
+     - in, ``port_ctrl_t``
+     - ``reset_hold`` level and ``dead_clear`` pulse from the register block
+   * - ``port_status``
+     - out, ``port_status_t``
+     - ``link_dead``, ``drain_done``, ``reset_done``
+   * - ``port_down``
+     - out, registered
+     - this port is dead or in a port reset
+   * - ``port_dead``
+     - in, ``[NUM_PORTS-1:0]``
+     - the down bits of every port, from the broadcast register in the top
+   * - ``drain_busy``
+     - out, registered, ``[NUM_PORTS-1:0]``
+     - outputs that this tile still holds a flit or an open packet for
+   * - ``drain_busy_all``
+     - in, ``[NUM_PORTS-1:0]``
+     - OR of every tile's ``drain_busy``
+
+Inputs from the array are registered on entry, so ``port_down`` reaches the
+route units three edges after the dead bit sets, and the busy reduction
+(tile register, row OR, column OR, tile register) is four edges deep. Today
+the tile clears the down ports out of the ``port_valid`` field of its
+configuration, so a down port is simply not a candidate.
+
+Watchdog
+~~~~~~~~
+
+The output port registers two facts each cycle for the watchdog: starved
+(some link VC has a flit at a column buffer front and a credit counter of
+zero) and activity (a credit pulse, a sent flit or an error tail). The
+controller adds one per starved cycle, clears on activity, and fires when
+the count would reach ``WATCHDOG``. That is one 20-bit add and one compare
+in a stage. The count is held at zero while the port is dead, in reset, or
+the watchdog is off.
+
+Drain mode at the output
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+We did not touch the output allocator. In drain mode the output reports
+every VC as having credit and forces the allocator's ``link_up`` high, so the
+allocator keeps handing VCs to rows and picking flits as usual. The output
+then discards each pick at edge 13 instead of spending a credit on it. Two
+bits per VC keep packets whole on the wire:
+
+* ``pick_open`` follows the picks (head without tail sets it, tail clears
+  it). A packet open at the pick while drain mode runs becomes ``cut_open``,
+  and its flits are discarded up to the tail even after drain mode ends.
+* ``wire_open`` follows what was sent. In drain mode the output sends one
+  error tail per set bit, lowest VC first, in cycles with nothing else to
+  send, and drain mode lasts until these are out.
+
+Example: VC 2 has sent the head and 11 body flits of a 33-flit packet when
+the watchdog fires. The flit already at edge 13 goes out, then an error tail
+on VC 2. The remaining 21 flits reach the output as the upstream delivers
+them and are counted as drain discards, because ``cut_open[2]`` stays set
+until the tail is picked.
+
+Drain completion
+~~~~~~~~~~~~~~~~
+
+A packet for output ``p`` is visible in some busy vector on every cycle
+from its head's buffer write until its tail leaves the output pipeline:
+
+* ``klv_input_busy`` counts heads per output from the buffer write to the
+  row bus, then holds the packet as the open packet of its VC until the tail
+  is on the row bus. The row bus register is checked directly.
+* ``klv_tile_switch`` counts packets per row input and output row from the
+  head entering the row buffer to the tail leaving it, and adds its column
+  channel registers.
+* The output port reports column channel registers, column buffer
+  occupancy, ``pick_open`` and its own pipeline.
+
+The counts overlap at every hand-over, so there is no cycle in which a
+packet is seen nowhere. Heads looked up just before the down bit arrived
+are written a few cycles later, so the controller believes the reduced busy
+bit only 32 cycles after drain mode began.
+
+Port reset
+~~~~~~~~~~
+
+The sequence is a four-state machine: idle, quiesce, wait and done.
+``ready`` falls on entry to quiesce, which also brings the link down, so the
+input front truncates its open packets through its link-down path. We wait
+16 cycles so that those truncations (up to one per VC) have reached the
+buffer, and then pulse the flush. The flush clears the input buffer's queues,
+free list and fill counter, zeroes the front's committed counts, and makes
+the row-bus arbiter send an error tail on every VC it still has locked. The
+arbiter's row-buffer occupancy counters are left alone, since those flits
+are still in row buffers and their credits come back. The wait state holds
+until ``RESET_MIN_TIME`` has passed, the drain is complete and input ``p``
+is quiet. Done holds until software releases the port, and ``ready`` rises
+on the same edge that returns the machine to idle.
 
 Zero-load latency budget
 ------------------------

@@ -65,22 +65,27 @@ otherwise.
      - high
      - Hash over the programmed count, a dead pick takes the next live link,
        and software quiesces ordered traffic before a swap or re-enable.
-     - ``dr6_flows_stay``
+     - ``dr6_flows_stay``; ``table_swap_inflight`` swaps the banks with
+       33-flit packets in flight on every port.
    * - DR-7
      - A port reset zeroes the output's credits while the partner still
        counts its grants, so the VC never gets a credit again.
      - high
      - A ready output per port; both ends restart from zero credits when it
        rises.
-     - ``partner_ready`` covers the restart from zero. Port reset is not
-       built.
+     - ``partner_ready`` covers the restart from zero. ``port_reset_terminal``,
+       ``port_reset_local`` and ``port_reset_global`` reset a port of each
+       role in mid-traffic, and ``port_reset_rowbuf`` resets an input while
+       its flits sit in row buffers.
    * - DR-8
      - Credits, flits and APB accesses in the first cycles after the reset
        release are lost.
      - high
      - Ready comes from the synchronized reset, and PREADY stays low while
-       the register block is in reset.
-     - ``global_reset``
+       the register block is in reset. A port reset keeps ready low until
+       the port is released.
+     - ``global_reset``; the port reset tests send a flit, a credit and an
+       APB access in the first cycle after ready rises.
    * - DR-9
      - Raising a reservation while one VC fills the buffer grants credits
        for slots that do not exist.
@@ -93,8 +98,8 @@ otherwise.
      - high
      - Per-VC input timeout ends the open packet with an error tail. A dead
        link also ends its input's open packets.
-     - ``dr10_partner_stops`` covers the timeout. The dead-link part is not
-       built.
+     - ``dr10_partner_stops`` covers the timeout, ``link_dead_three_waiting``
+       the dead link declared mid-packet while three inputs wait on it.
    * - DR-11
      - Output allocation learns of a tail too late, so idle cycles follow
        every packet on one link VC and throughput falls to 0.80.
@@ -139,16 +144,16 @@ otherwise.
      - high
      - When port reset is built, ready stays low for a programmed minimum
        time of at least the link round trip plus the partner's response.
-     - None yet. Port reset is not built; the rule is in the interface
-       specification.
+     - The port reset tests send stale flits and credits from the partner
+       during the minimum ready-low time.
    * - SR-4
      - After a link death, ordered packets sent on the next live link can
        overtake older packets of the flow still held beyond the dead link.
      - medium
-     - When dead-link handling is built, ordered packets that hash to a dead
-       link are dropped with reason "ordered dead" until software has
-       quiesced the flow and restored its path.
-     - None yet. Dead-link handling is not built.
+     - Ordered packets whose hash picks a dead port, or one in a port
+       reset, are dropped with reason "ordered dead" until software
+       re-enables the port.
+     - ``link_cut_ordered``
    * - SR-5
      - Credits are per VC, so when one partner sends several classes on one
        VC, low-class packets fill the allotment and the classes leave at

@@ -639,14 +639,12 @@ a stride of eight VCs in both builds.
      - ``INT_STATUS``
      - W1C
      - 0
-     - ``[15:0]`` bit ``r`` is set when any input counts reason ``r``;
-       ``[16]`` link dead, ``[17]`` drain done, ``[18]`` reset done, each
-       set when any port's bit of that register rises
+     - ``[15:0]`` bit ``r`` is set when any input counts reason ``r``
    * - ``0x0024``
      - ``INT_ENABLE``
      - RW
      - 0
-     - ``[18:0]``
+     - ``[15:0]``
    * - ``0x0030``, ``0x0034``
      - ``PORT_VALID``
      - RW
@@ -657,39 +655,6 @@ a stride of eight VCs in both builds.
      - RW
      - 0
      - ``k`` = 0 to 3, port ``16k + i`` in bits ``[2i+1:2i]``
-   * - ``0x0058``
-     - ``WATCHDOG``
-     - RW
-     - 0
-     - ``[19:0]`` starved cycles before a link is declared dead, 0 turns
-       the watchdog off
-   * - ``0x005C``
-     - ``RESET_MIN_TIME``
-     - RW
-     - 512
-     - ``[15:0]`` minimum cycles that ``ready`` stays low in a port reset
-   * - ``0x0060``, ``0x0064``
-     - ``PORT_RESET``
-     - RW
-     - 0
-     - ports 31:0, then 63:32; a set bit holds the port in reset
-   * - ``0x0068``, ``0x006C``
-     - ``LINK_DEAD``
-     - W1C
-     - 0
-     - ports 31:0, then 63:32; set when the port's link is declared dead,
-       writing 1 re-enables the port
-   * - ``0x0070``, ``0x0074``
-     - ``DRAIN_DONE``
-     - RO
-     - 0
-     - ports 31:0, then 63:32; the port's output has finished draining
-   * - ``0x0078``, ``0x007C``
-     - ``RESET_DONE``
-     - RO
-     - 0
-     - ports 31:0, then 63:32; the port's reset is complete and it waits
-       for release
    * - ``0x1000 + 4(8p + v)``
      - ``ALLOTMENT``
      - RW

@@ -38,7 +38,7 @@ APB4 register block.
 | APB4 register block, C register header (`sw/klv_regs.h`) | built |
 | UGAL adaptive and progressive non-minimal routing, congestion estimate | not built |
 | Service-class weights and aging at the arbiters | not built |
-| Dead-link watchdog, drain, port reset | not built |
+| Dead-link watchdog, drain, port reset | in RTL; no top-level test yet |
 | Formal proofs, coverage, synthesis and layout runs | not built |
 
 ## Layout of the repository
@@ -100,7 +100,7 @@ idle cycle.
 | `uniform_random` fails: 0.813 flits per port per cycle against the target of 0.87 | The test keeps all traffic of an input on two VCs and one service class, so one input queue blocks behind a packet whose row buffer is full. A head that waits for a column VC is blocked and holds only its reserved row-buffer slot, so after a handover its body arrives a few cycles behind the head. Neither cause has been measured apart yet. |
 | UGAL adaptive and progressive non-minimal routing, congestion estimator | not built; the `CTRL` adaptive bit has no effect and `DS_ALLOTMENT` is stored only |
 | Service-class weights, requester-count weighting and aging at the arbiters | not built; every arbiter is plain round robin, so DR-1, DR-4, DR-12 and the hotspot targets have no test yet |
-| Dead-link watchdog, drain and port reset | not built; reasons 13 and 14 are reserved |
+| Dead-link watchdog, drain and port reset | built and checked by the `tb_klv_fault_ctrl` unit testbench only. A down port is removed from routing through the port-valid mask, so an ordered packet whose hash picks a down port still takes the next live link instead of being dropped as ordered dead (reason 14). Flits discarded by the input flush of a port reset are not counted |
 | Formal proofs, coverage, `make synth` and `make pnr` | not built; no timing figure exists. Two estimates from unsized runs of single units put the subswitch switch allocation and the row-bus arbiter loop near 2.2 ns against the 2.22 ns clock, so both are at risk |
 | Mutants | the table of 30 deliberate test bugs is drawn and committed in `dv/mutants/mutants.tsv`, and `make mutants` runs it, but it has not been run and is not part of CI |
 | Full-size lint and elaboration | Verilator `-Wall` and Yosys run on one full-size tile and on the whole router in the reduced build, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB, so CI does not run them |
