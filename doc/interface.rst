@@ -695,7 +695,7 @@ a stride of eight VCs in both builds.
      - RO
      - 0
      - output ``p``: ``s`` = 0 flits sent, 1 packets sent (heads), 2 flits
-       discarded at link down
+       discarded at link down, 3 flits discarded in drain mode
 
 Counters are 32 bits and wrap. Group table entries that no packet looks up
 need not be written, and entries never written read as undefined in a

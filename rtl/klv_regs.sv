@@ -48,7 +48,7 @@ module klv_regs
   localparam int VC_FIELD_W = $clog2(VC_STRIDE);
   localparam int PORT_FIELD_W = 6;
   localparam int NUM_IN_COUNTERS = 18;
-  localparam int NUM_OUT_COUNTERS = 3;
+  localparam int NUM_OUT_COUNTERS = 4;
   localparam int VALID_WORD_PORTS = 32;
   localparam int VALID_WORDS = 2;
   localparam int ROLE_WORD_PORTS = 16;
