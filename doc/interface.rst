@@ -301,10 +301,13 @@ disabled port is dropped as unroutable.
 Routing function
 ----------------
 
-Routing is decided once per packet, from the head, at the input. With
-adaptive routing off, which is the only mode built today, the output port
-and VC are a function of the header, the arrival port and VC, the registers
-and the active table bank.
+Routing is decided per packet, from the head, at the input. With adaptive
+routing off (``CTRL[0]`` = 0) the output port and VC are a function of the
+header, the arrival port and VC, the registers, the dead-link vector and the
+active table bank. With adaptive routing on, the output of some packets also
+depends on the congestion estimates and on a random intermediate group, and
+the reference model checks the packet against its set of legal outputs
+(Adaptive routing, below).
 
 Where the packet is
 ~~~~~~~~~~~~~~~~~~~
@@ -353,13 +356,27 @@ Candidate ports
 Choice among the candidates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+A port is live when its bit in ``PORT_VALID`` is set and its bit in the
+dead-link vector (``LINK_DEAD``) is clear. Ports that are not live are never
+chosen, neither as minimal nor as non-minimal candidates.
+
 The flow hash ``h`` is the XOR of the five bytes of the 40-bit value
-``{src, dst}``. The picked offset is ``k0 = (h * count) >> 8``. The output is
-the first candidate ``(base + ((k0 + j) mod count)) mod NUM_PORTS``, for
-``j`` = 0, 1, and so on, whose bit in ``PORT_VALID`` is set. A flow on a live
-link therefore never moves when another link of the entry dies or revives.
-The packet is unroutable when no candidate is valid. An in-group or terminal
-output whose ``PORT_VALID`` bit is clear is unroutable too.
+``{src, dst}``. The picked offset is ``k0 = (h * count) >> 8``. Ordered
+packets, and every packet while adaptive routing is off, take the first
+candidate ``(base + ((k0 + j) mod count)) mod NUM_PORTS``, for ``j`` = 0, 1,
+and so on, that is live. A flow on a live link therefore never moves when
+another link of the entry dies or revives. An ordered packet whose hashed
+candidate (``j`` = 0) has its ``LINK_DEAD`` bit set is dropped whole with
+reason ordered dead instead, because the next live link would let it overtake
+older packets of its flow held beyond the dead link. A candidate whose
+``PORT_VALID`` bit alone is clear is skipped as before.
+
+An unordered packet with adaptive routing on takes the live candidate with
+the lowest congestion estimate, and among equal estimates the one with the
+lowest port number. The estimates are those of the cycle of the table lookup.
+
+The packet is unroutable when no candidate is live. An in-group or terminal
+output that is not live is unroutable too.
 
 The chosen port's role must fit the hop: a group table candidate must be a
 local or global port, an in-group port a local port, and a terminal output a
@@ -420,6 +437,132 @@ The output level comes from the hop:
 A packet whose output level, after clamping, is below its arrival level is
 dropped with reason route error. The output VC is ``mclass * NUM_LEVELS +
 level`` with the header's ``mclass``.
+
+Adaptive routing
+~~~~~~~~~~~~~~~~
+
+With adaptive routing on, a packet takes a UGAL decision between its minimal
+output and one non-minimal output when all of the following hold:
+
+* ``ordered`` and ``nonminimal`` are clear,
+* the packet is not in its destination group (``dg != g``), so intra-group
+  and same-router packets always stay minimal,
+* it arrived on a terminal port (the source router), or on a local port at
+  level 0 (the first local hop of the source group, the progressive
+  re-evaluation),
+* its minimal route is neither unroutable nor a route error,
+* the input holds a usable non-minimal candidate (below).
+
+Every other packet is routed minimally as in the sections above.
+
+The non-minimal candidate is drawn before the packet arrives. Each input
+holds one pre-drawn intermediate group ``I`` with its group table entry and
+one link of that entry. It draws a new one in every cycle in which it makes
+no table lookup for a head. From two 16-bit pseudo-random values ``r1`` and
+``r2``, ``I = (r1 * GROUP_COUNT) >> 16`` and the link offset is
+``k = (r2[7:0] * count) >> 8``, giving port ``pn = (base + k) mod
+NUM_PORTS``. A draw that gives ``I == g`` or an entry that fails the checks
+of the group table is thrown away. A bank swap throws away the held draw.
+A head uses the draw held in the cycle of its lookup, and the candidate is
+usable when the draw is from the head's bank, ``I != dg``, ``pn`` is live,
+and the role of ``pn`` is local or global. The model cannot predict ``I``,
+so it accepts any ``I`` below ``GROUP_COUNT`` other than ``g`` and ``dg``
+whose entry contains the output port.
+
+The decision compares hop-weighted estimates. Let ``pm`` be the minimal
+output (chosen as in the previous section), ``qm`` and ``qn`` the estimates
+of ``pm`` and ``pn``, and
+
+* ``Hm`` = 2 when ``pm`` is a global port and 3 when it is local,
+* ``Hn`` = 4 when ``pn`` is a global port and 5 when it is local.
+
+The packet goes non-minimal when ``qm * Hm > qn * Hn + UGAL_BIAS``, and
+stays minimal otherwise (a tie stays minimal). A packet that goes
+non-minimal leaves on ``pn`` with ``nonminimal`` set and ``inter_group`` =
+``I`` in its header, all other header bits unchanged. Its output level is 1,
+except at the source router toward a local ``pn``, where it is 0. It then
+follows the level table, so that its later hops are routed toward ``I``
+while it is in the source group.
+
+At the first local hop the minimal output is a global port, because a second
+local hop is a route error for a minimal packet. A progressive switch there
+may leave on a local ``pn`` at level 1, the one second local hop that the
+level table allows.
+
+The compare is made when the head reaches the front of its queue in the
+input buffer, with the estimates of that moment. For a head written into an
+empty queue it is made in the cycle before the write, three cycles after
+the head is presented on ``rx``. For a head queued behind other packets it is
+made in the cycle after the head reaches the front, or later when several
+queues of one input have a head waiting, one per cycle. The estimates that
+a compare in cycle ``T`` uses are the filter values ``F`` of cycle ``T - 3``
+(Congestion estimate, below). The minimal output itself, including the
+least congested choice among parallel links, is fixed at the lookup.
+
+Each input counts the packets that it sent non-minimally after a decision
+of its own in ``IN_COUNTER`` select 18. Packets that arrive with
+``nonminimal`` set are not counted.
+
+.. list-table:: Examples (``UGAL_BIAS`` = 0)
+   :header-rows: 1
+
+   * - arrival
+     - ``pm``, ``qm``
+     - ``pn``, ``qn``
+     - compare
+     - output
+   * - terminal, level 0
+     - global, 40
+     - global, 10
+     - 80 > 40
+     - ``pn`` at level 1, non-minimal
+   * - terminal, level 0
+     - local, 20
+     - local, 12
+     - 60 > 60 fails
+     - ``pm`` at level 0
+   * - local, level 0, minimal
+     - global, 63
+     - local, 20
+     - 126 > 100
+     - ``pn`` at level 1, non-minimal
+   * - local, level 0, ordered
+     - global, 63
+     - any
+     - not made
+     - ``pm`` at level 1
+
+Congestion estimate
+~~~~~~~~~~~~~~~~~~~
+
+Every output ``o`` has a 6-bit estimate ``q(o)`` of its load, seen by every
+input. The raw load in cycle ``t`` is
+
+``L(t) = sum over v of max(0, DS_ALLOTMENT(o, v) - C(o, v)) + B(o)``
+
+where ``C(o, v)`` is the output's credit counter for VC ``v`` and ``B(o)``
+the number of flits held in the output's column buffers. A credit pulse on
+``tx_credit`` in cycle ``t`` is in ``C`` from cycle ``t + 2``, and a flit
+sent on ``tx`` in cycle ``t`` has left ``C`` in cycle ``t - 1``. With the link down
+``C`` is 0, so an output whose link is down reads as fully loaded.
+
+A first-order low-pass filter with shift ``s = CONG_CTRL[3:0]`` keeps a
+value ``F`` with 15 fraction bits. It is 0 after reset and is updated every
+cycle as
+
+``F(t + 1) = F(t) - (F(t) >> s) + (L(t - 4) << (15 - s))``
+
+so ``F >> 15`` settles exactly at a constant ``L``, and ``s`` = 0 gives
+``F >> 15 = L`` four cycles late. The estimate is
+
+``q(t) = min(63, (F(t) >> 15) >> CONG_CTRL[11:8])``
+
+A compare in cycle ``T`` uses ``q(T - 3)`` for every output, so a change of
+load reaches a decision at most 8 cycles after it enters ``F``, as required,
+and in fact after 3. Estimates are not visible at the pins or over APB. A
+test reads them through decisions: with ``s`` = 0, ``UGAL_BIAS`` = 0 and
+scale 0, a raw load step in cycle ``t`` changes the decisions compared from
+cycle ``t + 8`` on.
 
 Ordering
 ~~~~~~~~
@@ -550,6 +693,121 @@ they arrive, counted in ``OUT_COUNTER`` select 2, and frees the VC. Drain
 mode, entered at a link death or a port reset, is described under Link faults
 and port reset.
 
+Sharing an output
+-----------------
+
+Every place where packets of several inputs or service classes meet is an
+arbitration point: the input's row bus, the subswitch that hands out a
+column VC, and the output port. All three follow the rules below, so the
+shares seen at an output are set by the class weights and by the number of
+inputs competing, not by where the inputs sit in the tile array. A packet
+that wins a VC at any point holds it until its tail.
+
+Service classes and weights
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The header's 2-bit ``sclass`` names one of four service classes. Class
+``c`` has the weight ``W[c]``, byte ``c`` of ``CLASS_WEIGHT``, in flits. The
+reset weights are 8, 4, 2 and 1 for classes 0 to 3. A weight of 0 is served
+as 1.
+
+Each arbitration point keeps a deficit ``D[c]`` per class, in flits, which
+is 0 after reset. The deficit rule is:
+
+#. Every flit of class ``c`` that passes the point subtracts 1 from
+   ``D[c]``, head and tail included.
+#. Among heads that compete for one VC, or for one output, a head of a class
+   with ``D[c] > 0`` goes before a head of a class with ``D[c] <= 0``.
+   Among heads of equal standing the choice is round robin.
+#. Whenever heads are waiting and none of their classes has ``D[c] > 0``,
+   every class with a waiting head adds ``W[c]`` to ``D[c]``, and every
+   class without one drops a positive ``D[c]`` to 0, so an idle class saves
+   up nothing.
+
+A packet that has started keeps its VC to the tail even when its class runs
+out of deficit, so ``D[c]`` can fall to -32. What it overdraws is paid back
+in the next rounds. For example, with weights 8 and 1 and 8-flit packets on
+both classes, class 0 starts one packet per round and class 1 one packet in
+eight rounds, which is 8:1 over time.
+
+The result at an output is this. While flits of a set ``S`` of classes are
+waiting for the output, class ``c`` in ``S`` receives ``W[c] / (sum of W
+over S)`` of the flits the output sends. Within a class, every input that
+keeps packets waiting for the output receives an equal share, whatever row,
+column, arrival VC or output VC it uses. Over 100,000 cycles of a backlogged
+hotspot each share is within 5% of these values, relative.
+
+The router can only weight what the link partner hands it. Credits are per
+VC, so a partner that filled a VC's credits with low-class packets would
+hold back its own high class. The partner therefore keeps one queue per VC
+and class, and chooses the next packet for a VC by the same deficit rule
+with the weights programmed in the router it sends to (see "Rules that bind
+the link partner").
+
+Wait and escalation
+~~~~~~~~~~~~~~~~~~~
+
+A packet waits at up to three arbitration points on its way: in its input
+queue (input, arrival VC and service class), in its row-buffer queue (input,
+tile and arrival VC) and in its column-buffer queue (row, output and output
+VC). At each point its head's wait runs from the cycle it reaches the front
+of that queue until it is granted there, whatever it waits for: a buffer
+slot, a VC held by another packet, a downstream credit or a lost
+arbitration.
+
+When the wait at a point reaches ``AGE_THRESHOLD`` cycles the head is
+escalated there. An escalated head goes before every request that is not
+escalated, whatever the class deficits and shares, and escalated heads among
+themselves are served round robin. The packet that holds the VC the
+escalated head waits for (the input's lock on its arrival VC, the column VC
+or the output VC) is lifted to the same standing at that point until its
+tail. Flits of escalated and lifted packets are charged to their class like
+any other.
+
+The wait of a head as a whole runs from reaching the front of its input
+queue to leaving on ``tx``. With ``AGE_THRESHOLD`` at or above the longest
+wait of fair service, and the output's downstream returning credits without
+stalling, no head waits more than ``AGE_THRESHOLD + 64`` cycles as a whole.
+Escalation cannot bound a wait that fair service already exceeds. With a
+lower threshold many heads would be escalated at once and would wait for
+each other in round robin, so the register refuses any value below
+``AGE_THRESHOLD_MIN``.
+
+``AGE_THRESHOLD_MIN`` is the longest fair-share wait of one service class
+at one output with 33-flit packets, rounded up to a multiple of 64:
+
+.. list-table:: Derivation of ``AGE_THRESHOLD_MIN``
+   :header-rows: 1
+
+   * - term
+     - cycles
+   * - one 33-flit packet of each of the other 62 inputs
+     - 2,046
+   * - the rest of this input's own previous packet, still in the router
+     - 33
+   * - lead that the flit deficits with carry-over allow another row, one
+       packet
+     - 33
+   * - pipeline from the queue front to ``tx`` at zero load, at most
+     - 16
+   * - total
+     - 2,128
+   * - ``AGE_THRESHOLD_MIN``, rounded up
+     - 2,176
+
+When several classes wait for one output, class ``c`` is served at
+``W[c] / (sum of W)`` of the link, and its fair-share wait stretches by the
+inverse of that fraction. Software that wants the class weights to hold
+under heavy load sets ``AGE_THRESHOLD`` to at least
+``2,128 x (sum of W) / W[c]`` for the lowest-weight class in use. The reset
+value, 32,768, covers the reset weights (2,128 x 15 = 31,920).
+
+The tests measure the wait at the pins, from the later of the head's
+arrival on ``rx`` and the departure on ``tx`` of the tail of the previous
+packet of the same input, arrival VC and class, to the head's departure on
+``tx``. That start is never earlier than the true one, so the measured wait
+never exceeds the true wait.
+
 Performance
 -----------
 
@@ -567,6 +825,14 @@ a latency of ``n`` cycles.
    * - uniform random 8-flit packets on all 64 ports, ideal downstream
        credits
      - at least 0.87 flits accepted per port per cycle
+   * - 63-to-1 hotspot over 100,000 cycles, share of each input
+     - within 5% of 1/63, relative
+   * - the same with every input offering the four classes, weights 8:4:2:1,
+       share of each class
+     - within 5% of its weight over the sum of the weights, relative
+   * - longest wait of any head, at the reset ``AGE_THRESHOLD`` and at
+       ``AGE_THRESHOLD_MIN``
+     - at most ``AGE_THRESHOLD + 64`` cycles
 
 Every stage moves one flit per cycle per input and per output, and a head
 can follow a tail on the next cycle on one output VC.
@@ -574,20 +840,25 @@ can follow a tail on the next cycle on one output VC.
 Management interface
 --------------------
 
-The APB4 completer has a 16-bit byte address and 32-bit data. Every access
-takes at least one wait state, and ``apb_pready`` stays low while the
-register block is in reset, so a transfer that starts in the first cycles
-after ``rst_n`` rises completes once the block is out of reset. A write with
-``apb_pstrb`` other than ``4'hF``, a write to a read-only register, an
-access to an unmapped address or to a port or VC that the build does not
-have, and a refused write all complete with ``apb_pslverr`` set and change
-nothing. Reads of unmapped addresses return 0.
+The APB4 completer has a 16-bit byte address and 32-bit data. Every transfer
+runs through the same fixed sequence in the register block and completes in
+the eighth cycle of its access phase, so ``apb_pready`` is low for seven
+cycles and high for one. ``apb_pready`` stays low while the register block is
+in reset, so a transfer that starts in the first cycles after ``rst_n`` rises
+completes once the block is out of reset. A write with ``apb_pstrb`` other
+than ``4'hF``, a write to a read-only register, an access to an unmapped
+address or to a port or VC that the build does not have, and a refused write
+all complete with ``apb_pslverr`` set and change nothing. Reads of unmapped
+addresses return 0.
 
 Register map
 ~~~~~~~~~~~~
 
 ``p`` is a port number and ``v`` a VC number. Per-port per-VC registers keep
-a stride of eight VCs in both builds.
+a stride of eight VCs in both builds. Registers that hold one bit per port
+take ports 31:0 at the lower address and ports 63:32 at the higher one. In
+the reduced build the higher word reads 0 and ignores writes. Bits that a
+register does not name read 0 and ignore writes.
 
 .. list-table:: Registers
    :header-rows: 1
@@ -611,8 +882,9 @@ a stride of eight VCs in both builds.
      - ``CTRL``
      - RW
      - 0
-     - ``[0]`` adaptive enable (no effect yet); ``[8]`` bank swap, write 1 to
-       flip the active bank, reads 0
+     - ``[0]`` adaptive enable. ``[1]`` counter reads clear: while set, a
+       counter read also clears the counter it returns. ``[8]`` bank swap:
+       write 1 to flip the active bank, reads 0.
    * - ``0x000C``
      - ``STATUS``
      - RO
@@ -627,41 +899,105 @@ a stride of eight VCs in both builds.
      - ``FIELD_WIDTHS``
      - RW
      - ``0x000A0504``
-     - ``[2:0]`` ``tw``, ``[10:8]`` ``rw``, ``[19:16]`` ``gw``; a write with
+     - ``[2:0]`` ``tw``, ``[10:8]`` ``rw``, ``[19:16]`` ``gw``. A write with
        ``tw`` or ``rw`` above 6, ``gw`` above 10 or a sum above 20 is
-       refused
+       refused.
    * - ``0x0018``
      - ``INPUT_TIMEOUT``
      - RW
      - 4096
      - ``[15:0]`` cycles, 0 turns the timeout off
+   * - ``0x001C``
+     - ``CONG_CTRL``
+     - RW
+     - ``0x00000002``
+     - ``[3:0]`` filter shift ``s``, ``[11:8]`` scale, the right shift from
+       load to estimate
    * - ``0x0020``
      - ``INT_STATUS``
      - W1C
      - 0
-     - ``[15:0]`` bit ``r`` is set when any input counts reason ``r``
+     - ``[18:0]`` interrupt causes, see Interrupts
    * - ``0x0024``
      - ``INT_ENABLE``
      - RW
      - 0
-     - ``[15:0]``
+     - ``[18:0]`` one enable per cause
+   * - ``0x0028``
+     - ``UGAL_BIAS``
+     - RW
+     - 0
+     - ``[7:0]`` bias added to the non-minimal side of the UGAL compare
+   * - ``0x002C``
+     - ``GROUP_COUNT``
+     - RW
+     - 1024 (16)
+     - ``[10:0]`` number of groups over which intermediate groups are
+       drawn, 2 to the group table size; a write outside that range is
+       refused
    * - ``0x0030``, ``0x0034``
      - ``PORT_VALID``
      - RW
      - all ones
-     - ports 31:0, then 63:32; a clear bit removes the port from routing
+     - one bit per port, a clear bit removes the port from routing
    * - ``0x0040 + 4k``
      - ``PORT_ROLE``
      - RW
      - 0
      - ``k`` = 0 to 3, port ``16k + i`` in bits ``[2i+1:2i]``
+   * - ``0x0050``
+     - ``CLASS_WEIGHT``
+     - RW
+     - ``0x01020408``
+     - byte ``c`` is the weight of service class ``c`` in flits, 0 served
+       as 1
+   * - ``0x0054``
+     - ``AGE_THRESHOLD``
+     - RW
+     - 32,768
+     - ``[15:0]`` cycles of wait before a head is escalated,
+       ``AGE_THRESHOLD_MIN`` (2,176) to 65,535; a write below the minimum is
+       refused
+   * - ``0x0058``
+     - ``WATCHDOG``
+     - RW
+     - 0
+     - ``[19:0]`` credit-starved cycles after which an output's link is
+       declared dead, 0 turns the watchdog off
+   * - ``0x005C``
+     - ``RESET_MIN_TIME``
+     - RW
+     - 512
+     - ``[15:0]`` minimum cycles that ``ready`` stays low in a port reset
+   * - ``0x0060``, ``0x0064``
+     - ``PORT_RESET``
+     - RW
+     - 0
+     - one bit per port, a set bit holds the port in reset
+   * - ``0x0068``, ``0x006C``
+     - ``LINK_DEAD``
+     - RW1P
+     - 0
+     - one bit per port, set while the port's link is declared dead. Writing
+       1 to a bit re-enables that port, writing 0 has no effect.
+   * - ``0x0070``, ``0x0074``
+     - ``DRAIN_DONE``
+     - RO
+     - 0
+     - one bit per port, set while the port's drain is complete
+   * - ``0x0078``, ``0x007C``
+     - ``RESET_DONE``
+     - RO
+     - 0
+     - one bit per port, set while the port's link-facing state is reset
+       and the port waits for release
    * - ``0x1000 + 4(8p + v)``
      - ``ALLOTMENT``
      - RW
      - ``IBUF_DEPTH / NUM_VCS``
      - ``[8:0]`` credits granted at most on input ``p`` VC ``v``, 2 to
-       ``IBUF_DEPTH``; a write that leaves the port's sum above
-       ``IBUF_DEPTH`` is refused
+       ``IBUF_DEPTH``. A write that leaves the port's sum above
+       ``IBUF_DEPTH`` is refused.
    * - ``0x1800 + 4(8p + v)``
      - ``RESERVATION``
      - RW
@@ -673,33 +1009,128 @@ a stride of eight VCs in both builds.
      - RW
      - ``IBUF_DEPTH / NUM_VCS``
      - ``[8:0]`` downstream allotment of output ``p`` VC ``v``, 0 to 256,
-       for the congestion estimate (not used yet)
+       for the congestion estimate
    * - ``0x4000 + 4i``
      - ``GROUP_TABLE``
      - WO
      - undefined
-     - entry ``i`` of the inactive bank of every input; reads return 0
+     - entry ``i`` of the inactive bank of every input, reads return 0
    * - ``0x6000 + 4i``
      - ``INGROUP_TABLE``
      - WO
      - not valid
-     - entry ``i`` of the inactive bank of every input; reads return 0
+     - entry ``i`` of the inactive bank of every input, reads return 0
    * - ``0x8000 + 0x80p + 4s``
      - ``IN_COUNTER``
-     - RO
+     - RC
      - 0
-     - input ``p``: ``s`` = 0 to 15 the count of reason ``s``, 16 flits
-       received, 17 packets received (heads accepted)
+     - counter ``s`` = 0 to 18 of input ``p``, see Counters
    * - ``0xA000 + 0x80p + 4s``
      - ``OUT_COUNTER``
-     - RO
+     - RC
      - 0
-     - output ``p``: ``s`` = 0 flits sent, 1 packets sent (heads), 2 flits
-       discarded at link down, 3 flits discarded in drain mode
+     - counter ``s`` = 0 to 4 of output ``p``, see Counters
+   * - ``0xC000 + 0x100p + 0x20k + 4v``
+     - ``VC_COUNTER``
+     - RC
+     - 0
+     - counter kind ``k`` = 0 to 4 of port ``p`` and VC ``v``, see Counters
 
-Counters are 32 bits and wrap. Group table entries that no packet looks up
-need not be written, and entries never written read as undefined in a
-lookup. In-group entries reset to not valid in both banks.
+Access RW1P means that a write of 1 to a bit sends a one-cycle request and
+the bit reads the state. Access RC means that a read returns the counter and
+a write of any value clears it.
+
+Group table entries that no packet looks up need not be written, and
+entries never written read as undefined in a lookup. In-group entries reset
+to not valid in both banks.
+
+The fault and drain controller owns the meaning of ``WATCHDOG``,
+``RESET_MIN_TIME``, ``PORT_RESET``, ``LINK_DEAD``, ``DRAIN_DONE`` and
+``RESET_DONE``. The register block only stores the first three and shows the
+controller's status bits in the last three.
+
+Counters
+~~~~~~~~
+
+Every port has 64 counters in the full build (34 in the reduced build), kept
+in a small RAM in its tile. All counters are 32 bits wide and wrap from
+``0xFFFFFFFF`` to 0. Nothing saturates and nothing raises an interrupt on a
+wrap, so software takes differences modulo 2^32. At 450 MHz a counter that
+counts every cycle wraps after about 9.5 s, so it must be read at least that
+often.
+
+.. list-table:: Per-port input counters, ``IN_COUNTER`` select ``s``
+   :header-rows: 1
+
+   * - ``s``
+     - counts
+   * - 0 to 15
+     - events of reason ``s``, see Input checks and drops
+   * - 16
+     - flits received while the link is up, including flits without credit
+   * - 17
+     - packets received (heads written to the input buffer)
+   * - 18
+     - packets sent non-minimally by this input's adaptive decision
+
+.. list-table:: Per-port output counters, ``OUT_COUNTER`` select ``s``
+   :header-rows: 1
+
+   * - ``s``
+     - counts
+   * - 0
+     - flits sent
+   * - 1
+     - packets sent (heads)
+   * - 2
+     - flits discarded because the link went down
+   * - 3
+     - flits discarded by a drain
+   * - 4
+     - stall cycles, in which at least one VC of the output stalls
+
+.. list-table:: Per-VC counters, ``VC_COUNTER`` kind ``k`` of port ``p``, VC ``v``
+   :header-rows: 1
+
+   * - ``k``
+     - counts
+   * - 0
+     - flits that input ``p`` discarded on VC ``v``, for any reason
+   * - 1
+     - flits that output ``p`` sent on VC ``v``
+   * - 2
+     - packets that output ``p`` sent on VC ``v``
+   * - 3
+     - stall cycles of output ``p`` VC ``v``
+   * - 4
+     - flits that output ``p`` discarded on VC ``v``, at link down or in a
+       drain
+
+An output VC stalls in a cycle when its link is up, a flit for that VC waits
+at the front of one of the output's column buffers, and the VC has no
+downstream credit left for it. The sum of the per-VC stall counts of a port
+is therefore at least its port stall count, and larger when several VCs
+stall at once.
+
+Input flits discarded on a VC (kind 0) count each flit that the input did not
+write to its buffer: flits without credit, flits of packets dropped whole,
+and the flits discarded after a truncation. The error tail that ends a
+truncated packet is written, so it is not a discard. Reason counters count
+events instead, one per packet dropped or truncated. For example a 5-flit
+packet with a bad length adds 1 to ``IN_COUNTER`` select 3 and 5 to kind 0
+of its VC.
+
+A read of a counter takes a snapshot of it in the read's sample cycle, which
+is the fourth cycle of the access phase. The value returned holds every event
+that reached the counter before the sample cycle, and an event in the sample
+cycle or later is held for the next read. A write to a counter clears it in
+the sample cycle of the write in the same way: events before it are lost,
+and an event in the sample cycle or later is kept. With ``CTRL[1]`` set, a
+read clears the counter in its own sample cycle, so every event is returned
+by exactly one read. Software that needs exact totals under traffic should
+use this mode, because a read followed by a separate clear loses the events
+between the two. Counters clear at the global reset and keep their values
+through a port reset.
 
 Tables and bank swap
 ~~~~~~~~~~~~~~~~~~~~
@@ -715,9 +1146,9 @@ cycle in which ``apb_pready`` is high for the write that sets ``CTRL[8]``. A
 head flit presented on ``rx`` in cycle ``P - 1`` or later is routed by the new
 bank, and one presented in cycle ``P - 2`` or earlier by the old bank. Every
 other flit of a packet follows its head. A head that is dropped at the input
-by its own checks is not looked up at all. For example, with a transfer whose
-access phase starts in cycle 100, the completer holds ``apb_pready`` high in
-cycle 105, and heads on ``rx`` from cycle 104 on take the new bank.
+by its own checks is not looked up at all. For example, if ``apb_pready`` is
+high in cycle 500, a head presented in cycle 499 takes the new bank and one
+presented in cycle 498 the old one.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
@@ -742,15 +1173,61 @@ Where requests meet
      - takes effect for the next grant decision; credits already granted
        stay valid, and the buffer never overflows because of the total
        check
+   * - heads of several inputs or classes for one VC or one output
+     - the deficit rule decides between classes, and the inputs of one
+       class get equal shares over time; the order of any two packets is
+       free
+   * - two escalated heads for one VC or one output
+     - served round robin; the order between them is free
+   * - a ``CLASS_WEIGHT`` write under traffic
+     - the new weights are added at the next refill of each point; deficits
+       already held are kept
+   * - an ``AGE_THRESHOLD`` write under traffic
+     - waits already counted are kept and compared with the new value from
+       the next cycle, so a lower value can escalate waiting heads at once
    * - ``INT_STATUS`` write-one-to-clear in the cycle a new event sets
        the same bit
+     - the bit stays set
+   * - counter read or clear in the cycle an event reaches that counter
+     - the event is left out of the value read and kept after the clear, so
+       it is counted once, by the next read
+   * - several events for one port in one cycle (a flit, a packet, a drop
+       and stalls on several VCs)
+     - every counter concerned counts its event in that cycle, none is lost
+   * - a port's status bit rises in the cycle software clears its
+       ``INT_STATUS`` bit
      - the bit stays set
 
 Interrupts
 ~~~~~~~~~~
 
-``INT_STATUS[r]`` is set when any input counts an event of reason ``r``.
-``irq`` is high while ``INT_STATUS & INT_ENABLE`` is not zero.
+``INT_STATUS`` holds one sticky bit per cause, and a write of 1 to a bit
+clears it. ``irq`` is high while ``INT_STATUS & INT_ENABLE`` is not zero.
+
+.. list-table:: Interrupt causes
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set when
+   * - 0 to 15
+     - reason ``r``
+     - any input counts an event of reason ``r``
+   * - 16
+     - ``INT_LINK_DEAD``
+     - the ``LINK_DEAD`` bit of any port rises
+   * - 17
+     - ``INT_DRAIN_DONE``
+     - the ``DRAIN_DONE`` bit of any port rises
+   * - 18
+     - ``INT_RESET_DONE``
+     - the ``RESET_DONE`` bit of any port rises
+
+Bits 16 to 18 are set on the rising edge of a port's status bit, not on its
+level, so clearing one of them while the status stays high leaves it clear.
+Software finds the port from ``LINK_DEAD``, ``DRAIN_DONE`` or
+``RESET_DONE``. A reason reaches ``INT_STATUS`` within two cycles of being
+counted, and a status bit within four cycles of changing.
 
 Link faults and port reset
 --------------------------
@@ -776,9 +1253,6 @@ behind it.
    * - ``RESET_DONE[p]``
      - the port reset is complete and the port waits for release
      - ``ready[p]`` rises
-
-A rising bit in any of the three registers sets ``INT_STATUS[16]``,
-``INT_STATUS[17]`` or ``INT_STATUS[18]`` respectively.
 
 Watchdog and dead link
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -991,7 +1465,10 @@ Link faults and port reset.
 Rules that bind the link partner
 --------------------------------
 
-A sender that carries several service classes on one VC must queue them
-apart and pick the next packet for a VC by the programmed class weights.
-Credits are per VC, so the router's own class weighting can only share out
-what the partner offers on that VC.
+A sender that carries several service classes on one VC keeps one queue
+per VC and class. When a VC is free for a new packet, it chooses the next
+packet for that VC among the class queues that hold one by the deficit rule
+of "Service classes and weights", with its own deficit per VC and class and
+the ``CLASS_WEIGHT`` values of the router it sends to. Credits are per VC,
+so the router's own class weighting can only share out what the partner
+offers on that VC.
