@@ -388,13 +388,13 @@ Ports that are down
 A port is down while its ``LINK_DEAD`` bit is set, and while it is in a port
 reset, from the cycle its ``ready`` falls to the cycle it rises again. A down
 port is treated as if its ``PORT_VALID`` bit were clear, with one exception
-for ordered packets. An ordered packet whose picked candidate (``j`` = 0 above,
-or the only candidate of an in-group or terminal route) is down is dropped
-whole with reason ordered dead. Taking the next live link would let it
-overtake older packets of its flow that are still held beyond the down port.
-Unordered packets take the next live candidate, and an unordered packet whose
-in-group or terminal output is down is unroutable. Ordered flows whose pick
-is live are not affected.
+for ordered packets. An ordered packet routed by the group table whose hashed
+candidate (``j`` = 0 above) is down is dropped whole with reason ordered dead.
+Taking the next live link would let it overtake older packets of its flow
+that are still held beyond the down port. Unordered packets take the next
+live candidate. An in-group or terminal route has a single candidate, so a
+packet whose in-group or terminal output is down is unroutable, ordered or
+not. Ordered flows whose hashed candidate is live are not affected.
 
 A port's down state reaches the route lookup of every input at most 4 cycles
 after ``LINK_DEAD`` is set or ``ready`` falls. A head looked up before that
