@@ -16,7 +16,8 @@ module klv_output_port_checker
     input logic                             tx_head,
     input logic                             tx_tail,
     input logic                             tx_poison,
-    input vc_t                              tx_vc
+    input vc_t                              tx_vc,
+    input logic                             drain
 );
 
   logic                             in_reset;
@@ -73,6 +74,13 @@ module klv_output_port_checker
       tx_live && !tx_error_tail |-> shadow_q[tx_vc] != '0)
   else $error("output sent on VC %0d with no credit from the partner", tx_vc);
 
+  // Two cycles into drain mode the picks made before it are out, and only
+  // error tails may follow
+  only_error_tails_in_drain :
+  assert property (@(posedge clk) disable iff (in_reset)
+      tx_valid && $past(drain, 1) && $past(drain, 2) |-> tx_tail && tx_poison && !tx_head)
+  else $error("output sent a flit other than an error tail in drain mode");
+
   head_opens_packet :
   assert property (@(posedge clk) disable iff (in_reset) tx_live && tx_head |-> !open_q[tx_vc])
   else $error("head on VC %0d inside an open packet", tx_vc);
@@ -97,5 +105,6 @@ bind klv_output_port klv_output_port_checker #(
     .tx_head  (tx_head),
     .tx_tail  (tx_tail),
     .tx_poison(tx_poison),
-    .tx_vc    (tx_vc)
+    .tx_vc    (tx_vc),
+    .drain    (drain_q)
 );
