@@ -1354,7 +1354,10 @@ sequence is:
    (next section) and wait for ``RESET_DONE[p]``.
 #. Write 1 to bit ``p`` of ``LINK_DEAD``. The dead bit and ``DRAIN_DONE[p]``
    clear, the watchdog restarts from 0, and port ``p`` is no longer down. The
-   output sends again from the next packet on each VC.
+   output sends again from the next packet on each VC. A head presented on
+   ``rx`` 6 or more cycles after the cycle in which ``apb_pready`` is high for
+   this write is routed with port ``p`` live. One presented earlier may still
+   find it down.
 #. Release the port reset if it was held in step 3.
 
 The output's credit counters keep counting the partner's credits while the
@@ -1387,8 +1390,9 @@ credits at both ends. Software starts it by writing 1 to bit ``p`` of
    link-facing state has been reset and ``RESET_DONE[p]`` is set.
 #. Software writes 0 to bit ``p`` of ``PORT_RESET``, before or after
    ``RESET_DONE[p]`` is set. ``ready[p]`` rises 1 to 4 cycles after the later
-   of the two, ``RESET_DONE[p]`` and ``DRAIN_DONE[p]`` clear, and the port is
-   up for routing again. Both ends then grant credits from zero.
+   of the two, and ``RESET_DONE[p]`` and ``DRAIN_DONE[p]`` clear. A head
+   presented on ``rx`` of any port 4 or more cycles after ``ready[p]`` rises
+   is routed with port ``p`` up. Both ends then grant credits from zero.
 
 ``RESET_MIN_TIME`` must cover the link round trip plus the partner's
 response to ``ready``, so that flits and credits that were in flight before
