@@ -71,23 +71,23 @@ module klv_tile
   output logic [NUM_REASONS-1:0]                 reason_event
 );
 
-  port_t       port_id;
-  logic        ready_q;
-  logic        link_up;
-  cfg_global_t cfg_tile;
+  port_t                port_id;
+  logic                 fault_ready;
+  logic                 link_up;
+  cfg_global_t          cfg_tile;
 
-  port_ctrl_t         port_ctrl_q;
+  port_ctrl_t           port_ctrl_q;
   logic [NUM_PORTS-1:0] port_dead_q;
-  logic               drain_busy_q;
-  logic               fault_drain;
-  logic               fault_down;
-  logic               fault_input_end;
-  logic               fault_input_flush;
-  logic               output_fault_starved;
-  logic               output_fault_activity;
-  logic               output_fault_busy;
+  logic                 drain_busy_q;
+  logic                 fault_drain;
+  logic                 fault_down;
+  logic                 fault_input_end;
+  logic                 fault_input_flush;
+  logic                 output_fault_starved;
+  logic                 output_fault_activity;
+  logic                 output_fault_busy;
   logic [NUM_PORTS-1:0] input_busy;
-  logic               input_quiet;
+  logic                 input_quiet;
   logic [TILE_ROWS-1:0] switch_busy;
 
   assign port_id = port_t'({tile_row, tile_col});
@@ -121,7 +121,7 @@ module klv_tile
     .output_fault_activity (output_fault_activity),
     .router_fault_busy     (drain_busy_q),
     .input_fault_quiet     (input_quiet),
-    .fault_ready           (ready_q),
+    .fault_ready           (fault_ready),
     .fault_down            (fault_down),
     .fault_drain           (fault_drain),
     .fault_input_end       (fault_input_end),
@@ -130,8 +130,8 @@ module klv_tile
   );
 
   // Port ready comes from the controller, low in either reset
-  assign ready   = ready_q;
-  assign link_up = ready_q & partner_ready;
+  assign ready   = fault_ready;
+  assign link_up = fault_ready & partner_ready;
 
   // Own down bit and drain busy vector, registered for the array
   always_ff @(posedge clk or negedge rst_n) begin
