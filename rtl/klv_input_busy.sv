@@ -3,7 +3,10 @@
 // A packet counts against its output from the buffer write of its head until
 // its head is on the row bus, and after that as the open packet of its VC
 // until its tail is on the row bus. The row bus register itself is checked
-// too, so a packet is seen here on every cycle until the tile has it.
+// too, so a packet is seen here on every cycle until the tile has it. Heads
+// are counted by the port the route unit gave them, both at the write and
+// when they leave the buffer, because the adaptive decision may send a head
+// elsewhere on its way to the row bus.
 module klv_input_busy
   import klv_pkg::*;
 (
@@ -11,8 +14,11 @@ module klv_input_busy
     input  logic                      rst_n,
     input  logic                      fault_input_flush,
     input  logic                      front_buffer_valid,
+    input  logic                      buffer_read_valid,
+    input  logic                      arbiter_bypass,
     /* verilator lint_off UNUSEDSIGNAL */  // head and route only
     input  int_flit_t                 front_buffer_flit,
+    input  int_flit_t                 buffer_read_flit,
     input  int_flit_t                 input_rowbus_flit,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                      input_rowbus_valid,
@@ -28,10 +34,15 @@ module klv_input_busy
 
   logic                               head_in;
   logic                               head_out;
+  port_t                              head_out_port;
   logic  [NUM_PORTS-1:0]              busy;
 
-  assign head_in  = front_buffer_valid && front_buffer_flit.head;
-  assign head_out = input_rowbus_valid && input_rowbus_flit.head;
+  // A head leaves the buffer from the RAM read stage or the bypass, and is
+  // in the row bus register one edge later
+  assign head_in = front_buffer_valid && front_buffer_flit.head;
+  assign head_out = (buffer_read_valid && buffer_read_flit.head)
+                    || (arbiter_bypass && front_buffer_flit.head);
+  assign head_out_port = buffer_read_valid ? buffer_read_flit.out_port : front_buffer_flit.out_port;
 
   // Heads held per output. A head already on its way out when the buffer is
   // flushed still leaves, so the count stops at zero.
@@ -40,7 +51,7 @@ module klv_input_busy
     logic down;
 
     assign up   = head_in && (front_buffer_flit.out_port == port_t'(p));
-    assign down = head_out && (input_rowbus_flit.out_port == port_t'(p)) && (heads_q[p] != '0);
+    assign down = head_out && (head_out_port == port_t'(p)) && (heads_q[p] != '0);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -37,27 +37,30 @@ module klv_output_port
     output logic                             tx_tail,
     output logic                             tx_poison,
     output vc_t                              tx_vc,
-    output logic [   FLIT_W-1:0]             tx_data
+    output logic [   FLIT_W-1:0]             tx_data,
+    output logic [  NUM_VCS-1:0][ALLOT_W-1:0] port_estimator_credit
 );
 
   localparam int MAX_CREDITS = 256;
   localparam int CREDIT_W = $clog2(MAX_CREDITS + 1);
   localparam logic [CREDIT_W-1:0] ONE_CREDIT = CREDIT_W'(1);
 
-  logic [  NUM_VCS-1:0]               credit_in_q;
-  logic [  NUM_VCS-1:0][CREDIT_W-1:0] credit_q;
-  logic [  NUM_VCS-1:0]               spend;
+  logic [NUM_VCS-1:0]               credit_in_q;
+  logic [NUM_VCS-1:0][CREDIT_W-1:0] credit_q;
+  logic [NUM_VCS-1:0]               spend;
 
-  logic                               flit_valid_s13_q;
-  logic                               flit_discard_s13_q;
-  logic                               flit_head_s13_q;
-  logic                               flit_tail_s13_q;
-  logic                               flit_poison_s13_q;
-  vc_t                                flit_vc_s13_q;
-  logic [   FLIT_W-1:0]               flit_data_s13_q;
+  assign port_estimator_credit = credit_q;
 
-  logic                               send;
-  logic                               drop;
+  logic                 flit_valid_s13_q;
+  logic                 flit_discard_s13_q;
+  logic                 flit_head_s13_q;
+  logic                 flit_tail_s13_q;
+  logic                 flit_poison_s13_q;
+  vc_t                  flit_vc_s13_q;
+  logic [   FLIT_W-1:0] flit_data_s13_q;
+
+  logic                 send;
+  logic                 drop;
 
   // Drain mode and the packets it cuts
   logic                               drain_q;

@@ -68,13 +68,19 @@ module klv_tile
   input  logic [CNT_SEL_W-1:0]                   counter_select,
   output logic [COUNTER_W-1:0]                   in_counter_value,
   output logic [COUNTER_W-1:0]                   out_counter_value,
-  output logic [NUM_REASONS-1:0]                 reason_event
+  output logic [NUM_REASONS-1:0]                 reason_event,
+
+  // Adaptive routing: congestion broadcast, non-minimal packets
+  output logic [CONG_W-1:0]                      cong_estimate,
+  input  logic [TILE_COLS-1:0][CONG_W-1:0]       cong_row_in,
+  output logic [TILE_COLS-1:0][CONG_W-1:0]       cong_row_out,
+  input  logic [TILE_ROWS-1:0][TILE_COLS-1:0][CONG_W-1:0] cong_column_in,
+  output logic                                   nonminimal_event
 );
 
   port_t                port_id;
   logic                 fault_ready;
   logic                 link_up;
-  cfg_global_t          cfg_tile;
 
   port_ctrl_t           port_ctrl_q;
   logic [NUM_PORTS-1:0] port_dead_q;
@@ -103,12 +109,6 @@ module klv_tile
       port_dead_q  <= port_dead;
       drain_busy_q <= drain_busy_all[port_id];
     end
-  end
-
-  // Down ports leave routing through the valid mask
-  always_comb begin
-    cfg_tile = cfg_global;
-    cfg_tile.port_valid = cfg_global.port_valid & ~port_dead_q;
   end
 
   klv_fault_ctrl u_fault_ctrl (
@@ -152,6 +152,17 @@ module klv_tile
     end
   end
 
+  logic [NUM_PORTS-1:0][CONG_W-1:0] cong_all;
+
+  klv_congestion_relay u_congestion_relay (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cong_row_in    (cong_row_in),
+    .cong_row_out   (cong_row_out),
+    .cong_column_in (cong_column_in),
+    .cong_estimate  (cong_all)
+  );
+
   klv_input_port u_input_port (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -168,7 +179,7 @@ module klv_tile
     .rx_vc                (rx_vc),
     .rx_data              (rx_data),
     .rx_credit            (rx_credit),
-    .cfg_global           (cfg_tile),
+    .cfg_global           (cfg_global),
     .cfg_port             (cfg_port),
     .table_write          (table_write),
     .counter_select       (counter_select),
@@ -177,7 +188,10 @@ module klv_tile
     .input_rowbus_valid   (input_rowbus_valid),
     .input_rowbus_flit    (input_rowbus_flit),
     .rowbuf_input_credit  (rowbuf_input_credit),
-    .rowbuf_input_blocked (rowbuf_input_blocked)
+    .rowbuf_input_blocked (rowbuf_input_blocked),
+    .port_dead            (port_dead_q),
+    .cong_estimate        (cong_all),
+    .nonminimal_event     (nonminimal_event)
   );
 
   klv_tile_switch u_tile_switch (
@@ -220,7 +234,8 @@ module klv_tile
     .tx_poison      (tx_poison),
     .tx_vc          (tx_vc),
     .tx_data        (tx_data),
-    .tx_credit      (tx_credit)
+    .tx_credit      (tx_credit),
+    .cong_estimate  (cong_estimate)
   );
 
 endmodule
