@@ -44,6 +44,8 @@ module tb_klv_adaptive_port;
       .rst_n               (rst_n),
       .port_id             (ARRIVAL_PORT),
       .link_up             (1'b1),
+      .fault_input_end     (1'b0),
+      .fault_input_flush   (1'b0),
       .rx_valid            (rx_valid),
       .rx_head             (rx_head),
       .rx_tail             (rx_tail),
