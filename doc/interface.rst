@@ -388,13 +388,13 @@ Ports that are down
 A port is down while its ``LINK_DEAD`` bit is set, and while it is in a port
 reset, from the cycle its ``ready`` falls to the cycle it rises again. A down
 port is treated as if its ``PORT_VALID`` bit were clear, with one exception
-for ordered packets. An ordered packet whose picked candidate (``j`` = 0 above,
-or the only candidate of an in-group or terminal route) is down is dropped
-whole with reason ordered dead. Taking the next live link would let it
-overtake older packets of its flow that are still held beyond the down port.
-Unordered packets take the next live candidate, and an unordered packet whose
-in-group or terminal output is down is unroutable. Ordered flows whose pick
-is live are not affected.
+for ordered packets. An ordered packet routed by the group table whose hashed
+candidate (``j`` = 0 above) is down is dropped whole with reason ordered dead.
+Taking the next live link would let it overtake older packets of its flow
+that are still held beyond the down port. Unordered packets take the next
+live candidate. An in-group or terminal route has a single candidate, so a
+packet whose in-group or terminal output is down is unroutable, ordered or
+not. Ordered flows whose hashed candidate is live are not affected.
 
 A port's down state reaches the route lookup of every input at most 4 cycles
 after ``LINK_DEAD`` is set or ``ready`` falls. A head looked up before that
@@ -1261,9 +1261,6 @@ behind it.
      - the port reset is complete and the port waits for release
      - ``ready[p]`` rises
 
-A rising bit in any of the three registers sets ``INT_STATUS[16]``,
-``INT_STATUS[17]`` or ``INT_STATUS[18]`` respectively.
-
 Watchdog and dead link
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1364,7 +1361,10 @@ sequence is:
    (next section) and wait for ``RESET_DONE[p]``.
 #. Write 1 to bit ``p`` of ``LINK_DEAD``. The dead bit and ``DRAIN_DONE[p]``
    clear, the watchdog restarts from 0, and port ``p`` is no longer down. The
-   output sends again from the next packet on each VC.
+   output sends again from the next packet on each VC. A head presented on
+   ``rx`` 6 or more cycles after the cycle in which ``apb_pready`` is high for
+   this write is routed with port ``p`` live. One presented earlier may still
+   find it down.
 #. Release the port reset if it was held in step 3.
 
 The output's credit counters keep counting the partner's credits while the
@@ -1397,8 +1397,9 @@ credits at both ends. Software starts it by writing 1 to bit ``p`` of
    link-facing state has been reset and ``RESET_DONE[p]`` is set.
 #. Software writes 0 to bit ``p`` of ``PORT_RESET``, before or after
    ``RESET_DONE[p]`` is set. ``ready[p]`` rises 1 to 4 cycles after the later
-   of the two, ``RESET_DONE[p]`` and ``DRAIN_DONE[p]`` clear, and the port is
-   up for routing again. Both ends then grant credits from zero.
+   of the two, and ``RESET_DONE[p]`` and ``DRAIN_DONE[p]`` clear. A head
+   presented on ``rx`` of any port 4 or more cycles after ``ready[p]`` rises
+   is routed with port ``p`` up. Both ends then grant credits from zero.
 
 ``RESET_MIN_TIME`` must cover the link round trip plus the partner's
 response to ``ready``, so that flits and credits that were in flight before

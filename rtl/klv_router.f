@@ -12,6 +12,7 @@ rtl/klv_input_buffer.sv
 rtl/klv_input_buffer_checker.sv
 rtl/klv_rowbus_arbiter.sv
 rtl/klv_rowbus_arbiter_checker.sv
+rtl/klv_input_busy.sv
 rtl/klv_input_port.sv
 rtl/klv_vc_buffer.sv
 rtl/klv_vc_buffer_checker.sv
@@ -34,5 +35,7 @@ rtl/klv_counter_bank.sv
 rtl/klv_counter_bank_checker.sv
 rtl/klv_congestion_relay.sv
 rtl/klv_congestion_relay_checker.sv
+rtl/klv_fault_ctrl.sv
+rtl/klv_fault_ctrl_checker.sv
 rtl/klv_tile.sv
 rtl/klv_router.sv

@@ -39,6 +39,7 @@ module tb_tile_output;
       .clk           (clk),
       .rst_n         (rst_n),
       .link_up       (link_up),
+      .fault_drain   (1'b0),
       .cfg_global    (cfg_global),
       .cfg_port      (cfg_port),
       .output_event  (output_event),

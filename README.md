@@ -43,6 +43,8 @@ APB4 register block.
 | Dead-link watchdog, drain, port reset | not built |
 | Formal proofs of the VC buffer, the round-robin arbiter and the output port (`make formal`) | built; input port and switch slice not proved |
 | Coverage, synthesis and layout runs | not built |
+| Dead-link watchdog, drain, port reset | in RTL; no top-level test yet |
+| Formal proofs, coverage, synthesis and layout runs | not built |
 
 ## Layout of the repository
 
@@ -272,6 +274,9 @@ the next body flit counts as an orphan.
 | Dead-link watchdog, drain and port reset | not built; reasons 13 and 14 are reserved |
 | Coverage, `make synth` and `make pnr` | not built; no timing figure exists. Two estimates from unsized runs of single units put the subswitch switch allocation and the row-bus arbiter loop near 2.2 ns against the 2.22 ns clock, so both are at risk |
 | Formal coverage | the input port, the input buffer and the switch slice have no proof, so ownership on the column channel and drop accounting rest on simulation; the output proofs check credits only with the link up, and reset is proved only at the start (see the microarchitecture's "Formal proofs" section) |
+| Service-class weights, requester-count weighting and aging at the arbiters | not built; every arbiter is plain round robin, so DR-1, DR-4, DR-12 and the hotspot targets have no test yet |
+| Dead-link watchdog, drain and port reset | built and checked by the `tb_klv_fault_ctrl` unit testbench only; the top-level tests are not written yet. Flits that the input flush of a port reset discards are not counted under any reason |
+| Formal proofs, coverage, `make synth` and `make pnr` | not built; no timing figure exists. Two estimates from unsized runs of single units put the subswitch switch allocation and the row-bus arbiter loop near 2.2 ns against the 2.22 ns clock, so both are at risk |
 | Mutants | the table of 30 deliberate test bugs is drawn and committed in `dv/mutants/mutants.tsv`, and `make mutants` runs it, but it has not been run and is not part of CI |
 | Full-size lint and elaboration | Verilator `-Wall` and Yosys run on one full-size tile and on the whole router in the reduced build, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB, so CI does not run them |
 | Input bypass handover | one idle row-bus cycle can appear when an input switches from the zero-load bypass to reading its buffer |
