@@ -45,13 +45,15 @@ module klv_input_busy
   assign head_out_port = buffer_read_valid ? buffer_read_flit.out_port : front_buffer_flit.out_port;
 
   // Heads held per output. A head already on its way out when the buffer is
-  // flushed still leaves, so the count stops at zero.
+  // flushed still leaves, so the count stops at zero. A head that takes the
+  // bypass is written and leaves in the same cycle, so its down must pass the
+  // zero check or the count would keep it forever.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic up;
     logic down;
 
     assign up   = head_in && (front_buffer_flit.out_port == port_t'(p));
-    assign down = head_out && (head_out_port == port_t'(p)) && (heads_q[p] != '0);
+    assign down = head_out && (head_out_port == port_t'(p)) && ((heads_q[p] != '0) || up);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
