@@ -455,12 +455,10 @@ package klv_tb_model_pkg;
         ingroup_entry = m_ingroup_table[bank][dst_router(header.dst)];
         out_port = int'(ingroup_entry[5:0]);
         if (!ingroup_entry[6] || out_port >= NUM_PORTS) return route_drop(REASON_UNROUTABLE);
-        if (header.ordered && port_down(out_port)) return route_drop(REASON_ORDERED_DEAD);
         if (!port_live(out_port)) return route_drop(REASON_UNROUTABLE);
       end else begin
         out_port = dst_terminal(header.dst);
         if (out_port >= NUM_PORTS) return route_drop(REASON_UNROUTABLE);
-        if (header.ordered && port_down(out_port)) return route_drop(REASON_ORDERED_DEAD);
         if (!port_live(out_port)) return route_drop(REASON_UNROUTABLE);
       end
       if (!spread) begin
