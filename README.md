@@ -289,6 +289,5 @@ the next body flit counts as an orphan.
 | Input bypass handover | one idle row-bus cycle can appear when an input switches from the zero-load bypass to reading its buffer |
 | Register block | has no unit testbench of its own; it is exercised by every top-level test through the APB model |
 | Arrival order across service classes | packets of different service classes on one input VC may pass each other, as the interface specification now states; `+ORDER_PER_VC` makes the scoreboard check the stricter order and shows it |
-| `link_dead_three_waiting`, `port_reset_terminal`, `port_reset_local`, `port_reset_global`, `port_reset_rowbuf` fail | The watchdog, drain mode and port reset, the interrupt causes 16 to 18 and `VC_COUNTER` are not all in the RTL yet. Against the fault controller without the new register block, the tests fail only on `INT_STATUS` bits 16 to 18, `irq` and `VC_COUNTER`. With the fault controller merged onto the adaptive route unit, `DRAIN_DONE` of the dead port in `link_dead_three_waiting` is never set. |
-| `link_cut_ordered` fails | The interrupt causes 16 and 17 are not in the RTL yet. With the fault controller's own route unit, an ordered packet whose hashed group-table candidate is down left on the next live link instead of being dropped as ordered dead (reason 14), after a death and during a port reset of a global port; with the adaptive route unit the rule holds. |
-| `counters_random` and `counters_same_cycle` fail | They need the counter RAM and `VC_COUNTER`; against that register block alone both pass. |
+| `link_dead_three_waiting`, `port_reset_terminal`, `port_reset_local`, `port_reset_global`, `port_reset_rowbuf` fail | On the last `make tb` build the drain completes and `DRAIN_DONE` and `RESET_DONE` set, and `link_dead_three_waiting` and `port_reset_terminal` failed only on `INT_STATUS` bit 14. The reference model counted an ordered packet toward a down terminal port as ordered dead, where the interface specification makes it unroutable; the model now follows the specification, and the tests have not been run against it yet. |
+| `link_cut_ordered` fails | Ordered packets hashed to the dead link are dropped as ordered dead (1728 in seed `cut_ordered_a`), but `OUT_COUNTER` select 0 of the cut port reads 2872 flits sent where the scoreboard saw 2874. The cause is not known yet. |
