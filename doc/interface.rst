@@ -556,10 +556,11 @@ is 0 after reset. The deficit rule is:
 #. Among heads that compete for one VC, or for one output, a head of a class
    with ``D[c] > 0`` goes before a head of a class with ``D[c] <= 0``.
    Among heads of equal standing the choice is round robin.
-#. Whenever heads are waiting and none of their classes has ``D[c] > 0``,
-   every class with a waiting head adds ``W[c]`` to ``D[c]``, and every
-   class without one drops a positive ``D[c]`` to 0, so an idle class saves
-   up nothing.
+#. A class is active at a point while it has a head waiting there or a flit
+   passing. Whenever no active class has ``D[c] > 0``, every active class
+   adds ``W[c]`` to ``D[c]`` before the next choice, and every class that is
+   not active drops a positive ``D[c]`` to 0, so an idle class saves up
+   nothing.
 
 A packet that has started keeps its VC to the tail even when its class runs
 out of deficit, so ``D[c]`` can fall to -32. What it overdraws is paid back
