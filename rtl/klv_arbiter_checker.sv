@@ -71,3 +71,14 @@ bind klv_wrr_arbiter klv_arbiter_checker #(
     .grant_valid(grant_valid),
     .grant_index(grant_index)
 );
+
+bind klv_dwrr_arbiter klv_arbiter_checker #(
+    .N(N)
+) u_arbiter_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req        (req),
+    .grant      (grant),
+    .grant_valid(grant_valid),
+    .grant_index(grant_index)
+);
