@@ -144,6 +144,8 @@ module klv_input_port
       .buffer_arbiter_read_flit   (buffer_arbiter_read_flit),
       .arbiter_buffer_pop         (arbiter_buffer_pop),
       .arbiter_buffer_bypass      (arbiter_buffer_bypass),
+      .cfg_class_weight           (cfg_global.class_weight),
+      .cfg_age_threshold          (cfg_global.age_threshold),
       .rowbuf_input_credit        (rowbuf_input_credit),
       .rowbuf_input_blocked       (rowbuf_input_blocked),
       .input_rowbus_valid         (input_rowbus_valid),

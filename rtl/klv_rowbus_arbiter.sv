@@ -1,7 +1,9 @@
 // Row-bus arbiter: one flit per cycle from the 32 input queues to the row
 //
 // Every queue front that its VC lock and row-buffer credit allow requests,
-// and a round-robin arbiter over the (VC, class) queues picks one per cycle.
+// and a deficit-weighted arbiter over the (VC, class) queues picks one per
+// cycle: escalated heads and the packets that hold their VC locks first, then
+// classes with deficit left, round robin among equals.
 // A pick from the RAM, or a synthesized error tail, lands on the row bus two
 // edges later. A flit written into an empty queue can instead be picked in
 // its write cycle and land one edge later, when no two-edge pick holds that edge.
@@ -24,6 +26,10 @@ module klv_rowbus_arbiter
     output logic      [NUM_QUEUES-1:0]            arbiter_buffer_pop,
     output logic                                  arbiter_buffer_bypass,
 
+    // Arbitration configuration
+    input logic [NUM_SCLASSES-1:0][WEIGHT_W-1:0] cfg_class_weight,
+    input logic [       AGE_W-1:0]               cfg_age_threshold,
+
     // Row buffers of the tiles in this row
     input logic [TILE_COLS-1:0][NUM_VCS-1:0] rowbuf_input_credit,
     input logic [TILE_COLS-1:0][NUM_VCS-1:0] rowbuf_input_blocked,
@@ -38,6 +44,7 @@ module klv_rowbus_arbiter
 
   typedef logic [COL_W-1:0] column_t;
   typedef logic [RBUF_CNT_W-1:0] count_t;
+  typedef logic [NUM_SCLASSES-1:0] classes_t;
 
   // Row buffer occupancy per tile column and VC
   count_t    [ TILE_COLS-1:0][  NUM_VCS-1:0] occupancy_q;
@@ -73,6 +80,7 @@ module klv_rowbus_arbiter
   column_t   [NUM_QUEUES-1:0]                request_column;
   logic      [NUM_QUEUES-1:0][TILE_COLS-1:0] request_column_hit;
 
+
   logic      [NUM_QUEUES-1:0]                grant;
   logic                                      grant_valid;
   logic      [   QUEUE_W-1:0]                grant_index;
@@ -98,6 +106,14 @@ module klv_rowbus_arbiter
   logic                                      rowbus_valid_next;
   logic                                      rowbus_load;
   int_flit_t                                 rowbus_next;
+
+  // Escalation and class standing
+  logic      [NUM_QUEUES-1:0]                head_waiting;
+  logic      [NUM_QUEUES-1:0]                escalated;
+  logic      [   NUM_VCS-1:0]                lock_lifted;
+  logic      [NUM_QUEUES-1:0]                urgent;
+  sclass_t   [NUM_QUEUES-1:0]                request_class;
+  classes_t                                  class_waiting;
 
   // Row buffer credit rule: the reserved slot, or a shared slot for a VC
   // that is not blocked
@@ -156,17 +172,65 @@ module klv_rowbus_arbiter
     end
   end
 
-  // Round robin over the queues; a class-weighted pick replaces it later
-  klv_rr_arbiter #(
-      .N(NUM_QUEUES)
+  // Wait of every head at a queue front. An escalated head lifts the packet
+  // that holds its VC lock.
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_wait
+    assign head_waiting[q]  = buffer_arbiter_front_valid[q] && buffer_arbiter_front_head[q];
+    assign request_class[q] = sclass_t'(q);
+
+    klv_wait_counter #(
+        .W(AGE_W)
+    ) u_wait (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .waiting  (head_waiting[q]),
+        .clear    (!head_waiting[q]),
+        .threshold(cfg_age_threshold),
+        .escalated(escalated[q])
+    );
+  end
+
+  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_lift
+    assign lock_lifted[vc] = |escalated[vc*NUM_SCLASSES+:NUM_SCLASSES];
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_urgent
+    localparam int VC = q >> SCLASS_W;
+    assign urgent[q] = escalated[q]
+        || (lock_lifted[VC] && lock_valid_q[VC] && (lock_class_q[VC] == sclass_t'(q)));
+  end
+
+  always_comb begin
+    class_waiting = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (head_waiting[q]) begin
+        class_waiting[request_class[q]] = 1'b1;
+      end
+    end
+    if (buffer_arbiter_bypass_valid && buffer_arbiter_bypass_flit.head) begin
+      class_waiting[buffer_arbiter_bypass_flit.sclass] = 1'b1;
+    end
+  end
+
+  // Class-weighted pick over the queues, charged per flit sent
+  klv_dwrr_arbiter #(
+      .N          (NUM_QUEUES),
+      .NUM_CLASSES(NUM_SCLASSES),
+      .WEIGHT_W   (WEIGHT_W)
   ) u_queue_arbiter (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (request),
-      .advance    (grant_valid),
-      .grant      (grant),
-      .grant_valid(grant_valid),
-      .grant_index(grant_index)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req          (request),
+      .req_class    (request_class),
+      .urgent       (urgent),
+      .class_waiting(class_waiting),
+      .weight       (cfg_class_weight),
+      .charge_valid (grant_valid),
+      .charge_class (sclass_t'(grant_index)),
+      .advance      (grant_valid),
+      .grant        (grant),
+      .grant_valid  (grant_valid),
+      .grant_index  (grant_index)
   );
 
   // Pick decode

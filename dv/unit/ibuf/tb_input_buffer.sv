@@ -66,6 +66,14 @@ module tb_input_buffer;
       .arbiter_buffer_bypass      (arbiter_buffer_bypass)
   );
 
+  logic [NUM_SCLASSES-1:0][WEIGHT_W-1:0] class_weight;
+  logic [AGE_W-1:0] age_threshold;
+
+  for (genvar c = 0; c < NUM_SCLASSES; c++) begin : g_weight
+    assign class_weight[c] = WEIGHT_W'(CLASS_WEIGHT_RESET[c]);
+  end
+  assign age_threshold = AGE_W'(AGE_THRESHOLD_RESET);
+
   klv_rowbus_arbiter u_rowbus_arbiter (
       .clk                        (clk),
       .rst_n                      (rst_n),
@@ -80,6 +88,8 @@ module tb_input_buffer;
       .buffer_arbiter_read_flit   (buffer_arbiter_read_flit),
       .arbiter_buffer_pop         (arbiter_buffer_pop),
       .arbiter_buffer_bypass      (arbiter_buffer_bypass),
+      .cfg_class_weight           (class_weight),
+      .cfg_age_threshold          (age_threshold),
       .rowbuf_input_credit        (rowbuf_input_credit),
       .rowbuf_input_blocked       (rowbuf_input_blocked),
       .input_rowbus_valid         (input_rowbus_valid),
