@@ -5,8 +5,10 @@
 // packet, VC allocation picks its next owner from the waiting heads and
 // reserves the VC for it, and that head goes in the cycle after the tail. Both
 // allocators are input-first and separable, with ownership and column-buffer
-// credit folded into their requests, and the credit rule is one reserved slot
-// per VC with the rest shared by VCs that are not blocked downstream.
+// credit folded into their requests. VC allocation ranks heads by escalation
+// and then by the class deficits of the column output, and switch allocation
+// ranks row inputs by escalation and then by tokens loaded from the requester
+// count of the column VC they send on, so a crowded column VC gets its share.
 module klv_subswitch_alloc
   import klv_pkg::*;
 (
@@ -14,12 +16,18 @@ module klv_subswitch_alloc
     input logic rst_n,
 
     // Row buffer fronts
-    input logic [TILE_COLS-1:0][NUM_VCS-1:0]            front_valid,
-    input logic [TILE_COLS-1:0][NUM_VCS-1:0]            front_stored,
-    input logic [TILE_COLS-1:0][NUM_VCS-1:0]            front_head,
-    input logic [TILE_COLS-1:0][NUM_VCS-1:0]            front_tail,
-    input logic [TILE_COLS-1:0][NUM_VCS-1:0][ROW_W-1:0] front_row,
-    input vc_t  [TILE_COLS-1:0][NUM_VCS-1:0]            front_out_vc,
+    input logic    [TILE_COLS-1:0][NUM_VCS-1:0]                 front_valid,
+    input logic    [TILE_COLS-1:0][NUM_VCS-1:0]                 front_stored,
+    input logic    [TILE_COLS-1:0][NUM_VCS-1:0]                 front_head,
+    input logic    [TILE_COLS-1:0][NUM_VCS-1:0]                 front_tail,
+    input logic    [TILE_COLS-1:0][NUM_VCS-1:0][     ROW_W-1:0] front_row,
+    input vc_t     [TILE_COLS-1:0][NUM_VCS-1:0]                 front_out_vc,
+    input sclass_t [TILE_COLS-1:0][NUM_VCS-1:0]                 front_class,
+    input logic    [TILE_COLS-1:0][NUM_VCS-1:0][RBUF_CNT_W-1:0] front_count,
+
+    // Configuration
+    input logic [NUM_SCLASSES-1:0][WEIGHT_W-1:0] cfg_class_weight,
+    input logic [AGE_W-1:0] cfg_age_threshold,
 
     // Column buffer credits
     input logic [TILE_ROWS-1:0][NUM_VCS-1:0] colbuf_credit,
@@ -40,50 +48,68 @@ module klv_subswitch_alloc
   localparam logic [CBUF_CNT_W-1:0] CREDIT_ONE = CBUF_CNT_W'(1);
   localparam logic [CBUF_CNT_W-1:0] SHARED_LIMIT = CBUF_CNT_W'(SHARED_SLOTS);
 
+  // A next owner behind another row input may fill its row buffer up to this
+  // many flits while the owner streams, so its body is there at the handover
+  localparam int NEXT_FILL = (RBUF_DEPTH / 2 > 1) ? RBUF_DEPTH / 2 : 1;
+  localparam int TOKEN_W = REQCOUNT_W;
+
   // Column VC state
-  logic [TILE_ROWS-1:0][   NUM_VCS-1:0]                 busy_q;
-  logic [TILE_ROWS-1:0][   NUM_VCS-1:0][     COL_W-1:0] holder_col_q;
-  logic [TILE_ROWS-1:0][   NUM_VCS-1:0]                 reserved_q;
-  logic [TILE_ROWS-1:0][   NUM_VCS-1:0][     COL_W-1:0] reserved_col_q;
-  vc_t  [TILE_ROWS-1:0][   NUM_VCS-1:0]                 reserved_vc_q;
-  logic [TILE_ROWS-1:0][   NUM_VCS-1:0][CBUF_CNT_W-1:0] occupancy_q;
-  logic [TILE_ROWS-1:0][CBUF_CNT_W-1:0]                 shared_q;
-  logic [TILE_ROWS-1:0][   NUM_VCS-1:0]                 credit_ok;
+  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0]                 busy_q;
+  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0][     COL_W-1:0] holder_col_q;
+  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0]                 reserved_q;
+  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0][     COL_W-1:0] reserved_col_q;
+  vc_t     [TILE_ROWS-1:0][     NUM_VCS-1:0]                 reserved_vc_q;
+  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0][CBUF_CNT_W-1:0] occupancy_q;
+  logic    [TILE_ROWS-1:0][  CBUF_CNT_W-1:0]                 shared_q;
+  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0]                 credit_ok;
 
   // Per-queue view of the column VC its front wants
-  logic [TILE_COLS-1:0][   NUM_VCS-1:0]                 target_busy;
-  logic [TILE_COLS-1:0][   NUM_VCS-1:0]                 target_reserved;
-  logic [TILE_COLS-1:0][   NUM_VCS-1:0]                 target_mine;
-  logic [TILE_COLS-1:0][   NUM_VCS-1:0]                 target_credit;
-  logic [TILE_COLS-1:0][   NUM_VCS-1:0]                 switch_eligible;
-  logic [TILE_COLS-1:0][   NUM_VCS-1:0]                 vc_waiting;
+  logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 target_busy;
+  logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 target_reserved;
+  logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 target_mine;
+  logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 target_credit;
+  logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 switch_eligible;
+  logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 vc_waiting;
 
   // Switch allocation, input stage
-  logic [TILE_COLS-1:0]                                 switch_pick_valid;
-  vc_t  [TILE_COLS-1:0]                                 switch_pick_vc;
-  logic [TILE_COLS-1:0][     ROW_W-1:0]                 switch_pick_row;
-  logic [TILE_COLS-1:0]                                 switch_pick_head;
-  logic [TILE_COLS-1:0]                                 switch_pick_tail;
-  vc_t  [TILE_COLS-1:0]                                 switch_pick_out_vc;
+  logic    [TILE_COLS-1:0]                                   switch_pick_valid;
+  vc_t     [TILE_COLS-1:0]                                   switch_pick_vc;
+  logic    [TILE_COLS-1:0][       ROW_W-1:0]                 switch_pick_row;
+  logic    [TILE_COLS-1:0]                                   switch_pick_head;
+  logic    [TILE_COLS-1:0]                                   switch_pick_tail;
+  vc_t     [TILE_COLS-1:0]                                   switch_pick_out_vc;
+  sclass_t [TILE_COLS-1:0]                                   switch_pick_class;
 
   // Switch allocation, output stage
-  logic [TILE_ROWS-1:0][ TILE_COLS-1:0]                 switch_request;
-  logic [TILE_ROWS-1:0][ TILE_COLS-1:0]                 switch_grant;
-  logic [TILE_ROWS-1:0]                                 send_head;
-  logic [TILE_ROWS-1:0]                                 send_tail;
-  vc_t  [TILE_ROWS-1:0]                                 send_out_vc;
-  logic [TILE_ROWS-1:0][   NUM_VCS-1:0]                 sent;
+  logic    [TILE_ROWS-1:0][   TILE_COLS-1:0]                 switch_request;
+  logic    [TILE_ROWS-1:0][   TILE_COLS-1:0]                 switch_grant;
+  logic    [TILE_ROWS-1:0]                                   send_head;
+  logic    [TILE_ROWS-1:0]                                   send_tail;
+  vc_t     [TILE_ROWS-1:0]                                   send_out_vc;
+  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0]                 sent;
 
   // VC allocation
-  logic [TILE_COLS-1:0]                                 vc_pick_valid;
-  vc_t  [TILE_COLS-1:0]                                 vc_pick_vc;
-  logic [TILE_COLS-1:0][     ROW_W-1:0]                 vc_pick_row;
-  vc_t  [TILE_COLS-1:0]                                 vc_pick_out_vc;
-  logic [TILE_COLS-1:0]                                 vc_pick_won;
-  logic [TILE_ROWS-1:0][   NUM_VCS-1:0][ TILE_COLS-1:0] vc_request;
-  logic [TILE_ROWS-1:0][   NUM_VCS-1:0][ TILE_COLS-1:0] vc_grant;
-  logic [TILE_ROWS-1:0][   NUM_VCS-1:0]                 vc_win;
-  logic [TILE_ROWS-1:0][   NUM_VCS-1:0][     COL_W-1:0] vc_win_col;
+  logic    [TILE_COLS-1:0]                                   vc_pick_valid;
+  vc_t     [TILE_COLS-1:0]                                   vc_pick_vc;
+  logic    [TILE_COLS-1:0][       ROW_W-1:0]                 vc_pick_row;
+  vc_t     [TILE_COLS-1:0]                                   vc_pick_out_vc;
+  logic    [TILE_COLS-1:0]                                   vc_pick_won;
+  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0][ TILE_COLS-1:0] vc_request;
+  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0][ TILE_COLS-1:0] vc_grant;
+  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0]                 vc_win;
+  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0][     COL_W-1:0] vc_win_col;
+
+  // Escalation, class deficits and requester-count tokens
+  logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 head_waiting;
+  logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 escalated;
+  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0]                 column_vc_lifted;
+  logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 queue_lifted;
+  logic    [TILE_ROWS-1:0][NUM_SCLASSES-1:0]                 class_positive;
+  sclass_t [TILE_ROWS-1:0]                                   send_class;
+  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0][REQCOUNT_W-1:0] reqcount_q;
+  logic    [TILE_COLS-1:0]                                   switch_pick_lifted;
+  logic    [TILE_COLS-1:0]                                   vc_pick_escalated;
+  sclass_t [TILE_COLS-1:0]                                   vc_pick_class;
 
   // Row index is the port number above the column bits
   if ((1 << COL_W) != TILE_COLS || (1 << ROW_W) != TILE_ROWS) begin : g_size_check
@@ -126,25 +152,99 @@ module klv_subswitch_alloc
       assign vc_waiting[col][vc] = front_valid[col][vc] && front_head[col][vc]
           && target_busy[col][vc] && !target_reserved[col][vc];
 
-      assign queue_blocked[col][vc] = front_valid[col][vc] && front_head[col][vc] && !may_take;
+      // A reserved next owner streams in, unless the owner is the same row
+      // input, whose shared slots the owner needs
+      assign queue_blocked[col][vc] = front_valid[col][vc] && front_head[col][vc] && !may_take
+          && !(target_mine[col][vc] && target_busy[col][vc]
+               && (holder_col_q[row][out_vc] != COL_W'(col))
+               && (int'(front_count[col][vc]) < NEXT_FILL));
+
+      // Wait of the head at this row buffer front
+      assign head_waiting[col][vc] = front_valid[col][vc] && front_head[col][vc];
+
+      klv_wait_counter #(
+          .W(AGE_W)
+      ) u_wait (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .waiting  (head_waiting[col][vc]),
+          .clear    (!head_waiting[col][vc]),
+          .threshold(cfg_age_threshold),
+          .escalated(escalated[col][vc])
+      );
+
+      assign queue_lifted[col][vc] = escalated[col][vc] || column_vc_lifted[row][out_vc];
     end
+  end
+
+  // An escalated head lifts the packet that holds its column VC
+  always_comb begin
+    column_vc_lifted = '0;
+    for (int col = 0; col < TILE_COLS; col++) begin
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        if (escalated[col][vc]) begin
+          column_vc_lifted[front_row[col][vc]][front_out_vc[col][vc]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Requester counts, registered for the token loads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reqcount_q <= '0;
+    end else begin
+      reqcount_q <= column_reqcount;
+    end
+  end
+
+  // Class deficits per column output, charged per flit sent
+  for (genvar row = 0; row < TILE_ROWS; row++) begin : g_class_deficit
+    logic [NUM_SCLASSES-1:0] class_waiting;
+
+    always_comb begin
+      class_waiting = '0;
+      for (int col = 0; col < TILE_COLS; col++) begin
+        for (int vc = 0; vc < NUM_VCS; vc++) begin
+          if (head_waiting[col][vc] && (front_row[col][vc] == ROW_W'(row))) begin
+            class_waiting[front_class[col][vc]] = 1'b1;
+          end
+        end
+      end
+    end
+
+    klv_deficit_counters #(
+        .NUM_CLASSES(NUM_SCLASSES),
+        .WEIGHT_W   (WEIGHT_W)
+    ) u_class_deficit (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .class_waiting (class_waiting),
+        .weight        (cfg_class_weight),
+        .charge_valid  (column_valid[row]),
+        .charge_class  (send_class[row]),
+        .class_positive(class_positive[row])
+    );
   end
 
   // Switch allocation, one VC per row input. The one-hot grants drive the
   // selects, which keeps the index encoders off the path to the state flops.
   for (genvar col = 0; col < TILE_COLS; col++) begin : g_switch_input
-    logic [NUM_VCS-1:0] pick_grant;
-    logic [  ROW_W-1:0] pick_row;
-    logic               pick_head;
-    logic               pick_tail;
-    vc_t                pick_out_vc;
+    logic    [NUM_VCS-1:0] pick_grant;
+    logic    [  ROW_W-1:0] pick_row;
+    logic                  pick_head;
+    logic                  pick_tail;
+    vc_t                   pick_out_vc;
+    sclass_t               pick_class;
 
-    klv_rr_arbiter #(
-        .N(NUM_VCS)
+    klv_prio_arbiter #(
+        .N        (NUM_VCS),
+        .NUM_PRIOS(2)
     ) u_input_arbiter (
         .clk        (clk),
         .rst_n      (rst_n),
         .req        (switch_eligible[col]),
+        .prio       (queue_lifted[col]),
         .advance    (read_valid[col]),
         .grant      (pick_grant),
         .grant_valid(switch_pick_valid[col]),
@@ -156,13 +256,18 @@ module klv_subswitch_alloc
       pick_head   = 1'b0;
       pick_tail   = 1'b0;
       pick_out_vc = '0;
+      pick_class  = '0;
       for (int vc = 0; vc < NUM_VCS; vc++) begin
         pick_row    = pick_row | (front_row[col][vc] & {ROW_W{pick_grant[vc]}});
         pick_head   = pick_head | (front_head[col][vc] & pick_grant[vc]);
         pick_tail   = pick_tail | (front_tail[col][vc] & pick_grant[vc]);
         pick_out_vc = pick_out_vc | (front_out_vc[col][vc] & {VC_W{pick_grant[vc]}});
+        pick_class  = pick_class | (front_class[col][vc] & {SCLASS_W{pick_grant[vc]}});
       end
     end
+
+    assign switch_pick_lifted[col] = |(pick_grant & queue_lifted[col]);
+    assign switch_pick_class[col] = pick_class;
 
     assign switch_pick_row[col] = pick_row;
     assign switch_pick_head[col] = pick_head;
@@ -178,12 +283,45 @@ module klv_subswitch_alloc
           && (switch_pick_row[col] == ROW_W'(row));
     end
 
-    klv_rr_arbiter #(
-        .N(TILE_COLS)
+    // Tokens per row input, loaded from the requester count of the column
+    // VC it sends on
+    logic [TILE_COLS-1:0][TOKEN_W-1:0] tokens_q;
+    logic [TILE_COLS-1:0]              has_token;
+    logic [TILE_COLS-1:0][        1:0] standing;
+    logic                              token_reload;
+
+    for (genvar col = 0; col < TILE_COLS; col++) begin : g_token
+      logic [TOKEN_W-1:0] start;
+
+      assign has_token[col] = (tokens_q[col] != '0);
+      assign standing[col]  = {switch_pick_lifted[col], has_token[col]};
+
+      always_comb begin
+        start = token_reload ? reqcount_q[row][switch_pick_out_vc[col]] : tokens_q[col];
+        if (token_reload && (start == '0)) begin
+          start = TOKEN_W'(1);
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tokens_q[col] <= '0;
+        end else if (column_valid[row] && (token_reload || switch_grant[row][col])) begin
+          tokens_q[col] <= (switch_grant[row][col] && (start != '0)) ? start - TOKEN_W'(1) : start;
+        end
+      end
+    end
+
+    assign token_reload = !(|(switch_request[row] & has_token));
+
+    klv_prio_arbiter #(
+        .N        (TILE_COLS),
+        .NUM_PRIOS(4)
     ) u_output_arbiter (
         .clk        (clk),
         .rst_n      (rst_n),
         .req        (switch_request[row]),
+        .prio       (standing),
         .advance    (1'b1),
         .grant      (switch_grant[row]),
         .grant_valid(column_valid[row]),
@@ -194,11 +332,14 @@ module klv_subswitch_alloc
       send_head[row]   = 1'b0;
       send_tail[row]   = 1'b0;
       send_out_vc[row] = '0;
+      send_class[row]  = '0;
       for (int col = 0; col < TILE_COLS; col++) begin
         send_head[row] = send_head[row] | (switch_pick_head[col] & switch_grant[row][col]);
         send_tail[row] = send_tail[row] | (switch_pick_tail[col] & switch_grant[row][col]);
         send_out_vc[row] = send_out_vc[row]
             | (switch_pick_out_vc[col] & {VC_W{switch_grant[row][col]}});
+        send_class[row] = send_class[row]
+            | (switch_pick_class[col] & {SCLASS_W{switch_grant[row][col]}});
       end
     end
 
@@ -216,17 +357,20 @@ module klv_subswitch_alloc
 
   // VC allocation, one waiting head per row input
   for (genvar col = 0; col < TILE_COLS; col++) begin : g_vc_input
-    logic [NUM_VCS-1:0] pick_grant;
-    logic [  ROW_W-1:0] pick_row;
-    vc_t                pick_out_vc;
-    logic               pick_won;
+    logic    [NUM_VCS-1:0] pick_grant;
+    logic    [  ROW_W-1:0] pick_row;
+    vc_t                   pick_out_vc;
+    sclass_t               pick_class;
+    logic                  pick_won;
 
-    klv_rr_arbiter #(
-        .N(NUM_VCS)
+    klv_prio_arbiter #(
+        .N        (NUM_VCS),
+        .NUM_PRIOS(2)
     ) u_input_arbiter (
         .clk        (clk),
         .rst_n      (rst_n),
         .req        (vc_waiting[col]),
+        .prio       (escalated[col]),
         .advance    (vc_pick_won[col]),
         .grant      (pick_grant),
         .grant_valid(vc_pick_valid[col]),
@@ -237,9 +381,11 @@ module klv_subswitch_alloc
     always_comb begin
       pick_row    = '0;
       pick_out_vc = '0;
+      pick_class  = '0;
       for (int vc = 0; vc < NUM_VCS; vc++) begin
         pick_row    = pick_row | (front_row[col][vc] & {ROW_W{pick_grant[vc]}});
         pick_out_vc = pick_out_vc | (front_out_vc[col][vc] & {VC_W{pick_grant[vc]}});
+        pick_class  = pick_class | (front_class[col][vc] & {SCLASS_W{pick_grant[vc]}});
       end
       pick_won = 1'b0;
       for (int row = 0; row < TILE_ROWS; row++) begin
@@ -251,6 +397,8 @@ module klv_subswitch_alloc
 
     assign vc_pick_row[col] = pick_row;
     assign vc_pick_out_vc[col] = pick_out_vc;
+    assign vc_pick_class[col] = pick_class;
+    assign vc_pick_escalated[col] = |(pick_grant & escalated[col]);
     assign vc_pick_won[col] = pick_won;
   end
 
@@ -262,12 +410,20 @@ module klv_subswitch_alloc
             && (vc_pick_row[col] == ROW_W'(row)) && (vc_pick_out_vc[col] == VC_W'(vc));
       end
 
-      klv_rr_arbiter #(
-          .N(TILE_COLS)
+      logic [TILE_COLS-1:0][1:0] standing;
+
+      for (genvar col = 0; col < TILE_COLS; col++) begin : g_standing
+        assign standing[col] = {vc_pick_escalated[col], class_positive[row][vc_pick_class[col]]};
+      end
+
+      klv_prio_arbiter #(
+          .N        (TILE_COLS),
+          .NUM_PRIOS(4)
       ) u_output_arbiter (
           .clk        (clk),
           .rst_n      (rst_n),
           .req        (vc_request[row][vc]),
+          .prio       (standing),
           .advance    (1'b1),
           .grant      (vc_grant[row][vc]),
           .grant_valid(vc_win[row][vc]),

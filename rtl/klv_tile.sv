@@ -110,6 +110,7 @@ module klv_tile
     .rst_n          (rst_n),
     .tile_row       (tile_row),
     .tile_col       (tile_col),
+    .cfg_global     (cfg_global),
     .rowbus_valid   (rowbus_valid),
     .rowbus_flit    (rowbus_flit),
     .rowbuf_credit  (rowbuf_credit),

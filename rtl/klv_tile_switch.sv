@@ -9,12 +9,15 @@
 module klv_tile_switch
   import klv_pkg::*;
 (
-    input logic             clk,
-    input logic             rst_n,
+    input logic                    clk,
+    input logic                    rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // the column channel index already names the row
-    input logic [ROW_W-1:0] tile_row,
+    input logic        [ROW_W-1:0] tile_row,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [COL_W-1:0] tile_col,
+    input logic        [COL_W-1:0] tile_col,
+    /* verilator lint_off UNUSEDSIGNAL */  // the switch reads only the weights and the threshold
+    input cfg_global_t             cfg_global,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Row buses of the row and credits back to their inputs
     input  logic      [TILE_COLS-1:0]              rowbus_valid,
@@ -50,7 +53,7 @@ module klv_tile_switch
 
   // Row buffer fronts
   logic       [TILE_COLS-1:0][NUM_VCS-1:0]                 front_valid;
-  /* verilator lint_off UNUSEDSIGNAL */  // allocation reads only the head, tail and target fields
+  /* verilator lint_off UNUSEDSIGNAL */  // allocation reads only the head, tail, class and target fields
   flit_meta_t [TILE_COLS-1:0][NUM_VCS-1:0]                 front_meta;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [TILE_COLS-1:0][NUM_VCS-1:0]                 front_stored;
@@ -58,6 +61,8 @@ module klv_tile_switch
   logic       [TILE_COLS-1:0][NUM_VCS-1:0]                 front_tail;
   logic       [TILE_COLS-1:0][NUM_VCS-1:0][     ROW_W-1:0] front_row;
   vc_t        [TILE_COLS-1:0][NUM_VCS-1:0]                 front_out_vc;
+  sclass_t    [TILE_COLS-1:0][NUM_VCS-1:0]                 front_class;
+  logic       [TILE_COLS-1:0][NUM_VCS-1:0][RBUF_CNT_W-1:0] front_count;
 
   // Allocation and read out
   logic       [TILE_COLS-1:0]                              read_valid_s8;
@@ -138,27 +143,33 @@ module klv_tile_switch
       assign front_tail[col][vc] = front_meta[col][vc].tail;
       assign front_row[col][vc] = front_meta[col][vc].out_port[PORT_W-1:COL_W];
       assign front_out_vc[col][vc] = front_meta[col][vc].out_vc;
+      assign front_class[col][vc] = front_meta[col][vc].sclass;
+      assign front_count[col][vc] = occupancy[vc];
     end
   end
 
   // Column VC and switch allocation
   klv_subswitch_alloc u_alloc (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .front_valid    (front_valid),
-      .front_stored   (front_stored),
-      .front_head     (front_head),
-      .front_tail     (front_tail),
-      .front_row      (front_row),
-      .front_out_vc   (front_out_vc),
-      .colbuf_credit  (colbuf_credit),
-      .colbuf_blocked (colbuf_blocked),
-      .read_valid     (read_valid_s8),
-      .read_vc        (read_vc_s8),
-      .column_valid   (column_valid_s8),
-      .column_source  (column_source_s8),
-      .queue_blocked  (queue_blocked),
-      .column_reqcount(column_reqcount)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .front_valid      (front_valid),
+      .front_stored     (front_stored),
+      .front_head       (front_head),
+      .front_tail       (front_tail),
+      .front_row        (front_row),
+      .front_out_vc     (front_out_vc),
+      .front_class      (front_class),
+      .front_count      (front_count),
+      .cfg_class_weight (cfg_global.class_weight),
+      .cfg_age_threshold(cfg_global.age_threshold),
+      .colbuf_credit    (colbuf_credit),
+      .colbuf_blocked   (colbuf_blocked),
+      .read_valid       (read_valid_s8),
+      .read_vc          (read_vc_s8),
+      .column_valid     (column_valid_s8),
+      .column_source    (column_source_s8),
+      .queue_blocked    (queue_blocked),
+      .column_reqcount  (column_reqcount)
   );
 
   // Crossbar

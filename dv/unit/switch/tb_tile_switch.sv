@@ -39,12 +39,14 @@ module tb_tile_switch;
   logic      [TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] colch_reqcount;
   logic      [TILE_ROWS-1:0][NUM_VCS-1:0]                 colbuf_credit;
   logic      [TILE_ROWS-1:0][NUM_VCS-1:0]                 colbuf_blocked;
+  cfg_global_t                                            cfg_global;
 
   klv_tile_switch u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
       .tile_row      (TILE_ROW),
       .tile_col      (TILE_COL),
+      .cfg_global    (cfg_global),
       .rowbus_valid  (rowbus_valid),
       .rowbus_flit   (rowbus_flit),
       .rowbuf_credit (rowbuf_credit),
@@ -60,6 +62,7 @@ module tb_tile_switch;
   always #1 clk = ~clk;
 
   // Test knobs
+  int                                     fixed_class = -1;
   int                                     idle_percent;
   int                                     drain_percent;
   int                                     credit_delay;
@@ -136,7 +139,8 @@ module tb_tile_switch;
     packet.vc = vc_t'(vc);
     packet.out_vc = vc_t'(out_vc);
     packet.out_port = port_t'({ROW_W'(row), own_column ? TILE_COL : COL_W'(TILE_COL + 1)});
-    packet.sclass = sclass_t'($urandom_range(0, NUM_SCLASSES - 1));
+    packet.sclass = (fixed_class >= 0) ? sclass_t'(fixed_class)
+                                       : sclass_t'($urandom_range(0, NUM_SCLASSES - 1));
     packet.poison = ($urandom_range(0, 9) == 0);
     pending[col][vc].push_back(packet);
   endtask
@@ -475,9 +479,11 @@ module tb_tile_switch;
     end
   endtask
 
+  // One class, so that the class deficits leave the round robin alone
   task automatic test_handover();
     models_on = 1'b0;
     clear_state();
+    fixed_class = 0;
     for (int packet = 0; packet < 6; packet++) begin
       for (int col = 0; col < TILE_COLS; col++) begin
         add_packet(col, col % NUM_VCS, TILE_ROWS - 1, NUM_VCS - 1, 8, 1'b1);
@@ -510,6 +516,7 @@ module tb_tile_switch;
         break;
       end
     end
+    fixed_class = -1;
   endtask
 
   // A head that arrives while the next owner is already chosen waits its
@@ -662,6 +669,11 @@ module tb_tile_switch;
 
   initial begin
     int seed;
+    cfg_global = '0;
+    for (int c = 0; c < NUM_SCLASSES; c++) begin
+      cfg_global.class_weight[c] = WEIGHT_W'(CLASS_WEIGHT_RESET[c]);
+    end
+    cfg_global.age_threshold = AGE_W'(AGE_THRESHOLD_RESET);
     errors = 0;
     next_id = 1;
     models_on = 1'b0;
