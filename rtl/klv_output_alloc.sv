@@ -4,30 +4,44 @@
 // the winner owns that VC until its tail has been picked. While a packet
 // streams we already choose the next owner, so a head from another row goes
 // out on the cycle after the tail, and with nobody waiting the last owner
-// stays parked on the VC for its own next head. Every cycle one flit is
-// picked, round robin over the link VCs whose owner has a flit and a
-// downstream credit. When the link drops with a packet open on the wire, the
-// owner keeps its VC until the rest of that packet has been thrown away.
+// stays parked on the VC for its own next head. The next owner is chosen by
+// escalation first, then by class deficit, then by a per-row deficit refilled
+// with the row's requester count, so every input of a hotspot gets the same
+// share whatever its row. Every cycle one flit is picked among the link VCs
+// whose owner has a flit and a credit, by escalation, class deficit and
+// tokens loaded from the owner's requester count. When the link drops with a
+// packet open on the wire, the owner keeps its VC until the rest of that
+// packet has been thrown away.
 module klv_output_alloc
   import klv_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              link_up,
-    input  logic [TILE_ROWS-1:0][NUM_VCS-1:0] buffer_alloc_front_valid,
-    input  logic [TILE_ROWS-1:0][NUM_VCS-1:0] buffer_alloc_front_head,
-    input  logic [TILE_ROWS-1:0][NUM_VCS-1:0] buffer_alloc_front_tail,
-    input  logic [  NUM_VCS-1:0]              port_alloc_credit_ok,
-    output logic [TILE_ROWS-1:0]              alloc_buffer_read_valid,
-    output vc_t                               alloc_buffer_read_vc,
-    output logic                              alloc_port_grant_valid_s12,
-    output logic [    ROW_W-1:0]              alloc_port_grant_row_s12,
-    output vc_t                               alloc_port_grant_vc_s12,
-    output logic                              alloc_port_grant_discard_s12,
-    output logic [TILE_ROWS-1:0][NUM_VCS-1:0] alloc_colbuf_blocked
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
+    input  logic                                                     link_up,
+    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_front_valid,
+    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_front_head,
+    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_front_tail,
+    input  sclass_t [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_front_class,
+    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0][CBUF_CNT_W-1:0] buffer_alloc_occupancy,
+    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0][REQCOUNT_W-1:0] colch_alloc_reqcount,
+    input  logic    [NUM_SCLASSES-1:0][WEIGHT_W-1:0]                 cfg_class_weight,
+    input  logic    [       AGE_W-1:0]                               cfg_age_threshold,
+    input  logic    [     NUM_VCS-1:0]                               port_alloc_credit_ok,
+    output logic    [   TILE_ROWS-1:0]                               alloc_buffer_read_valid,
+    output vc_t                                                      alloc_buffer_read_vc,
+    output logic                                                     alloc_port_grant_valid_s12,
+    output logic    [       ROW_W-1:0]                               alloc_port_grant_row_s12,
+    output vc_t                                                      alloc_port_grant_vc_s12,
+    output logic                                                     alloc_port_grant_discard_s12,
+    output logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 alloc_colbuf_blocked
 );
 
   typedef logic [ROW_W-1:0] row_t;
+
+  // Flits a waiting packet may hold in its column buffer when not blocked
+  localparam int NEXT_FILL = (CBUF_DEPTH / 4 > 2) ? CBUF_DEPTH / 4 - 1 : 1;
+  localparam int ROW_DEFICIT_W = REQCOUNT_W + 4;
+  localparam int TOKEN_W = REQCOUNT_W;
 
   typedef enum logic [1:0] {
     VC_FREE    = 2'd0,
@@ -44,22 +58,41 @@ module klv_output_alloc
     row_t      next_owner;
   } link_vc_t;
 
-  link_vc_t [NUM_VCS-1:0] link_vc_q;
+  link_vc_t [     NUM_VCS-1:0]                              link_vc_q;
 
-  logic     [NUM_VCS-1:0] held;
-  row_t     [NUM_VCS-1:0] owner;
-  logic     [NUM_VCS-1:0] next_valid;
-  row_t     [NUM_VCS-1:0] next_owner;
-  logic     [NUM_VCS-1:0] owner_front_valid;
-  logic     [NUM_VCS-1:0] owner_front_tail;
-  logic     [NUM_VCS-1:0] send_request;
-  logic     [NUM_VCS-1:0] discard_request;
+  logic     [     NUM_VCS-1:0]                              held;
+  row_t     [     NUM_VCS-1:0]                              owner;
+  logic     [     NUM_VCS-1:0]                              next_valid;
+  row_t     [     NUM_VCS-1:0]                              next_owner;
+  logic     [     NUM_VCS-1:0]                              owner_front_valid;
+  logic     [     NUM_VCS-1:0]                              owner_front_tail;
+  logic     [     NUM_VCS-1:0]                              send_request;
+  logic     [     NUM_VCS-1:0]                              discard_request;
+  sclass_t  [     NUM_VCS-1:0]                              owner_class;
 
-  logic     [NUM_VCS-1:0] switch_grant;
-  logic                   switch_valid;
-  vc_t                    switch_vc;
-  row_t                   switch_row;
-  logic                   switch_discard;
+  // Requester counts, escalation and class deficits
+  logic     [   TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] reqcount_q;
+  logic     [   TILE_ROWS-1:0][NUM_VCS-1:0]                 head_waiting;
+  logic     [   TILE_ROWS-1:0][NUM_VCS-1:0]                 escalated;
+  logic     [     NUM_VCS-1:0]                              lifted;
+  logic     [   TILE_ROWS-1:0]                              row_streaming;
+  logic     [NUM_SCLASSES-1:0]                              class_waiting;
+  logic     [NUM_SCLASSES-1:0]                              class_positive;
+  logic                                                     charge_valid;
+  sclass_t                                                  charge_class;
+
+  // Flit tokens per link VC
+  logic     [     NUM_VCS-1:0][TOKEN_W-1:0]                 tokens_q;
+  logic     [     NUM_VCS-1:0]                              has_token;
+  logic     [     NUM_VCS-1:0]                              switch_request;
+  logic     [     NUM_VCS-1:0][        2:0]                 switch_standing;
+  logic                                                     token_reload;
+
+  logic     [     NUM_VCS-1:0]                              switch_grant;
+  logic                                                     switch_valid;
+  vc_t                                                      switch_vc;
+  row_t                                                     switch_row;
+  logic                                                     switch_discard;
 
   // Owner requests
   for (genvar w = 0; w < NUM_VCS; w++) begin : g_request
@@ -69,18 +102,116 @@ module klv_output_alloc
     assign next_owner[w] = link_vc_q[w].next_owner;
     assign owner_front_valid[w] = buffer_alloc_front_valid[owner[w]][w];
     assign owner_front_tail[w] = buffer_alloc_front_tail[owner[w]][w];
+    assign owner_class[w] = buffer_alloc_front_class[owner[w]][w];
 
     assign send_request[w] = link_up && held[w] && owner_front_valid[w] && port_alloc_credit_ok[w];
     assign discard_request[w] = (link_vc_q[w].state == VC_DISCARD) && owner_front_valid[w];
   end
 
-  // Switch pick over the link VCs
-  klv_rr_arbiter #(
-      .N(NUM_VCS)
+  // Requester counts from the subswitches, registered here
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reqcount_q <= '0;
+    end else begin
+      reqcount_q <= colch_alloc_reqcount;
+    end
+  end
+
+  // Wait of every head at a column buffer front
+  for (genvar k = 0; k < TILE_ROWS; k++) begin : g_wait_row
+    for (genvar w = 0; w < NUM_VCS; w++) begin : g_wait_vc
+      assign head_waiting[k][w] = buffer_alloc_front_valid[k][w] && buffer_alloc_front_head[k][w];
+
+      klv_wait_counter #(
+          .W(AGE_W)
+      ) u_wait (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .waiting  (head_waiting[k][w]),
+          .clear    (!head_waiting[k][w]),
+          .threshold(cfg_age_threshold),
+          .escalated(escalated[k][w])
+      );
+    end
+  end
+
+  // An escalated head lifts the packet that holds its link VC
+  for (genvar w = 0; w < NUM_VCS; w++) begin : g_lift
+    logic [TILE_ROWS-1:0] escalated_vc;
+
+    for (genvar k = 0; k < TILE_ROWS; k++) begin : g_row
+      assign escalated_vc[k] = escalated[k][w];
+    end
+
+    assign lifted[w] = |escalated_vc;
+  end
+
+  // Class deficits, charged per flit sent
+  always_comb begin
+    class_waiting = '0;
+    for (int k = 0; k < TILE_ROWS; k++) begin
+      for (int w = 0; w < NUM_VCS; w++) begin
+        if (head_waiting[k][w]) begin
+          class_waiting[buffer_alloc_front_class[k][w]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign charge_valid = switch_valid && !discard_request[switch_vc];
+  assign charge_class = owner_class[switch_vc];
+
+  klv_deficit_counters #(
+      .NUM_CLASSES(NUM_SCLASSES),
+      .WEIGHT_W   (WEIGHT_W)
+  ) u_class_deficit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .class_waiting (class_waiting),
+      .weight        (cfg_class_weight),
+      .charge_valid  (charge_valid),
+      .charge_class  (charge_class),
+      .class_positive(class_positive)
+  );
+
+  // Switch pick over the link VCs: escalation, class deficit, then tokens
+  // loaded from the owner's requester count
+  assign switch_request = send_request | discard_request;
+
+  for (genvar w = 0; w < NUM_VCS; w++) begin : g_switch_standing
+    assign has_token[w] = (tokens_q[w] != '0);
+    assign switch_standing[w] = {lifted[w], class_positive[owner_class[w]], has_token[w]};
+  end
+
+  assign token_reload = !(|(switch_request & has_token));
+
+  for (genvar w = 0; w < NUM_VCS; w++) begin : g_tokens
+    logic [TOKEN_W-1:0] start;
+
+    always_comb begin
+      start = token_reload ? reqcount_q[owner[w]][w] : tokens_q[w];
+      if (token_reload && (start == '0)) begin
+        start = TOKEN_W'(1);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tokens_q[w] <= '0;
+      end else if (switch_valid) begin
+        tokens_q[w] <= (switch_grant[w] && (start != '0)) ? start - TOKEN_W'(1) : start;
+      end
+    end
+  end
+
+  klv_prio_arbiter #(
+      .N        (NUM_VCS),
+      .NUM_PRIOS(8)
   ) u_switch_arbiter (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (send_request | discard_request),
+      .req        (switch_request),
+      .prio       (switch_standing),
       .advance    (1'b1),
       .grant      (switch_grant),
       .grant_valid(switch_valid),
@@ -98,19 +229,24 @@ module klv_output_alloc
 
   // Link VC allocation and ownership
   for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
-    logic     [TILE_ROWS-1:0] head_request;
-    logic                     pick_enable;
-    logic                     pick_valid;
-    row_t                     pick_row;
-    logic                     granted_tail;
-    logic                     update;
-    link_vc_t                 link_vc_next;
+    logic     [TILE_ROWS-1:0]                 head_request;
+    logic     [TILE_ROWS-1:0]                 owner_onehot;
+    logic     [TILE_ROWS-1:0][REQCOUNT_W-1:0] row_weight;
+    logic     [TILE_ROWS-1:0]                 row_positive;
+    logic     [TILE_ROWS-1:0][           2:0] standing;
+    logic                                     pick_enable;
+    logic                                     pick_valid;
+    row_t                                     pick_row;
+    logic                                     granted_tail;
+    logic                                     update;
+    link_vc_t                                 link_vc_next;
 
     // The owner and the chosen next owner no longer compete
     for (genvar k = 0; k < TILE_ROWS; k++) begin : g_row
       logic is_owner;
       logic is_next;
 
+      assign owner_onehot[k] = (owner[w] == row_t'(k));
       assign is_owner = held[w] && (owner[w] == row_t'(k));
       assign is_next = next_valid[w] && (next_owner[w] == row_t'(k));
       assign head_request[k] = buffer_alloc_front_valid[k][w] && buffer_alloc_front_head[k][w]
@@ -120,13 +256,38 @@ module klv_output_alloc
     assign pick_enable = link_up
                          && ((link_vc_q[w].state == VC_FREE) || (held[w] && !next_valid[w]));
 
+    // Row deficits, refilled by the rows' requester counts and charged per
+    // flit the row sends on this VC
+    for (genvar k = 0; k < TILE_ROWS; k++) begin : g_standing
+      assign row_weight[k] = reqcount_q[k][w];
+      assign standing[k] = {
+        escalated[k][w], class_positive[buffer_alloc_front_class[k][w]], row_positive[k]
+      };
+    end
+
+    klv_deficit_counters #(
+        .NUM_CLASSES(TILE_ROWS),
+        .WEIGHT_W   (REQCOUNT_W),
+        .DEFICIT_W  (ROW_DEFICIT_W)
+    ) u_row_deficit (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .class_waiting (head_request | ({TILE_ROWS{held[w]}} & owner_onehot)),
+        .weight        (row_weight),
+        .charge_valid  (switch_grant[w] && !discard_request[w]),
+        .charge_class  (owner[w]),
+        .class_positive(row_positive)
+    );
+
     /* verilator lint_off PINCONNECTEMPTY */  // the winner is taken by index
-    klv_rr_arbiter #(
-        .N(TILE_ROWS)
+    klv_prio_arbiter #(
+        .N        (TILE_ROWS),
+        .NUM_PRIOS(8)
     ) u_vc_arbiter (
         .clk        (clk),
         .rst_n      (rst_n),
         .req        (head_request & {TILE_ROWS{pick_enable}}),
+        .prio       (standing),
         .advance    (1'b1),
         .grant      (),
         .grant_valid(pick_valid),
@@ -203,16 +364,31 @@ module klv_output_alloc
     end
   end
 
-  // Blocked heads, back to the subswitches
+  // Blocked heads, back to the subswitches. A waiting packet may fill its
+  // column buffer up to NEXT_FILL flits while its row owns no link VC, and
+  // also while it is the chosen next owner, so that its body is here at the
+  // handover. The limit leaves an owner of the same row enough shared slots
+  // to cover its credit loop, even when it starts after the waiting packet
+  // has filled its share.
+  always_comb begin
+    row_streaming = '0;
+    for (int w = 0; w < NUM_VCS; w++) begin
+      if (held[w]) begin
+        row_streaming[owner[w]] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_colbuf_blocked <= '0;
     end else begin
       for (int k = 0; k < TILE_ROWS; k++) begin
         for (int w = 0; w < NUM_VCS; w++) begin
-          alloc_colbuf_blocked[k][w] <= buffer_alloc_front_valid[k][w]
-                                        && buffer_alloc_front_head[k][w]
-                                        && !(held[w] && (owner[w] == row_t'(k)));
+          alloc_colbuf_blocked[k][w] <= head_waiting[k][w]
+              && !(held[w] && (owner[w] == row_t'(k)))
+              && !((int'(buffer_alloc_occupancy[k][w]) < NEXT_FILL)
+                   && (!row_streaming[k] || (next_valid[w] && (next_owner[w] == row_t'(k)))));
         end
       end
     end

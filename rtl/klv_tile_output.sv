@@ -10,17 +10,17 @@ module klv_tile_output
     input  logic                                                     clk,
     input  logic                                                     rst_n,
     input  logic                                                     link_up,
-    /* verilator lint_off UNUSEDSIGNAL */  // weights are not built yet
+    /* verilator lint_off UNUSEDSIGNAL */  // the output reads only the weights and the threshold
     input  cfg_global_t                                              cfg_global,
     input  cfg_port_t                                                cfg_port,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [CNT_SEL_W-1:0]                              counter_select,
     output logic        [COUNTER_W-1:0]                              counter_value,
     input  logic        [TILE_ROWS-1:0]                              colch_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // class and reqcount wait for the weights
+    /* verilator lint_off UNUSEDSIGNAL */  // routing fields end at the column channel
     input  int_flit_t   [TILE_ROWS-1:0]                              colch_flit,
-    input  logic        [TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] colch_reqcount,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] colch_reqcount,
     output logic        [TILE_ROWS-1:0][NUM_VCS-1:0]                 colbuf_credit,
     output logic        [TILE_ROWS-1:0][NUM_VCS-1:0]                 colbuf_blocked,
     output logic                                                     tx_valid,
@@ -33,9 +33,10 @@ module klv_tile_output
 );
 
   typedef struct packed {
-    logic head;
-    logic tail;
-    logic poison;
+    logic    head;
+    logic    tail;
+    logic    poison;
+    sclass_t sclass;
   } column_meta_t;
 
   localparam int META_W = $bits(column_meta_t);
@@ -45,6 +46,7 @@ module klv_tile_output
   logic         [TILE_ROWS-1:0]                              colch_head_s10_q;
   logic         [TILE_ROWS-1:0]                              colch_tail_s10_q;
   logic         [TILE_ROWS-1:0]                              colch_poison_s10_q;
+  sclass_t      [TILE_ROWS-1:0]                              colch_class_s10_q;
   column_meta_t [TILE_ROWS-1:0]                              write_meta;
   logic         [TILE_ROWS-1:0][ FLIT_W-1:0]                 colch_data_s10_q;
 
@@ -52,9 +54,8 @@ module klv_tile_output
   column_meta_t [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_meta;
   logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_head;
   logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_tail;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
+  sclass_t      [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_class;
   logic         [TILE_ROWS-1:0][NUM_VCS-1:0][CBUF_CNT_W-1:0] occupancy;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic         [TILE_ROWS-1:0]                              read_valid;
   vc_t                                                       read_vc;
@@ -86,11 +87,13 @@ module klv_tile_output
         colch_head_s10_q[k]   <= 1'b0;
         colch_tail_s10_q[k]   <= 1'b0;
         colch_poison_s10_q[k] <= 1'b0;
+        colch_class_s10_q[k]  <= '0;
       end else if (colch_valid[k]) begin
         colch_vc_s10_q[k]     <= colch_flit[k].out_vc;
         colch_head_s10_q[k]   <= colch_flit[k].head;
         colch_tail_s10_q[k]   <= colch_flit[k].tail;
         colch_poison_s10_q[k] <= colch_flit[k].poison;
+        colch_class_s10_q[k]  <= colch_flit[k].sclass;
       end
     end
 
@@ -106,7 +109,8 @@ module klv_tile_output
     assign write_meta[k] = '{
             head: colch_head_s10_q[k],
             tail: colch_tail_s10_q[k],
-            poison: colch_poison_s10_q[k]
+            poison: colch_poison_s10_q[k],
+            sclass: colch_class_s10_q[k]
         };
 
     klv_vc_buffer #(
@@ -135,8 +139,9 @@ module klv_tile_output
     assign read_poison[k] = read_meta[k].poison;
 
     for (genvar w = 0; w < NUM_VCS; w++) begin : g_queue
-      assign front_head[k][w] = front_meta[k][w].head;
-      assign front_tail[k][w] = front_meta[k][w].tail;
+      assign front_head[k][w]  = front_meta[k][w].head;
+      assign front_tail[k][w]  = front_meta[k][w].tail;
+      assign front_class[k][w] = front_meta[k][w].sclass;
     end
   end
 
@@ -160,6 +165,11 @@ module klv_tile_output
       .buffer_alloc_front_valid    (front_valid),
       .buffer_alloc_front_head     (front_head),
       .buffer_alloc_front_tail     (front_tail),
+      .buffer_alloc_front_class    (front_class),
+      .buffer_alloc_occupancy      (occupancy),
+      .colch_alloc_reqcount        (colch_reqcount),
+      .cfg_class_weight            (cfg_global.class_weight),
+      .cfg_age_threshold           (cfg_global.age_threshold),
       .port_alloc_credit_ok        (credit_ok),
       .alloc_buffer_read_valid     (read_valid),
       .alloc_buffer_read_vc        (read_vc),

@@ -616,6 +616,10 @@ module tb_tile_output;
     check_idle = 1'b0;
     inject_percent = 100;
     cfg_global = '0;
+    for (int c = 0; c < NUM_SCLASSES; c++) begin
+      cfg_global.class_weight[c] = WEIGHT_W'(CLASS_WEIGHT_RESET[c]);
+    end
+    cfg_global.age_threshold = AGE_W'(AGE_THRESHOLD_RESET);
     cfg_port = '0;
     counter_select = '0;
     colch_reqcount = '0;
