@@ -22,7 +22,7 @@ TB_FLAGS     := --main --exe --timing --assert --hierarchical --x-assign unique 
                 -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT --top-module $(TB_TOP) \
                 -CFLAGS -O1 dv/tb/sim.vlt
 
-.PHONY: all lint lint-full lint-small elab elab-full elab-small test tb unit mutants clean
+.PHONY: all lint lint-full lint-small elab elab-full elab-small test tb unit probe mutants clean
 
 all: lint elab test
 
@@ -72,6 +72,10 @@ unit:
 
 test: tb unit
 	scripts/run_tests.sh $(TB_BIN) dv/tests/cases/regression.list dv/tests/cases/known_failures.list $(BUILD)/tests $(JOBS)
+
+# Lost cycles per arbitration point and cause in the uniform random test
+probe: tb
+	scripts/run_probe.sh $(TB_BIN) $(BUILD)/probe
 
 mutants:
 	JOBS=$(JOBS) scripts/run_mutants.sh
