@@ -40,6 +40,9 @@ module klv_output_alloc
 
   // Flits a waiting packet may hold in its column buffer when not blocked
   localparam int NEXT_FILL = (CBUF_DEPTH / 4 > 2) ? CBUF_DEPTH / 4 - 1 : 1;
+
+  // Flits a waiting packet may hold while nothing else of its row is here
+  localparam int ALONE_FILL = (CBUF_DEPTH / 2 > 1) ? CBUF_DEPTH / 2 : 1;
   localparam int ROW_DEFICIT_W = REQCOUNT_W + 4;
   localparam int TOKEN_W = REQCOUNT_W;
 
@@ -365,11 +368,11 @@ module klv_output_alloc
   end
 
   // Blocked heads, back to the subswitches. A waiting packet may fill its
-  // column buffer up to NEXT_FILL flits while its row owns no link VC, and
-  // also while it is the chosen next owner, so that its body is here at the
-  // handover. The limit leaves an owner of the same row enough shared slots
-  // to cover its credit loop, even when it starts after the waiting packet
-  // has filled its share.
+  // column buffer up to ALONE_FILL flits while its row owns no link VC and
+  // has nothing else at a front here, so that a whole 8-flit packet leaves
+  // the row buffer. As the chosen next owner it may hold NEXT_FILL flits, so
+  // that its body is here at the handover. The smaller limit leaves an owner
+  // of the same row enough shared slots to cover its credit loop.
   always_comb begin
     row_streaming = '0;
     for (int w = 0; w < NUM_VCS; w++) begin
@@ -379,16 +382,22 @@ module klv_output_alloc
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_colbuf_blocked <= '0;
-    end else begin
-      for (int k = 0; k < TILE_ROWS; k++) begin
-        for (int w = 0; w < NUM_VCS; w++) begin
+  for (genvar k = 0; k < TILE_ROWS; k++) begin : g_blocked
+    for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
+      logic alone;
+      logic fill_ok;
+
+      assign alone = !row_streaming[k] && !(|(buffer_alloc_front_valid[k] & ~(NUM_VCS'(1) << w)));
+      assign fill_ok = (alone && (int'(buffer_alloc_occupancy[k][w]) < ALONE_FILL))
+          || (next_valid[w] && (next_owner[w] == row_t'(k))
+              && (int'(buffer_alloc_occupancy[k][w]) < NEXT_FILL));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          alloc_colbuf_blocked[k][w] <= 1'b0;
+        end else begin
           alloc_colbuf_blocked[k][w] <= head_waiting[k][w]
-              && !(held[w] && (owner[w] == row_t'(k)))
-              && !((int'(buffer_alloc_occupancy[k][w]) < NEXT_FILL)
-                   && (!row_streaming[k] || (next_valid[w] && (next_owner[w] == row_t'(k)))));
+              && !(held[w] && (owner[w] == row_t'(k))) && !fill_ok;
         end
       end
     end

@@ -17,7 +17,6 @@ module klv_subswitch_alloc
 
     // Row buffer fronts
     input logic    [TILE_COLS-1:0][NUM_VCS-1:0]                 front_valid,
-    input logic    [TILE_COLS-1:0][NUM_VCS-1:0]                 front_stored,
     input logic    [TILE_COLS-1:0][NUM_VCS-1:0]                 front_head,
     input logic    [TILE_COLS-1:0][NUM_VCS-1:0]                 front_tail,
     input logic    [TILE_COLS-1:0][NUM_VCS-1:0][     ROW_W-1:0] front_row,
@@ -144,9 +143,9 @@ module klv_subswitch_alloc
       assign may_take = !target_busy[col][vc]
           && (!target_reserved[col][vc] || target_mine[col][vc]);
 
-      // Only a flit already written can be read, so the head written in the
-      // cycle after the row bus register is allocated in the next cycle.
-      assign switch_eligible[col][vc] = front_stored[col][vc] && target_credit[col][vc]
+      // A flit in its write cycle can go at once through the row buffer's
+      // read bypass
+      assign switch_eligible[col][vc] = front_valid[col][vc] && target_credit[col][vc]
           && (!front_head[col][vc] || may_take);
 
       assign vc_waiting[col][vc] = front_valid[col][vc] && front_head[col][vc]

@@ -56,7 +56,6 @@ module klv_tile_switch
   /* verilator lint_off UNUSEDSIGNAL */  // allocation reads only the head, tail, class and target fields
   flit_meta_t [TILE_COLS-1:0][NUM_VCS-1:0]                 front_meta;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [TILE_COLS-1:0][NUM_VCS-1:0]                 front_stored;
   logic       [TILE_COLS-1:0][NUM_VCS-1:0]                 front_head;
   logic       [TILE_COLS-1:0][NUM_VCS-1:0]                 front_tail;
   logic       [TILE_COLS-1:0][NUM_VCS-1:0][     ROW_W-1:0] front_row;
@@ -117,7 +116,7 @@ module klv_tile_switch
         .NUM_QUEUES (NUM_VCS),
         .WIDTH      (FLIT_W),
         .META_W     (META_W),
-        .READ_BYPASS(1'b0)
+        .READ_BYPASS(1'b1)
     ) u_row_buffer (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -138,7 +137,6 @@ module klv_tile_switch
 
     // Front fields for the allocator
     for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
-      assign front_stored[col][vc] = (occupancy[vc] != '0);
       assign front_head[col][vc] = front_meta[col][vc].head;
       assign front_tail[col][vc] = front_meta[col][vc].tail;
       assign front_row[col][vc] = front_meta[col][vc].out_port[PORT_W-1:COL_W];
@@ -153,7 +151,6 @@ module klv_tile_switch
       .clk              (clk),
       .rst_n            (rst_n),
       .front_valid      (front_valid),
-      .front_stored     (front_stored),
       .front_head       (front_head),
       .front_tail       (front_tail),
       .front_row        (front_row),

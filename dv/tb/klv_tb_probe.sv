@@ -290,7 +290,7 @@ bind klv_rowbus_arbiter klv_tb_probe_rowbus u_probe (
 bind klv_subswitch_alloc klv_tb_probe_subswitch u_probe (
     .clk            (clk),
     .front_valid    (front_valid),
-    .front_stored   (front_stored),
+    .front_stored   (front_valid),
     .front_head     (front_head),
     .front_row      (front_row),
     .queue_blocked  (queue_blocked),

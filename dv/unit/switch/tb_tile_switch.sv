@@ -5,7 +5,9 @@
 // fixed delay. A scoreboard per (row input, arrival VC) checks order, content
 // and completeness, and a tracker per column VC checks that packets never
 // interleave on it. Directed tests measure latency and throughput.
-module tb_tile_switch;
+module tb_tile_switch #(
+    parameter bit WAITING_FIRST_ONLY = 1'b0
+);
   import klv_pkg::*;
 
   localparam int SHARED_ROW_SLOTS = RBUF_DEPTH - NUM_VCS;
@@ -60,6 +62,9 @@ module tb_tile_switch;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
+
+  string                                  bench_name = WAITING_FIRST_ONLY ? "tb_switch_waiting_first"
+                                                                          : "tb_tile_switch";
 
   // Test knobs
   int                                     fixed_class = -1;
@@ -448,8 +453,8 @@ module tb_tile_switch;
     run_until_done("zero_load");
     for (int id = first_id; id < next_id; id++) begin
       // Driven before edge 6, on the column channel after edge 9
-      if (!head_latency.exists(id) || head_latency[id] != 4) begin
-        $display("ERROR zero_load: packet %0d head latency %0d cycles, expected 4", id,
+      if (!head_latency.exists(id) || head_latency[id] != 3) begin
+        $display("ERROR zero_load: packet %0d head latency %0d cycles, expected 3", id,
                  head_latency.exists(id) ? head_latency[id] : -1);
         errors++;
       end
@@ -544,6 +549,30 @@ module tb_tile_switch;
   // its blocked bit keeps it out of the shared slots the owner streams
   // through. The two share the row bus until the blocked bit arrives, which
   // costs the owner a few cycles at its start.
+  // The same with the waiting packet first: it fills part of the row buffer
+  // while row input 1 holds its column VC, and then an owner of the same
+  // row input starts on a free column VC and must still stream
+  task automatic test_waiting_first();
+    int owner_id;
+    int span;
+    models_on = 1'b0;
+    clear_state();
+    add_packet(1, 0, 0, 0, MAX_PKT_LEN, 1'b1);
+    reset_dut();
+    repeat (4) @(negedge clk);
+    add_packet(0, 0, 0, 0, 8, 1'b1);
+    repeat (12) @(negedge clk);
+    owner_id = next_id;
+    add_packet(0, 1, 1, 1, MAX_PKT_LEN, 1'b1);
+    run_until_done("waiting_first");
+    span = packet_last_cycle[owner_id] - packet_first_cycle[owner_id] + 1;
+    $display("waiting_first: owner packet of %0d flits took %0d cycles", MAX_PKT_LEN, span);
+    if (CHECK_RATES && span > MAX_PKT_LEN + 4) begin
+      $display("ERROR waiting_first: the owner did not stream at one flit per cycle");
+      errors++;
+    end
+  endtask
+
   task automatic test_blocked_owner();
     int owner_id;
     int span;
@@ -682,23 +711,29 @@ module tb_tile_switch;
     end
     void'($urandom(seed));
 
-    test_zero_load();
-    test_stream();
-    test_handover();
-    test_reservation_order();
-    test_blocked_owner();
-    test_column_rate();
-    test_input_rate();
-    test_arrival_vc_switch();
-    test_reset_in_traffic();
-    for (int run = 0; run < 4; run++) begin
-      test_random(400);
+    // The waiting-first case fails today and runs alone, so that it does
+    // not hide the other cases of this testbench
+    if (WAITING_FIRST_ONLY) begin
+      test_waiting_first();
+    end else begin
+      test_zero_load();
+      test_stream();
+      test_handover();
+      test_reservation_order();
+      test_blocked_owner();
+      test_column_rate();
+      test_input_rate();
+      test_arrival_vc_switch();
+      test_reset_in_traffic();
+      for (int run = 0; run < 4; run++) begin
+        test_random(400);
+      end
     end
 
     if (errors == 0) begin
-      $display("PASS tb_tile_switch seed %0d", seed);
+      $display("PASS %s seed %0d", bench_name, seed);
     end else begin
-      $display("FAIL tb_tile_switch seed %0d: %0d errors", seed, errors);
+      $display("FAIL %s seed %0d: %0d errors", bench_name, seed, errors);
     end
     $finish;
   end
