@@ -147,12 +147,15 @@ module klv_tb_probe_subswitch
       .closing (closing)
   );
 
-  // 1 lost arbitration, 2 column buffer credit, 3 column VC wait, 4 write to read
+  // 1 lost arbitration, 2 column buffer credit, 3 column VC wait, 4 write to
+  // read. A head that is neither eligible nor short of credit waits for its
+  // column VC, blocked or not.
   function automatic int cause_of(int col, int vc);
     if (switch_eligible[col][vc]) return 1;
     if (!front_stored[col][vc]) return 4;
     if (front_head[col][vc] && queue_blocked[col][vc]) return 3;
     if (!target_credit[col][vc]) return 2;
+    if (front_head[col][vc]) return 3;
     return 4;
   endfunction
 
