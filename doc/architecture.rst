@@ -58,6 +58,7 @@ Units and files
      - APB4 completer, configuration, table writes, counters, interrupt
    * - primitives
      - ``klv_rr_arbiter``, ``klv_prio_arbiter``, ``klv_wrr_arbiter``,
+       ``klv_deficit_counters``, ``klv_dwrr_arbiter``,
        ``klv_wait_counter``, ``klv_fifo``, ``klv_ram_1r1w``,
        ``klv_ram_1rw``, ``klv_reset_sync``, ``klv_lfsr``, ``klv_popcount``
 
@@ -292,15 +293,31 @@ slot for a VC only while that VC is not blocked. The subswitch marks an
 arrival VC blocked while its front head cannot take its column VC (busy, or
 reserved for another head), and the output marks a column-buffer VC blocked
 in the same way for the link VC. A packet that owns its VC therefore always
-finds shared slots, and one that waits holds only its reserved slot. A
-blocked head does not block itself at zero load, because the head that can
-take its VC at once is never marked.
+finds shared slots. A blocked head does not block itself at zero load,
+because the head that can take its VC at once is never marked.
+
+Two exceptions let a waiting packet move part of the way while it waits.
+In a row buffer a waiting packet is not marked blocked while it holds fewer
+than eight flits there and either no other packet of the same row input owns
+a column VC of that tile or it is the reserved next owner of its column VC
+behind another row input. In a column buffer a waiting packet is not
+marked blocked while it holds fewer than eight flits, its row owns no link
+VC of the output and no other VC of its row has a flit at the front, or
+while it is the chosen next owner of its link VC and holds fewer than three
+flits. The first cases let a whole 8-flit packet leave the queue behind it,
+so the input queue or the row-buffer queue can move on to another
+destination. The next-owner cases bring the body close before the current
+owner's tail, so the handover leaves no gap. The limits keep a packet that
+streams from the same sender clear of the DR-2 failure: where one streams,
+the waiting packet takes no shared slot beyond the next-owner allowance.
 
 The row and column buffers are one module, ``klv_vc_buffer``: slots in a
 ``klv_ram_1r1w``, per-VC linked lists and a free list in flops, and the front
 metadata of every queue in a register so that the allocators see all fronts
 without a RAM read. The switch reads a granted flit out of the RAM in its
-allocation cycle, which is why the switch instance needs no read bypass.
+allocation cycle. A flit can also be granted in the cycle it is written,
+through the buffer's read bypass, which takes one cycle off the row-buffer
+credit loop and off the zero-load latency.
 
 Input port
 ----------
@@ -322,37 +339,212 @@ queue can be picked in its write cycle and is on the row bus one edge later.
 When the bypass hands over to the RAM path one idle cycle can appear on the
 row bus; streaming from the RAM has none.
 
-The row-bus arbiter is a masked round robin over the 32 queues, indexed by
-(VC, class) so that the class-weighted pick can replace it. It holds a lock
-per VC from head to tail across all tiles of the row, because the row buffer
-queue is per arrival VC and cannot take two interleaved packets.
+The row-bus arbiter picks among the 32 queues with ``klv_dwrr_arbiter``
+(see "Arbitration" below). It holds a lock per VC from head to tail across
+all tiles of the row, because the row buffer queue is per arrival VC and
+cannot take two interleaved packets.
 
 Switch slice
 ------------
 
-Column VC allocation and switch allocation are both input-first round robin.
-A head at the front of a row buffer takes a free column VC in the cycle it
-wins switch allocation, so at zero load the head leaves at edge 8. While a
-column VC is busy, allocation reserves it for the next waiting head, which
-then goes in the cycle after the tail. Requester counts per column output
-and VC travel with the column channel for the output's weighting.
+Column VC allocation and switch allocation are both input-first and
+separable. A head at the front of a row buffer takes a free column VC in the
+cycle it wins switch allocation, so at zero load the head leaves at edge 8.
+While a column VC is busy, allocation reserves it for the next waiting head,
+which then goes in the cycle after the tail. Requester counts per column
+output and VC travel with the column channel for the output's weighting.
 
 Output slice
 ------------
 
-The output allocator keeps one owner per link VC. A per-VC round robin
-chooses the next owner among the rows at edge 11, and a round robin over the
-link VCs with credit picks the flit at edge 12. The credit counter is taken
+The output allocator keeps one owner per link VC. A per-VC arbiter chooses
+the next owner among the rows at edge 11, and an arbiter over the link VCs
+with credit picks the flit at edge 12. The credit counter is taken
 at edge 13, and the pick subtracts the flit between pick and decrement. After
 a tail with nobody waiting, the owner stays parked on its VC, and a parked
 owner with nothing queued hands the VC to any row that asks. Without parking
 a row sending alone reached only 0.76 of the link in the unit testbench.
 
+Throughput under uniform traffic
+--------------------------------
+
+``make probe`` runs ``uniform_random`` (seed ``uniform_a``) with the
+lost-cycle probes of ``dv/tb/klv_tb_probe.sv`` bound into the row-bus
+arbiters, the subswitch allocators and the output allocators. Over the
+test's 4,000-cycle window each probe counts, per cycle and per point, either
+a flit moved, nothing to move, or the first cause that held a waiting flit
+back. The row-buffer and column-channel figures are summed over the 512 row
+buffers and 512 column outputs, so most of their cycles are empty by
+construction.
+
+.. list-table:: Lost cycles before the change (0.813 flits per port per cycle)
+   :header-rows: 1
+
+   * - point
+     - moved
+     - empty
+     - causes of the other cycles
+   * - input row bus
+     - 81.3%
+     - 0.0%
+     - blocked bit 12.6%, no row-buffer credit 6.1%, VC lock 0%, bypass
+       handover bubble 0%
+   * - row buffer
+     - 10.2%
+     - 67.2%
+     - column-buffer credit 15.9%, waiting for a column VC 3.5%, written
+       but not yet readable 2.8%, lost arbitration 0.4%
+   * - column channel
+     - 10.2%
+     - 71.2%
+     - column-buffer credit 15.3%, written but not yet readable 2.8%,
+       lost arbitration 0.3%, waiting for a column VC 0.2%
+   * - output
+     - 81.2%
+     - 14.6%
+     - link VC owner has nothing here 4.1%, link credit 0%
+
+The inputs are never empty, so the loss is head-of-line blocking. The test
+keeps every input on two VCs and one class, so an input has two queues, and
+each holds its packets in order. When the head of either queue waits for a
+column VC its row-buffer VC is blocked and the queue stops. The column VC
+is held by a packet of another row input whose own head waits for the link
+VC at the output, and there its column-buffer VC is blocked, so that packet
+trickles through its one reserved slot. One waiting head at an output thus
+stalls a column VC, and through it up to seven input queues of the row,
+while the outputs those queues would feed sit empty 14.6% of the time. The
+bypass handover bubble and lost arbitration are negligible.
+
+We changed three things, all aimed at that chain.
+
+#. A waiting packet may hold up to eight flits of a row buffer while no
+   other packet of its input owns a column VC in that tile, and up to eight
+   flits of a column buffer while its row owns no link VC of the output and
+   has nothing else at a front there (see "Flow control inside the
+   router"). A whole 8-flit packet then leaves the queue it blocked.
+#. The next owner of a column VC or link VC streams in while the current
+   owner finishes, up to eight flits in a row buffer and three in a column
+   buffer.
+#. A row-buffer flit can be granted in its write cycle through the read
+   bypass, which shortens the row-buffer credit loop by one cycle.
+
+The limits come from the DR-2 case. An owner needs about five slots of
+credit loop in a row buffer and four in a column buffer, so wherever a
+packet of the same sender streams, the waiting packet gets no more than its
+reserved slot (or the next-owner allowance). With eight flits allowed to a
+next owner in a column buffer as well, the uniform figure was 0.872, but an
+owner that started beside it in the output testbench took 70 cycles for 33
+flits. Three flits keep that case at 37 cycles.
+
+.. list-table:: Lost cycles after the change (0.872 flits per port per cycle)
+   :header-rows: 1
+
+   * - point
+     - moved
+     - empty
+     - causes of the other cycles
+   * - input row bus
+     - 87.3%
+     - 0.0%
+     - no row-buffer credit 9.3%, blocked bit 3.4%
+   * - row buffer
+     - 10.9%
+     - 74.4%
+     - column-buffer credit 11.7%, waiting for a column VC 2.0% (plus 0.6%
+       of waiting heads that fill their buffer), lost arbitration 0.5%
+   * - column channel
+     - 10.9%
+     - 79.7%
+     - column-buffer credit 8.9%, lost arbitration 0.3%, other 0.2%
+   * - output
+     - 87.3%
+     - 10.2%
+     - link VC owner has nothing here 2.5%
+
+What is left is the same chain, shorter. The known cost is an owner that
+starts after a waiting packet of the same input has filled its row buffer:
+it streams at about 0.7 flits per cycle until the waiting head gets its
+column VC (``tb_switch_waiting_first``, a known failure).
+
+Arbitration
+-----------
+
+Every arbitration point ranks its requests in the same order: escalated
+heads and the packets that hold the VCs they wait for, then requests of a
+service class with deficit left, then a point-specific share rule, and round
+robin among equals. The ranking is the priority input of one
+``klv_prio_arbiter``, so a point is still one masked round robin with a few
+bits of standing in front of it.
+
+Class deficits
+~~~~~~~~~~~~~~
+
+``klv_deficit_counters`` keeps one signed count per class, in flits. A flit
+charged to a class lowers it by one. A class is active while it has a head
+waiting or a flit charged in the cycle. When no active class is positive,
+every active class adds its weight and an idle positive class drops to zero.
+In that refill cycle the standing handed to the arbiter is the count after
+the refill. Without that, the choice made in the refill cycle falls back to
+plain round robin and an 8:4:2:1 mix of 8-flit packets comes out 8:8:2:1 in
+the unit testbench. Counting a streaming class as active matters too. A
+class that sends a long packet has no head at the front, and if it missed
+the refills it would fall behind its weight. A class alone can overdraw
+without limit, so the count stops at its floor rather than wrap.
+
+.. list-table:: Where the class deficits are kept and charged
+   :header-rows: 1
+
+   * - point
+     - counters
+     - charged by
+     - used for
+   * - row bus
+     - one set per input
+     - every flit on the row bus
+     - the pick among the 32 queues
+   * - subswitch
+     - one set per column output
+     - every flit sent to that column output
+     - the next owner of each column VC
+   * - output
+     - one set per output
+     - every flit sent on the link
+     - the next owner of each link VC and the pick among link VCs
+
+Fair shares across inputs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each subswitch counts, per column output and VC, the row inputs that have a
+head waiting for the column VC or own it (``colch_reqcount``). Switch
+allocation at the subswitch gives every row input tokens loaded from the
+count of the column VC it sends on, so a column VC that carries seven inputs
+gets seven flits for every one of a column VC that carries one. The counts
+travel with the column channel. The output keeps, per link VC, one deficit
+per row refilled with the row's count and charged per flit the row sends on
+that VC, and ranks the heads that ask for the link VC by it. A row of eight
+senders therefore gets 8/63 of a 63-to-1 hotspot and a row of seven 7/63,
+which is 1/63 per input. The pick among link VCs uses tokens loaded from the
+owner row's count in the same way as the subswitch.
+
+Escalation
+~~~~~~~~~~
+
+Every queue front that can hold a head has a ``klv_wait_counter``: 32 per
+input, 64 row-buffer fronts per subswitch and 64 column-buffer fronts per
+output. A counter runs while its front is a head and clears when it is not.
+At ``AGE_THRESHOLD`` the head is escalated at that point and gets the top
+standing. It also lifts the packet that holds the VC it waits for: at the
+row bus the class queue that holds the VC lock, at the subswitch every row
+input that sends on the column VC, and at the output the owner of the link
+VC. The counters compare against the threshold register directly, so a write
+takes effect on the next cycle.
+
 Zero-load latency budget
 ------------------------
 
 A head that is sampled from the ``rx`` pins by clock edge 1 leaves on the
-``tx`` pins after edge 14. Each row ends in a register.
+``tx`` pins after edge 13 (``latency`` measures 13 cycles). Each row ends in
+a register.
 
 .. list-table::
    :header-rows: 1
@@ -380,27 +572,24 @@ A head that is sampled from the ``rx`` pins by clock edge 1 leaves on the
      - row bus register at the tile
    * - 7
      - switch slice
-     - row buffer bypass, column VC allocation
+     - row buffer write and read bypass, column VC and switch allocation
    * - 8
      - switch slice
-     - switch allocation
-   * - 9
-     - switch slice
      - crossbar, column channel register
-   * - 10
+   * - 9
      - output slice
      - column channel register at the output
-   * - 11
+   * - 10
      - output slice
      - column buffer bypass, output allocation, first stage
-   * - 12
+   * - 11
      - output slice
      - output allocation, second stage
-   * - 13
+   * - 12
      - output slice
      - credit decrement, error tail
-   * - 14
+   * - 13
      - output slice
      - link output register
 
-Two edges are spare against the limit of 16.
+Three edges are spare against the limit of 16.

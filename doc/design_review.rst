@@ -26,7 +26,8 @@ otherwise.
      - One linked list per VC and service class at the input (32 per port),
        and class deficit counters at the row bus, the subswitch column-VC
        allocation and the output.
-     - None yet. The 32 input lists are built; the class weights are not.
+     - ``hotspot_classes`` (every input offers the four classes, weights
+       8:4:2:1); unit testbench ``tb_klv_dwrr`` for the deficit rule.
    * - DR-2
      - A packet that owns a column VC streams through one reserved row-buffer
        slot while a waiting packet of another VC of the same input fills the
@@ -35,7 +36,11 @@ otherwise.
      - The subswitch returns a blocked bit per arrival VC with its credits,
        and a blocked VC takes no further shared slot. The output does the
        same for the column buffers.
-     - ``dr2_owner_streams``
+     - ``dr2_owner_streams``, the blocked-owner case of ``tb_tile_switch``
+       and the blocked-head case of ``tb_tile_output``. The throughput
+       change keeps the rule where an owner of the same sender streams. An
+       owner that starts after a waiting packet has filled its row buffer is
+       slowed, ``tb_switch_waiting_first`` (a known failure).
    * - DR-3
      - Intra-group packets meet the UGAL condition at their destination
        router and leave non-minimally under a terminal hotspot.
@@ -50,8 +55,8 @@ otherwise.
      - Requester counts per column output and VC, token-weighted switch
        allocation, counts sent with the column channel, flit deficit
        counters at the output.
-     - None yet. The counts are carried on the column channel; the weighting
-       is not built.
+     - ``hotspot_fair`` (63-to-1, rows of seven and eight senders, each
+       input within 5% of 1/63).
    * - DR-5
      - Flits sent minus credits returned is never positive under grant
        initialisation, so the congestion estimate reads zero.
@@ -101,7 +106,8 @@ otherwise.
      - high
      - Ownership and credit qualify requests inside each allocator, and the
        next owner is chosen while the current packet streams.
-     - ``dr11_back_to_back``, ``uniform_random``
+     - ``dr11_back_to_back``, ``uniform_random``, and the handover case of
+       ``tb_tile_switch``.
    * - DR-12
      - A head waiting for a slowly draining VC owner never escalates, so
        waits reach 441 cycles.
@@ -109,7 +115,10 @@ otherwise.
      - The wait counts from the front of the queue whatever it waits for,
        escalation lifts the owner too, and the minimum threshold is derived
        from the longest fair-share wait.
-     - None yet. Aging is not built.
+     - ``hotspot_age_default`` and ``hotspot_age_min`` (63-to-1 hotspot
+       with 8-flit and 33-flit packets at the reset and the minimum
+       ``AGE_THRESHOLD``; no head waits past the threshold plus 64 cycles);
+       the escalation case of ``tb_klv_dwrr``.
    * - DR-13
      - The latency budget had two adds in one stage and shared the row-bus
        wire with the SRAM read-out.

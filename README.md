@@ -37,7 +37,7 @@ APB4 register block.
 | Output allocator with link-VC ownership, downstream credit counters | built |
 | APB4 register block, C register header (`sw/klv_regs.h`) | built |
 | UGAL adaptive and progressive non-minimal routing, congestion estimate | not built |
-| Service-class weights and aging at the arbiters | not built |
+| Service-class deficit weights, requester-count fair shares and wait escalation at the row bus, subswitch and output | built |
 | Dead-link watchdog, drain, port reset | not built |
 | Formal proofs, coverage, synthesis and layout runs | not built |
 
@@ -69,6 +69,7 @@ make lint elab test
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build |
 | `make elab` | Yosys reads both builds and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | unit testbenches, then every line of `dv/tests/cases/regression.list` on the 64-port build |
+| `make probe` | runs `uniform_random` with the lost-cycle probes and prints, per arbitration point, the cycles lost by cause |
 | `make mutants` | applies each row of the mutant table to a copy and runs its test; outside CI and not yet run |
 
 The reduced build (2 x 2 tiles, 2 VCs, 4-flit buffers, 128-bit flits) is
@@ -82,12 +83,15 @@ synthesized, timed or laid out yet.
 
 | figure | target | measured | test |
 |---|---|---|---|
-| zero-load head latency, worst port pair | at most 16 cycles | 14 cycles | `latency` (`make test`) |
-| uniform random 8-flit traffic, accepted flits per port per cycle | at least 0.87 | 0.813 (missed) | `uniform_random` (`make test`) |
+| zero-load head latency, worst port pair | at most 16 cycles | 13 cycles | `latency` (`make test`) |
+| uniform random 8-flit traffic, accepted flits per port per cycle | at least 0.87 | 0.872 | `uniform_random` (`make test`); lost cycles by cause in `make probe` |
 | owner streaming past a waiting head of the same input (DR-2) | 1 cycle per flit | 1.0 cycle per flit | `dr2_owner_streams` (`make test`) |
 | `rst_n` release to `ready` | at most 3 cycles | 3 cycles | `global_reset` (`make test`) |
 
-The unit testbenches report their own rates. In `tb_tile_switch` a column
+The unit testbenches report their own rates. `tb_klv_dwrr` gives the four
+classes 0.533, 0.267, 0.133 and 0.067 of the flits under weights 8:4:2:1
+with 8-flit, 33-flit and mixed packets, and an escalated head waits at most
+66 cycles against a threshold of 100 plus one 33-flit packet. In `tb_tile_switch` a column
 output and a row input each move 1.0 flit per cycle and eight inputs sharing
 one column VC hand it over 47 times with no idle cycle. In `tb_tile_output`
 back-to-back packets on one link VC from one, two or eight rows leave with no
@@ -97,9 +101,9 @@ idle cycle.
 
 | issue | reason |
 |---|---|
-| `uniform_random` fails: 0.813 flits per port per cycle against the target of 0.87 | The test keeps all traffic of an input on two VCs and one service class, so one input queue blocks behind a packet whose row buffer is full. A head that waits for a column VC is blocked and holds only its reserved row-buffer slot, so after a handover its body arrives a few cycles behind the head. Neither cause has been measured apart yet. |
 | UGAL adaptive and progressive non-minimal routing, congestion estimator | not built; the `CTRL` adaptive bit has no effect and `DS_ALLOTMENT` is stored only |
-| Service-class weights, requester-count weighting and aging at the arbiters | not built; every arbiter is plain round robin, so DR-1, DR-4, DR-12 and the hotspot targets have no test yet |
+| Hotspot shares and waits (DR-1, DR-4, DR-12) | the arbitration is built and its unit testbenches pass, but the top-level hotspot tests (`hotspot_fair`, `hotspot_classes`, `hotspot_age_default`, `hotspot_age_min`) and the class queueing of the link partner model have not been run against it yet |
+| An owner that starts after a waiting packet of the same input | `tb_switch_waiting_first` fails: a waiting 8-flit packet fills its row buffer while nothing of its input streams there, and a packet of the same input that then takes a free column VC streams 33 flits in 46 cycles instead of at most 37 until the waiting head gets its VC. This is the price of letting whole waiting packets leave the input queue, which the throughput target needs (see the architecture document, "Throughput under uniform traffic") |
 | Dead-link watchdog, drain and port reset | not built; reasons 13 and 14 are reserved |
 | Formal proofs, coverage, `make synth` and `make pnr` | not built; no timing figure exists. Two estimates from unsized runs of single units put the subswitch switch allocation and the row-bus arbiter loop near 2.2 ns against the 2.22 ns clock, so both are at risk |
 | Mutants | the table of 30 deliberate test bugs is drawn and committed in `dv/mutants/mutants.tsv`, and `make mutants` runs it, but it has not been run and is not part of CI |
