@@ -25,7 +25,7 @@ TB_FLAGS     := --main --exe --timing --assert --hierarchical --x-assign unique 
                 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" dv/tb/sim.vlt
 
 .PHONY: all lint lint-full lint-small elab elab-full elab-small test tb unit mutants mutants-top \
-        regress synth formal formal-sim clean
+        regress probe synth formal formal-sim clean
 
 all: lint elab test
 
@@ -105,6 +105,10 @@ formal-sim:
 	  { tail -30 $(BUILD)/formal/sim/build.log; exit 1; }
 	$(BUILD)/formal/sim/Vklv_formal_sim +verilator+rand+reset+2 | tee $(BUILD)/formal/sim/run.log
 	grep -q PASS $(BUILD)/formal/sim/run.log
+
+# Lost cycles per arbitration point and cause in the uniform random test
+probe: tb
+	scripts/run_probe.sh $(TB_BIN) $(BUILD)/probe
 
 clean:
 	rm -rf $(BUILD)

@@ -27,7 +27,8 @@ otherwise.
        and class deficit counters at the row bus, the subswitch column-VC
        allocation and the output.
      - ``hotspot_classes`` with the four classes on every input and
-       ``hotspot_classes_split`` with one class per input.
+       ``hotspot_classes_split`` with one class per input; unit testbench
+       ``tb_klv_dwrr`` for the deficit rule.
    * - DR-2
      - A packet that owns a column VC streams through one reserved row-buffer
        slot while a waiting packet of another VC of the same input fills the
@@ -36,7 +37,11 @@ otherwise.
      - The subswitch returns a blocked bit per arrival VC with its credits,
        and a blocked VC takes no further shared slot. The output does the
        same for the column buffers.
-     - ``dr2_owner_streams``
+     - ``dr2_owner_streams``, the blocked-owner case of ``tb_tile_switch``
+       and the blocked-head case of ``tb_tile_output``. The throughput
+       change keeps the rule where an owner of the same sender streams. An
+       owner that starts after a waiting packet has filled its row buffer is
+       slowed, ``tb_switch_waiting_first`` (a known failure).
    * - DR-3
      - Intra-group packets meet the UGAL condition at their destination
        router and leave non-minimally under a terminal hotspot.
@@ -113,7 +118,8 @@ otherwise.
      - high
      - Ownership and credit qualify requests inside each allocator, and the
        next owner is chosen while the current packet streams.
-     - ``dr11_back_to_back``, ``uniform_random``
+     - ``dr11_back_to_back``, ``uniform_random``, and the handover case of
+       ``tb_tile_switch``.
    * - DR-12
      - A head waiting for a slowly draining VC owner never escalates, so
        waits reach 441 cycles.
@@ -122,7 +128,8 @@ otherwise.
        escalation lifts the owner too, and the minimum threshold is derived
        from the longest fair-share wait.
      - ``hotspot_age_min`` with 8-flit and with 33-flit packets, and
-       ``hotspot_age_default`` at the reset threshold.
+       ``hotspot_age_default`` at the reset threshold; the escalation case of
+       ``tb_klv_dwrr``.
    * - DR-13
      - The latency budget had two adds in one stage and shared the row-bus
        wire with the SRAM read-out.
