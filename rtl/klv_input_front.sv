@@ -142,20 +142,29 @@ module klv_input_front
   assign has_credit = (outstanding_q[link_vc_s2] != '0);
 
   // Head checks
-  port_role_e arrival_role;
+  port_role_e arrival_role_q;
   level_t     arrival_level;
   logic       length_bad;
   logic       vc_bad;
   logic       class_bad;
 
-  assign arrival_role = port_role_e'(cfg_global.port_role[port_id]);
+  // Our own role comes from a register, as in the route unit, to keep the
+  // configuration broadcast off the drop and credit return path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrival_role_q <= ROLE_DISABLED;
+    end else begin
+      arrival_role_q <= port_role_e'(cfg_global.port_role[port_id]);
+    end
+  end
+
   assign arrival_level = vc_level(link_vc_s2);
   assign length_bad = (link_header.length == '0) || (int'(link_header.length) > MAX_PKT_LEN);
   assign class_bad = (link_header.mclass != vc_mclass(link_vc_s2));
 
   // A disabled arrival port is the route unit's to reject, as unroutable
   always_comb begin
-    case (arrival_role)
+    case (arrival_role_q)
       ROLE_TERMINAL: vc_bad = (arrival_level != '0);
       ROLE_GLOBAL:
       vc_bad = (arrival_level != level_clamp(level_t'(1))) &&
@@ -613,6 +622,7 @@ module klv_input_front
   // cycles until the rebuilt sums catch up.
   logic        [  NUM_VCS-1:0][ALLOT_W-1:0] committed_q;
   logic        [  NUM_VCS-1:0][ALLOT_W-1:0] reservation_q;
+  logic        [  NUM_VCS-1:0][ALLOT_W-1:0] allotment_q;
   logic        [NUM_PAIRS-1:0][  SUM_W-1:0] pair_total_q;
   logic        [NUM_PAIRS-1:0][  SUM_W-1:0] pair_claim_q;
   logic        [    SUM_W-1:0]              base_total_q;
@@ -687,7 +697,7 @@ module klv_input_front
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_eligible
     assign eligible[v] = grant_enable && room_total &&
-        (committed_q[v] < cfg_port.allotment[v]) &&
+        (committed_q[v] < allotment_q[v]) &&
         ((committed_q[v] < reservation_q[v]) || room_shared);
   end
 
@@ -708,12 +718,17 @@ module klv_input_front
 
   assign grant = wide_open ? eligible : single_grant;
 
+  // The allotment is taken from a register, because the compare and the
+  // delta sums behind the grant leave too little of the cycle for the wire
+  // from the register block. A write reaches the grants one cycle later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      allotment_q <= '0;
       reservation_q <= '0;
       settle_q <= '1;
       grant_q <= '0;
     end else begin
+      allotment_q <= cfg_port.allotment;
       if (reservation_change) begin
         reservation_q <= cfg_port.reservation;
       end

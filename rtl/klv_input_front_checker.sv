@@ -40,17 +40,17 @@ module klv_input_front_checker
 
   assign in_reset = !rst_n;
 
-  // Grants
+  // Grants. An allotment write reaches the grant rule one cycle after the pins.
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_grant
     grant_within_allotment :
     assert property (@(posedge clk) disable iff (in_reset)
-        grant[v] |-> committed_q[v] < cfg_port.allotment[v])
+        grant[v] |-> committed_q[v] < $past(cfg_port.allotment[v]))
     else
       $error(
           "VC %0d granted with %0d committed, allotment %0d",
           v,
           committed_q[v],
-          cfg_port.allotment[v]
+          $past(cfg_port.allotment[v])
       );
 
     committed_covers_outstanding :

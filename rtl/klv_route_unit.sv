@@ -103,6 +103,42 @@ module klv_route_unit
     return level[0];
   endfunction
 
+  // Configuration copy
+  //
+  // Every field the lookup uses except the active bank is taken from a
+  // register, because the broadcast from the register block leaves too little
+  // of the cycle for the field split and the candidate pick. The active bank
+  // stays on the pins to keep the swap at its fixed cycle.
+  typedef struct packed {
+    logic [GROUP_FIELD_W-1:0]  group_id;
+    logic [5:0]                router_id;
+    logic [2:0]                terminal_width;
+    logic [2:0]                router_width;
+    logic [3:0]                group_width;
+    logic                      adaptive_enable;
+    logic [NUM_PORTS-1:0][1:0] port_role;
+    logic [NUM_PORTS-1:0]      port_valid;
+    logic [GROUP_COUNT_W-1:0]  group_count;
+  } route_cfg_t;
+
+  route_cfg_t route_cfg_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      route_cfg_q <= '0;
+    end else begin
+      route_cfg_q.group_id        <= cfg_global.group_id;
+      route_cfg_q.router_id       <= cfg_global.router_id;
+      route_cfg_q.terminal_width  <= cfg_global.terminal_width;
+      route_cfg_q.router_width    <= cfg_global.router_width;
+      route_cfg_q.group_width     <= cfg_global.group_width;
+      route_cfg_q.adaptive_enable <= cfg_global.adaptive_enable;
+      route_cfg_q.port_role       <= cfg_global.port_role;
+      route_cfg_q.port_valid      <= cfg_global.port_valid;
+      route_cfg_q.group_count     <= cfg_global.group_count;
+    end
+  end
+
   // Stage 2: fields, position, table reads
   /* verilator lint_off UNUSEDSIGNAL */  // length, service class and reserved bits do not route
   header_t                     header;
@@ -124,9 +160,9 @@ module klv_route_unit
   hop_kind_e                   hop_kind;
 
   assign header = front_route_header_s2;
-  assign terminal_width = SHIFT_W'(cfg_global.terminal_width);
-  assign router_width = SHIFT_W'(cfg_global.router_width);
-  assign group_width = SHIFT_W'(cfg_global.group_width);
+  assign terminal_width = SHIFT_W'(route_cfg_q.terminal_width);
+  assign router_width = SHIFT_W'(route_cfg_q.router_width);
+  assign group_width = SHIFT_W'(route_cfg_q.group_width);
 
   // Field extraction
   assign terminal_field = header.dst & field_mask(terminal_width);
@@ -134,10 +170,10 @@ module klv_route_unit
   assign group_field = (header.dst >> (terminal_width + router_width)) & field_mask(group_width);
 
   // Position of the packet
-  assign in_destination_group = (group_field == ADDR_W'(cfg_global.group_id));
+  assign in_destination_group = (group_field == ADDR_W'(route_cfg_q.group_id));
   assign in_intermediate_group = !in_destination_group && header.nonminimal &&
-      (header.inter_group == cfg_global.group_id);
-  assign at_own_router = (router_field == ADDR_W'(cfg_global.router_id));
+      (header.inter_group == route_cfg_q.group_id);
+  assign at_own_router = (router_field == ADDR_W'(route_cfg_q.router_id));
 
   // The target group differs from our own group exactly when we are not in
   // the destination group, so that alone selects the group table.
@@ -157,7 +193,7 @@ module klv_route_unit
     end
   end
 
-  assign arrival_role = port_role_e'(cfg_global.port_role[port_id]);
+  assign arrival_role = port_role_e'(route_cfg_q.port_role[port_id]);
 
   // Group table banks, the active one read and the other written
   logic [     NUM_BANKS-1:0][TABLE_ENTRY_W-1:0] group_read_data;
@@ -185,7 +221,7 @@ module klv_route_unit
   // Every input shares the sequence, so the port number moves each input's
   // draw to a different group in the same cycle.
   assign draw_random  = random_value[DRAW_W-1:0] ^ DRAW_W'({port_id, 2'b00, port_id});
-  assign draw_product = DRAW_PRODUCT_W'(draw_random) * DRAW_PRODUCT_W'(cfg_global.group_count);
+  assign draw_product = DRAW_PRODUCT_W'(draw_random) * DRAW_PRODUCT_W'(route_cfg_q.group_count);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,7 +234,7 @@ module klv_route_unit
   end
 
   assign draw_read = !lookup_group_table && ((draw_group_q >> GT_INDEX_W) == '0) &&
-      (int'(draw_group_q) != int'(cfg_global.group_id));
+      (int'(draw_group_q) != int'(route_cfg_q.group_id));
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_group_bank
     logic bank_active;
@@ -326,7 +362,7 @@ module klv_route_unit
   end
 
   assign held_usable = held_valid_q && (held_bank_q == cfg_global.active_bank) &&
-      (GROUP_COUNT_W'(held_group_q) < cfg_global.group_count);
+      (GROUP_COUNT_W'(held_group_q) < route_cfg_q.group_count);
 
   // Stage 2 to 3 register
   logic                           valid_s3;
@@ -388,7 +424,7 @@ module klv_route_unit
       mclass_s3 <= header.mclass;
       ordered_s3 <= header.ordered;
       nonminimal_s3 <= header.nonminimal;
-      adaptive_s3 <= cfg_global.adaptive_enable;
+      adaptive_s3 <= route_cfg_q.adaptive_enable;
       dest_group_s3 <= group_field[GROUP_FIELD_W-1:0];
       held_valid_s3 <= held_usable;
       held_group_s3 <= held_group_q;
@@ -401,8 +437,8 @@ module klv_route_unit
   logic [NUM_PORTS-1:0] port_is_global;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_role
-    assign port_is_local[port]  = (port_role_e'(cfg_global.port_role[port]) == ROLE_LOCAL);
-    assign port_is_global[port] = (port_role_e'(cfg_global.port_role[port]) == ROLE_GLOBAL);
+    assign port_is_local[port]  = (port_role_e'(route_cfg_q.port_role[port]) == ROLE_LOCAL);
+    assign port_is_global[port] = (port_role_e'(route_cfg_q.port_role[port]) == ROLE_GLOBAL);
   end
 
   // Group table entry checks
@@ -445,7 +481,7 @@ module klv_route_unit
   logic                  pick_local;
   logic                  pick_global;
 
-  assign port_live = cfg_global.port_valid & ~port_dead;
+  assign port_live = route_cfg_q.port_valid & ~port_dead;
   assign window = (int'(entry_count) >= NUM_PORTS) ? '1 : ~({NUM_PORTS{1'b1}} << entry_count);
   assign at_or_above_start = {NUM_PORTS{1'b1}} << start_offset;
   assign live = rotate_down(port_live, entry_base) & window;
@@ -497,7 +533,7 @@ module klv_route_unit
   port_role_e direct_role;
   logic       direct_live;
 
-  assign direct_role = port_role_e'(cfg_global.port_role[direct_port_s3]);
+  assign direct_role = port_role_e'(route_cfg_q.port_role[direct_port_s3]);
   assign direct_live = port_live[direct_port_s3];
 
   // Roles and level
