@@ -1158,6 +1158,15 @@ access phase starts in cycle 100, the completer holds ``apb_pready`` high in
 cycle 107, the eighth cycle of the access phase, and heads on ``rx`` from
 cycle 106 on take the new bank.
 
+The routing registers reach the inputs one cycle later than the swap. These
+are ``ROUTER_ID``, ``FIELD_WIDTHS``, ``GROUP_COUNT``, ``PORT_VALID``,
+``PORT_ROLE`` and the adaptive enable in ``CTRL[0]``. With ``P`` defined as
+above for the write, a head presented on ``rx`` in cycle ``P`` or later is
+routed and checked with the new value, and one presented in cycle ``P - 1``
+or earlier with the old value. In the example, heads from cycle 107 on see a
+new ``PORT_ROLE``. Because two APB transfers are at least eight cycles apart,
+a routing register write followed by a swap still takes effect first.
+
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
 

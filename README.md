@@ -182,8 +182,8 @@ and 0.9 GB, the timing about 15 minutes.
 |---|---|---|---|---|---|
 | `klv_tile` (whole tile) | 373,585 | 69,895 | 218 | -1185.9 | -280.1 |
 | `klv_input_port` | 76,866 | 17,873 | 26 | -847.0 | -280.1 |
-| `klv_input_front` | 16,655 | 2,516 | 0 | -472.7 | 692.8 |
-| `klv_route_unit` | 10,348 | 3,973 | 8 | -428.5 | 440.4 |
+| `klv_input_front` (alone) | 14,401 | 2,164 | 0 | 258.7 | 728.0 |
+| `klv_route_unit` (alone) | 16,434 | 4,711 | 8 | -92.9 | 110.6 |
 | `klv_input_buffer` | 40,818 | 10,184 | 18 | 402.3 | 958.5 |
 | `klv_rowbus_arbiter` | 9,045 | 1,200 | 0 | -603.4 | 949.0 |
 | `klv_tile_switch` | 222,725 | 34,160 | 96 | -1185.9 | -268.7 |
@@ -198,10 +198,37 @@ and 0.9 GB, the timing about 15 minutes.
 
 The worst slack covers all paths, including those that start or end at a
 port with the budgets above. The flop-to-flop slack leaves the ports out.
-These are the ten worst paths, with the bits of one bus counted once. The
-first eight start at a tile input that crosses the array and feeds
-allocation logic with no register at the receiving tile, and the last two
-run between flops of the input port and of the switch slice:
+
+The input front and route unit rows come from runs of each unit alone with
+the same scripts, after both were changed to take the configuration from a
+register of their own. The input front now keeps a copy of the port's
+allotments and of its own port role, and the route unit a copy of every
+routing field except the active bank. Run on main before the change, the
+same commands gave -476.8 ps for the input front (`cfg_global[214]`, the
+port role, to `delta_claim_q`) and -701.2 ps for the route unit
+(`cfg_global[156]`, the port roles, to `route_front_reason_s4`). After it,
+the route unit's worst path starts at `cong_estimate` from the congestion
+estimator, a port inside the tile with the quarter-cycle budget, and runs
+1.7 ns through the least loaded pick to `route_front_side_s4`. Its
+configuration inputs now have +188.4 ps, from `active_bank` to the group
+table address. Each unit takes under two minutes with these commands, shown
+for the route unit:
+
+```
+mkdir -p build/synth_unit
+KLV_SYN_TOP=klv_route_unit KLV_SYN_OUT=build/synth_unit \
+  yosys -q -l build/synth_unit/klv_route_unit.log -c syn/synth.tcl
+KLV_STA_NETLIST=build/synth_unit/klv_route_unit.v KLV_STA_BLOCKS=klv_route_unit \
+  KLV_STA_REPORTS=build/synth_unit sta -no_splash -exit syn/sta.tcl
+```
+
+The other rows and the paths below come from the tile run and have not been
+repeated. These are the ten worst paths of that run, with the bits of one
+bus counted once. The first eight start at a tile input that crosses the
+array and feeds allocation logic with no register at the receiving tile,
+and the last two run between flops of the input port and of the switch
+slice. The configuration paths of the input front and the route unit among
+them no longer fail in the unit runs above:
 
 | slack (ps) | block | start | end |
 |---|---|---|---|
@@ -291,7 +318,7 @@ the next body flit counts as an orphan.
 | Counters without a source yet | `OUT_COUNTER` select 3 and the drain part of `VC_COUNTER` kind 4 read 0 until the drain is built |
 | Bound checkers at time zero | in simulation, with `rst_n` low from time zero and no falling edge, some checkers fire in the first cycle from random initial state; the testbench drives a reset edge at 0.5 ns, and the checkers should be disabled on the raw reset |
 | Formal proofs, coverage and `make pnr` | not built |
-| Timing at 450 MHz (`make synth`) | missed by the tile. Column-buffer blocked bits from other tiles feed subswitch VC and switch allocation and the row buffer read without a register at the tile (2.0 ns of logic after the port, -1186 ps with the wire budget). Row-buffer blocked bits feed the row-bus arbiter and the input buffer's free list the same way (-847 ps). The input front's credit sums and the route unit take `cfg_port` and `cfg_global` straight from the register block (-473 and -429 ps). Inside the input port, a written flit goes through the buffer's bypass, the arbiter and the free-list update in one cycle (-280 ps flop to flop). The fixes are with the owners of those units: register the crossing credit and blocked bits and the configuration at the receiving tile, split VC from switch allocation, and register the arbiter's pop. The configuration broadcast from the register block to 64 tiles also needs a buffer tree or a pipelined distribution that keeps the bank swap at the cycle the interface specification fixes. |
+| Timing at 450 MHz (`make synth`) | missed by the tile. Column-buffer blocked bits from other tiles feed subswitch VC and switch allocation and the row buffer read without a register at the tile (2.0 ns of logic after the port, -1186 ps with the wire budget). Row-buffer blocked bits feed the row-bus arbiter and the input buffer's free list the same way (-847 ps). The input front and the route unit now register the configuration they use (alone, the input front went from -476.8 to +258.7 ps and the route unit from -701.2 to -92.9 ps, see Synthesis and timing). The route unit's remaining failure is the least loaded pick behind `cong_estimate`, which is timed here with a quarter-cycle input budget and has not been checked in a tile run. Inside the input port, a written flit goes through the buffer's bypass, the arbiter and the free-list update in one cycle (-280 ps flop to flop). The fixes are with the owners of those units: register the crossing credit and blocked bits and the configuration at the receiving tile, split VC from switch allocation, and register the arbiter's pop. The configuration broadcast from the register block to 64 tiles also needs a buffer tree or a pipelined distribution that keeps the bank swap at the cycle the interface specification fixes. |
 | Mutant rows caught by top-level tests | M06, M09, M16 and M20 are not run in CI because each needs its own full-size testbench build; `make mutants-top` runs them and has not been run yet |
 | Full-size lint and elaboration | Verilator `-Wall` and Yosys run on one full-size tile and on the whole router in the reduced build, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB, so CI does not run them |
 | Input bypass handover | one idle row-bus cycle can appear when an input switches from the zero-load bypass to reading its buffer |
