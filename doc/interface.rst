@@ -721,10 +721,11 @@ is 0 after reset. The deficit rule is:
 #. Among heads that compete for one VC, or for one output, a head of a class
    with ``D[c] > 0`` goes before a head of a class with ``D[c] <= 0``.
    Among heads of equal standing the choice is round robin.
-#. Whenever heads are waiting and none of their classes has ``D[c] > 0``,
-   every class with a waiting head adds ``W[c]`` to ``D[c]``, and every
-   class without one drops a positive ``D[c]`` to 0, so an idle class saves
-   up nothing.
+#. A class is active at a point while it has a head waiting there or a flit
+   passing. Whenever no active class has ``D[c] > 0``, every active class
+   adds ``W[c]`` to ``D[c]`` before the next choice, and every class that is
+   not active drops a positive ``D[c]`` to 0, so an idle class saves up
+   nothing.
 
 A packet that has started keeps its VC to the tail even when its class runs
 out of deficit, so ``D[c]`` can fall to -32. What it overdraws is paid back
@@ -1156,6 +1157,15 @@ by its own checks is not looked up at all. For example, with a transfer whose
 access phase starts in cycle 100, the completer holds ``apb_pready`` high in
 cycle 107, the eighth cycle of the access phase, and heads on ``rx`` from
 cycle 106 on take the new bank.
+
+The routing registers reach the inputs one cycle later than the swap. These
+are ``ROUTER_ID``, ``FIELD_WIDTHS``, ``GROUP_COUNT``, ``PORT_VALID``,
+``PORT_ROLE`` and the adaptive enable in ``CTRL[0]``. With ``P`` defined as
+above for the write, a head presented on ``rx`` in cycle ``P`` or later is
+routed and checked with the new value, and one presented in cycle ``P - 1``
+or earlier with the old value. In the example, heads from cycle 107 on see a
+new ``PORT_ROLE``. Because two APB transfers are at least eight cycles apart,
+a routing register write followed by a swap still takes effect first.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~

@@ -39,7 +39,7 @@ APB4 register block.
 | Per-port and per-VC flit, packet, stall, discard and non-minimal counters in a RAM bank per tile, read-clear mode | unit-tested (`make unit`), no top-level test yet |
 | Interrupt causes for link dead, drain done and reset done, port reset and re-enable registers | unit-tested (`make unit`), no top-level test yet |
 | UGAL adaptive and progressive non-minimal routing, congestion estimate and broadcast, least loaded parallel link | built; top-level adaptive tests not written yet |
-| Service-class weights and aging at the arbiters | not built |
+| Service-class deficit weights, requester-count fair shares and wait escalation at the row bus, subswitch and output | built |
 | Dead-link watchdog, drain, port reset | not built |
 | Formal proofs of the VC buffer, the round-robin arbiter and the output port (`make formal`) | built; input port and switch slice not proved |
 | Coverage, synthesis and layout runs | not built |
@@ -75,6 +75,7 @@ make lint elab test
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build |
 | `make elab` | Yosys reads both builds and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | unit testbenches, then every line of `dv/tests/cases/regression.list` on the 64-port build |
+| `make probe` | runs `uniform_random` with the lost-cycle probes and prints, per arbitration point, the cycles lost by cause |
 | `make mutants` | applies each row of the mutant table to a copy and runs its test; outside CI and not yet run |
 | `make formal` | runs the harness checkers in Verilator (`make formal-sim`), then the prove and cover task of every `formal/*.sby` on the reduced build, three at a time with a 10-minute limit each; outside CI, about 3 minutes, needs SymbiYosys, abc and yices |
 | `make tb` | builds the 64-port testbench once, in `build/tb` |
@@ -134,14 +135,17 @@ out yet.
 
 | figure | target | measured | test |
 |---|---|---|---|
-| zero-load head latency, worst port pair | at most 16 cycles | 14 cycles | `latency` (`make test`) |
+| zero-load head latency, worst port pair | at most 16 cycles | 13 cycles | `latency` (`make test`) |
 | zero-load head latency with adaptive routing on, worst port pair | at most 16 cycles | 14 cycles | `latency` and `dr13_latency` with `+ADAPTIVE` (outside `make test`) |
 | zero-load head latency with adaptive routing on, terminal ports to other groups | at most 16 cycles | 14 cycles | `latency` with `+ADAPTIVE +LATENCY_GROUPS` (outside `make test`) |
-| uniform random 8-flit traffic, accepted flits per port per cycle | at least 0.87 | 0.813 (missed) | `uniform_random` (`make test`) |
+| uniform random 8-flit traffic, accepted flits per port per cycle | at least 0.87 | 0.872 | `uniform_random` (`make test`); lost cycles by cause in `make probe` |
 | owner streaming past a waiting head of the same input (DR-2) | 1 cycle per flit | 1.0 cycle per flit | `dr2_owner_streams` (`make test`) |
 | `rst_n` release to `ready` | at most 3 cycles | 3 cycles | `global_reset` (`make test`) |
 
-The unit testbenches report their own rates. In `tb_tile_switch` a column
+The unit testbenches report their own rates. `tb_klv_dwrr` gives the four
+classes 0.533, 0.267, 0.133 and 0.067 of the flits under weights 8:4:2:1
+with 8-flit, 33-flit and mixed packets, and an escalated head waits at most
+66 cycles against a threshold of 100 plus one 33-flit packet. In `tb_tile_switch` a column
 output and a row input each move 1.0 flit per cycle and eight inputs sharing
 one column VC hand it over 47 times with no idle cycle. In `tb_tile_output`
 back-to-back packets on one link VC from one, two or eight rows leave with no
@@ -178,8 +182,8 @@ and 0.9 GB, the timing about 15 minutes.
 |---|---|---|---|---|---|
 | `klv_tile` (whole tile) | 373,585 | 69,895 | 218 | -1185.9 | -280.1 |
 | `klv_input_port` | 76,866 | 17,873 | 26 | -847.0 | -280.1 |
-| `klv_input_front` | 16,655 | 2,516 | 0 | -472.7 | 692.8 |
-| `klv_route_unit` | 10,348 | 3,973 | 8 | -428.5 | 440.4 |
+| `klv_input_front` (alone) | 14,401 | 2,164 | 0 | 258.7 | 728.0 |
+| `klv_route_unit` (alone) | 16,434 | 4,711 | 8 | -92.9 | 110.6 |
 | `klv_input_buffer` | 40,818 | 10,184 | 18 | 402.3 | 958.5 |
 | `klv_rowbus_arbiter` | 9,045 | 1,200 | 0 | -603.4 | 949.0 |
 | `klv_tile_switch` | 222,725 | 34,160 | 96 | -1185.9 | -268.7 |
@@ -194,10 +198,37 @@ and 0.9 GB, the timing about 15 minutes.
 
 The worst slack covers all paths, including those that start or end at a
 port with the budgets above. The flop-to-flop slack leaves the ports out.
-These are the ten worst paths, with the bits of one bus counted once. The
-first eight start at a tile input that crosses the array and feeds
-allocation logic with no register at the receiving tile, and the last two
-run between flops of the input port and of the switch slice:
+
+The input front and route unit rows come from runs of each unit alone with
+the same scripts, after both were changed to take the configuration from a
+register of their own. The input front now keeps a copy of the port's
+allotments and of its own port role, and the route unit a copy of every
+routing field except the active bank. Run on main before the change, the
+same commands gave -476.8 ps for the input front (`cfg_global[214]`, the
+port role, to `delta_claim_q`) and -701.2 ps for the route unit
+(`cfg_global[156]`, the port roles, to `route_front_reason_s4`). After it,
+the route unit's worst path starts at `cong_estimate` from the congestion
+estimator, a port inside the tile with the quarter-cycle budget, and runs
+1.7 ns through the least loaded pick to `route_front_side_s4`. Its
+configuration inputs now have +188.4 ps, from `active_bank` to the group
+table address. Each unit takes under two minutes with these commands, shown
+for the route unit:
+
+```
+mkdir -p build/synth_unit
+KLV_SYN_TOP=klv_route_unit KLV_SYN_OUT=build/synth_unit \
+  yosys -q -l build/synth_unit/klv_route_unit.log -c syn/synth.tcl
+KLV_STA_NETLIST=build/synth_unit/klv_route_unit.v KLV_STA_BLOCKS=klv_route_unit \
+  KLV_STA_REPORTS=build/synth_unit sta -no_splash -exit syn/sta.tcl
+```
+
+The other rows and the paths below come from the tile run and have not been
+repeated. These are the ten worst paths of that run, with the bits of one
+bus counted once. The first eight start at a tile input that crosses the
+array and feeds allocation logic with no register at the receiving tile,
+and the last two run between flops of the input port and of the switch
+slice. The configuration paths of the input front and the route unit among
+them no longer fail in the unit runs above:
 
 | slack (ps) | block | start | end |
 |---|---|---|---|
@@ -271,6 +302,10 @@ the next body flit counts as an orphan.
 | Adaptive routing at the top level | the tests `adaptive_target`, `adaptive_progressive`, `dr3_terminal_hotspot`, `dr5_estimate_rises`, `dr6_adaptive`, `adaptive_staleness`, `adaptive_latency` and `adaptive_random`, and the `+ADAPTIVE=1` seeds of the other tests, are in `make test` but listed as known failures. Each of them writes `GROUP_COUNT`, `CONG_CTRL` or `UGAL_BIAS` before it turns adaptive routing on, as the specification requires, and the register block refuses these writes, so every run stops at its setup. The four-times adaptive target therefore has no figure yet. The reference model checks each adaptive exit against its legal set (minimal candidates, or a non-minimal port of an intermediate group below `GROUP_COUNT`), and the UGAL compare alone passes `tb_ugal_model` |
 | Adaptive registers | `CONG_CTRL`, `UGAL_BIAS`, `GROUP_COUNT` and `IN_COUNTER` select 18 are specified, but the register block still drives their reset values and does not count the non-minimal event; the dead-link vector of the route unit is tied to zero until the fault controller drives it |
 | Hotspot tests fail: `hotspot_fair`, `hotspot_rows`, `hotspot_classes`, `hotspot_classes_split`, `hotspot_age_default`, `hotspot_age_min` | Service-class weights, requester-count weighting and aging are not built, and every arbiter is plain round robin. Measured on the `make tb` build, in `hotspot_fair` the seven inputs in the output's own row get 1.129 of an equal share against at most 1.05, and in `hotspot_rows` an input alone on its VC in its row gets 20.6 times an equal share. The other four stop at the first write of `CLASS_WEIGHT` or `AGE_THRESHOLD`, which the register block does not have yet. |
+| Adaptive routing at the top level | the tests `adaptive_target`, `adaptive_progressive`, `dr3_terminal_hotspot`, `dr5_estimate_rises` and `adaptive_staleness` are not written yet, so the four-times adaptive target has no figure, and the reference model gives exact ports only with adaptive routing off. With `+ADAPTIVE` the terminal-fabric latency tests pass but make no decision (DR-3) |
+| Adaptive registers | `CONG_CTRL`, `UGAL_BIAS`, `GROUP_COUNT` and `IN_COUNTER` select 18 are specified, but the register block still drives their reset values and does not count the non-minimal event; the dead-link vector of the route unit is tied to zero until the fault controller drives it |
+| Hotspot shares and waits (DR-1, DR-4, DR-12) | the arbitration is built and its unit testbenches pass, but the top-level hotspot tests (`hotspot_fair`, `hotspot_classes`, `hotspot_age_default`, `hotspot_age_min`) and the class queueing of the link partner model have not been run against it yet |
+| An owner that starts after a waiting packet of the same input | `tb_switch_waiting_first` fails: a waiting 8-flit packet fills its row buffer while nothing of its input streams there, and a packet of the same input that then takes a free column VC streams 33 flits in 46 cycles instead of at most 37 until the waiting head gets its VC. This is the price of letting whole waiting packets leave the input queue, which the throughput target needs (see the architecture document, "Throughput under uniform traffic") |
 | Dead-link watchdog, drain and port reset | not built; reasons 13 and 14 are reserved |
 | Coverage, `make synth` and `make pnr` | not built; no timing figure exists. Two estimates from unsized runs of single units put the subswitch switch allocation and the row-bus arbiter loop near 2.2 ns against the 2.22 ns clock, so both are at risk |
 | Formal coverage | the input port, the input buffer and the switch slice have no proof, so ownership on the column channel and drop accounting rest on simulation; the output proofs check credits only with the link up, and reset is proved only at the start (see the microarchitecture's "Formal proofs" section) |
@@ -283,7 +318,7 @@ the next body flit counts as an orphan.
 | Counters without a source yet | `OUT_COUNTER` select 3 and the drain part of `VC_COUNTER` kind 4 read 0 until the drain is built |
 | Bound checkers at time zero | in simulation, with `rst_n` low from time zero and no falling edge, some checkers fire in the first cycle from random initial state; the testbench drives a reset edge at 0.5 ns, and the checkers should be disabled on the raw reset |
 | Formal proofs, coverage and `make pnr` | not built |
-| Timing at 450 MHz (`make synth`) | missed by the tile. Column-buffer blocked bits from other tiles feed subswitch VC and switch allocation and the row buffer read without a register at the tile (2.0 ns of logic after the port, -1186 ps with the wire budget). Row-buffer blocked bits feed the row-bus arbiter and the input buffer's free list the same way (-847 ps). The input front's credit sums and the route unit take `cfg_port` and `cfg_global` straight from the register block (-473 and -429 ps). Inside the input port, a written flit goes through the buffer's bypass, the arbiter and the free-list update in one cycle (-280 ps flop to flop). The fixes are with the owners of those units: register the crossing credit and blocked bits and the configuration at the receiving tile, split VC from switch allocation, and register the arbiter's pop. The configuration broadcast from the register block to 64 tiles also needs a buffer tree or a pipelined distribution that keeps the bank swap at the cycle the interface specification fixes. |
+| Timing at 450 MHz (`make synth`) | missed by the tile. Column-buffer blocked bits from other tiles feed subswitch VC and switch allocation and the row buffer read without a register at the tile (2.0 ns of logic after the port, -1186 ps with the wire budget). Row-buffer blocked bits feed the row-bus arbiter and the input buffer's free list the same way (-847 ps). The input front and the route unit now register the configuration they use (alone, the input front went from -476.8 to +258.7 ps and the route unit from -701.2 to -92.9 ps, see Synthesis and timing). The route unit's remaining failure is the least loaded pick behind `cong_estimate`, which is timed here with a quarter-cycle input budget and has not been checked in a tile run. Inside the input port, a written flit goes through the buffer's bypass, the arbiter and the free-list update in one cycle (-280 ps flop to flop). The fixes are with the owners of those units: register the crossing credit and blocked bits and the configuration at the receiving tile, split VC from switch allocation, and register the arbiter's pop. The configuration broadcast from the register block to 64 tiles also needs a buffer tree or a pipelined distribution that keeps the bank swap at the cycle the interface specification fixes. |
 | Mutant rows caught by top-level tests | M06, M09, M16 and M20 are not run in CI because each needs its own full-size testbench build; `make mutants-top` runs them and has not been run yet |
 | Full-size lint and elaboration | Verilator `-Wall` and Yosys run on one full-size tile and on the whole router in the reduced build, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB, so CI does not run them |
 | Input bypass handover | one idle row-bus cycle can appear when an input switches from the zero-load bypass to reading its buffer |
