@@ -324,5 +324,5 @@ the next body flit counts as an orphan.
 | Input bypass handover | one idle row-bus cycle can appear when an input switches from the zero-load bypass to reading its buffer |
 | Register block | has no unit testbench of its own; it is exercised by every top-level test through the APB model |
 | Arrival order across service classes | packets of different service classes on one input VC may pass each other, as the interface specification now states; `+ORDER_PER_VC` makes the scoreboard check the stricter order and shows it |
-| `link_dead_three_waiting`, `port_reset_terminal`, `port_reset_local` and `port_reset_global` fail | On the last `make tb` build the drain completes and `DRAIN_DONE` and `RESET_DONE` set, and `link_dead_three_waiting` and `port_reset_terminal` failed only on `INT_STATUS` bit 14. The reference model counted an ordered packet toward a down terminal port as ordered dead, where the interface specification makes it unroutable; the model now follows the specification, and the tests have not been run against it yet. |
+| `link_dead_three_waiting`, `port_reset_terminal` and `port_reset_local` fail | On the last `make tb` build the drain completes and `DRAIN_DONE` and `RESET_DONE` set, and the three tests failed only on `INT_STATUS` bit 14. The reference model counted an ordered packet toward a down terminal or in-group port as ordered dead, where the interface specification makes it unroutable; the model now follows the specification, and the tests have not been run against it yet. |
 | `link_cut_ordered` fails | Ordered packets hashed to the dead link are dropped as ordered dead (1728 in seed `cut_ordered_a`), but `OUT_COUNTER` select 0 of the cut port reads 2872 flits sent where the scoreboard saw 2874. The cause is not known yet. |
