@@ -119,8 +119,9 @@ development machine with no other work running, passed lint and
 elaboration, ran the unit testbenches and their mutant rows, and built the
 64-port testbench beside them in 818 s. The regression then ran 63 lines
 eight at a time. Most runs take 35 to 125 s, and the six 100,000-cycle
-hotspot runs, which have a wall-clock limit of 1,200 s each, set the total.
-The ten-minute aim is therefore missed; splitting the hotspot windows and
+hotspot runs reach their wall-clock limit of 1,200 s each. The whole run
+took 46 minutes and closed with `89 passed, 0 failed`, besides the listed
+known failures. The ten-minute aim is therefore missed; splitting the hotspot windows and
 the 59 cases of `framing_errors` over several runs is the next step and has
 not been done.
 
@@ -149,10 +150,14 @@ lines starting with `FIGURE`.
 | other ports' rate while a link dies | at least 0.95 | 0.997 | `link_dead_three_waiting` (`make test`) |
 | input's new packet after its port reset, with its old flits in row buffers | 33 flits in at most 32 cycles after the head | 32 cycles | `port_reset_rowbuf` (`make test`) |
 
-The 63-to-1 hotspot figures (input shares, class shares at 8:4:2:1, head
-waits against the age threshold) are printed by the six `hotspot_*` tests,
-which had not finished in that run when this was written; see the known
-issues.
+The 63-to-1 hotspot tests printed these figures before each reached the
+1,200 s wall-clock limit of its run, so all six are listed as known
+failures: input shares 0.998 to 1.003 of an equal share (`hotspot_fair`,
+target 0.95 to 1.05), class shares 0.991 to 1.019 of their weights with the
+four classes on every input (`hotspot_classes`) and 0.997 to 1.001 with one
+class per input (`hotspot_classes_split`), and a longest 8-flit head wait of
+7,149 cycles against 32,832 at the reset threshold (`hotspot_age_default`)
+and 505 against 2,240 at the minimum threshold (`hotspot_age_min`).
 
 The unit testbenches report their own rates. `tb_klv_dwrr` gives the four
 classes 0.533, 0.267, 0.133 and 0.067 of the flits under weights 8:4:2:1
@@ -306,7 +311,7 @@ packets starts no discard.
 | issue | reason |
 |---|---|
 | `link_dead_three_waiting`, `link_cut_ordered` and `port_reset_local` fail on one counter | In each, the flits-sent counter (`OUT_COUNTER` select 0) of the port that died or was reset differs from the scoreboard by one or two flits: port 40 reads 159 against 160 in `link_dead_three_waiting`, port 42 reads 2,776 against 2,778 in `link_cut_ordered`, port 26 reads 1,148 against 1,147 in `port_reset_local`. Every other check of these tests passes (death timing, error tail, drain completion, ordered-dead drops, ready timing, credit balance). The likely cause is whether an error tail sent on the wire at a death or link-down counts as a sent flit, which the interface specification does not state; it has not been settled |
-| The six `hotspot_*` tests | they run 100,000 cycles of a 63-to-1 hotspot each and had not finished in the last CI run when this was written. Against an earlier state of the arbitration RTL, before the merge, `hotspot_classes` passed (class shares 0.956 to 1.007 of their weights) and `hotspot_rows` failed (inputs alone on their VC in a row got 6.6 times an equal share, against at most 1.05), so DR-4 is not met for an input alone on its VC; `hotspot_fair`, `hotspot_classes_split` and the two age tests have no result yet |
+| The six `hotspot_*` tests | each runs 100,000 cycles of a 63-to-1 hotspot, and in the last CI run (eight simulations at once) every one reached its 1,200 s wall-clock limit before its end, so none counts as a pass. The 33-flit phases of the two age tests were not reached. `hotspot_rows` also misses its target: inputs 0.714 to 9.719 of an equal share against 0.95 to 1.05, because an input alone on its VC in its row is still favoured (DR-4 not met). The fair-share and class-share figures above meet their targets |
 | Timing at 450 MHz (`make synth`) | missed. The tile run, made on the RTL before adaptive routing, arbitration and fault handling were merged, gave -1186 ps: column-buffer blocked bits from other tiles feed subswitch VC and switch allocation and the row-buffer read with no register at the receiving tile, and row-buffer blocked bits feed the row-bus arbiter and the input buffer's free list the same way (-847 ps); inside the input port a written flit goes through the bypass, the arbiter and the free-list update in one cycle (-280 ps flop to flop). The fixes (register the crossing credit and blocked bits at the receiving tile with one more slot of credit, split VC from switch allocation, register the arbiter's pop) change the credit loops and were not attempted. The configuration paths of the input front and route unit were fixed (one attempt, unit runs above); the route unit still misses by 92.9 ps on the least loaded pick from `cong_estimate`. The table-write and configuration broadcast to 64 tiles needs a buffer tree or a pipelined distribution. The tile has not been synthesized again on the merged RTL. |
 | Full `make synth` from a clean clone | the target's scripts were run one step at a time; one complete run of the target was started and cancelled, so its printed table has not been seen |
 | CI time | the aim is ten minutes; the measured runs are in the CI section above. The 100,000-cycle hotspot tests and the two `framing_errors` seeds set the wall time |
