@@ -85,10 +85,13 @@ otherwise.
      - high
      - A ready output per port; both ends restart from zero credits when it
        rises.
-     - ``partner_ready`` covers the restart from zero. ``port_reset_terminal``,
-       ``port_reset_local`` and ``port_reset_global`` reset a port of each
-       role in mid-traffic, and ``port_reset_rowbuf`` resets an input while
-       its flits sit in row buffers.
+     - ``port_reset_terminal``, ``port_reset_local`` and
+       ``port_reset_global`` reset a port of each role in mid-traffic. After
+       the release the output sends exactly the partner's fresh grants on
+       the probe VC, whole packets pass both ways, and the end checks find
+       the credits balanced at both ends. ``port_reset_rowbuf`` resets an
+       input while its flits sit in row buffers, and ``partner_ready``
+       covers the restart from zero after a partner reset.
    * - DR-8
      - Credits, flits and APB accesses in the first cycles after the reset
        release are lost.
@@ -96,8 +99,12 @@ otherwise.
      - Ready comes from the synchronized reset, and PREADY stays low while
        the register block is in reset. A port reset keeps ready low until
        the port is released.
-     - ``global_reset``; the port reset tests send a flit, a credit and an
-       APB access in the first cycle after ready rises.
+     - ``global_reset``: a flit and a credit in the first cycle after
+       ``rst_n`` rises are ignored, and an APB access started in that cycle
+       completes with its data once ``ready`` is high. The port reset tests
+       send a flit, a credit and an APB read in the first cycle after
+       ``ready`` rises. The flit is counted as a drop without credit, the
+       probe packet spends the credit, and the read returns its register.
    * - DR-9
      - Raising a reservation while one VC fills the buffer grants credits
        for slots that do not exist.
@@ -110,8 +117,11 @@ otherwise.
      - high
      - Per-VC input timeout ends the open packet with an error tail. A dead
        link also ends its input's open packets.
-     - ``dr10_partner_stops`` covers the timeout, ``link_dead_three_waiting``
-       the dead link declared mid-packet while three inputs wait on it.
+     - ``dr10_partner_stops``: the three waiting packets leave whole, the
+       stalled one ends with an error tail after the timeout, one input
+       timeout is counted and the rest of the packet is counted as input
+       discards. ``link_dead_three_waiting`` declares the link dead
+       mid-packet while three inputs wait on it.
    * - DR-11
      - Output allocation learns of a tail too late, so idle cycles follow
        every packet on one link VC and throughput falls to 0.80.

@@ -2,6 +2,10 @@
 package klv_tb_errmodel_pkg;
   import klv_pkg::*;
 
+  // Marks a packet that ends without a counted reason. It reuses the top reason code, which no
+  // input check of this model counts, so the model does not depend on that code's name.
+  localparam reason_e REASON_NONE = reason_e'(NUM_REASONS - 1);
+
   typedef struct {
     bit head;
     bit tail;
@@ -59,7 +63,7 @@ package klv_tb_errmodel_pkg;
     function new(int number);
       packet_number = number;
       ending = END_OPEN;
-      reason = REASON_RESERVED;
+      reason = REASON_NONE;
       form = TAIL_EITHER;
       out_port = -1;
       out_vc = -1;
@@ -203,7 +207,7 @@ package klv_tb_errmodel_pkg;
       discard = 1'b1;
     endfunction
 
-    // One flit taken while the link is up. route_reason is REASON_RESERVED for
+    // One flit taken while the link is up. route_reason is REASON_NONE for
     // a head that routes, otherwise REASON_UNROUTABLE or REASON_ROUTE_ERROR.
     // Returns the packet that the flit opened, if any.
     function klv_err_packet flit(input err_flit_t arrival, input bit has_credit,
@@ -269,7 +273,7 @@ package klv_tb_errmodel_pkg;
           count(REASON_POISON_IN);
           close(END_POISON_IN, REASON_POISON_IN);
         end else begin
-          close(END_COMPLETE, REASON_RESERVED);
+          close(END_COMPLETE, REASON_NONE);
         end
       end else if (position == length) begin
         count(REASON_LONG_PACKET);

@@ -18,6 +18,7 @@ int traffic_max_length = MAX_PKT_LEN;
 int traffic_depth = 3;
 int traffic_ordered_percent = 0;
 int traffic_first_id = 1;
+bit traffic_no_self = 1'b0;
 
 // Port each packet takes with no port down, -1 when it is dropped anyway
 int pkt_live_port[int];
@@ -80,6 +81,7 @@ function automatic int traffic_packet(input int port);
     end
     live = live_port(id);
     if (live < 0 || !traffic_to[live]) continue;
+    if (traffic_no_self && live == port) continue;
     if (pkt_exp_kind[id] == EXP_DELIVER && !traffic_to[pkt_exp_port[id]]) continue;
     pkt_live_port[id] = live;
     return id;
@@ -209,6 +211,69 @@ function automatic void drained_book(input int port);
   for (int v = 0; v < NUM_VCS; v++) exp_drain_discard[port][v] += drained_flits(port, v);
   drained_ids[port].delete();
 endfunction
+
+// Port-reset flush. The buffer is not visible at the pins, so we work out its contents at the
+// flush from what is: a flit that input p took before ready fell and that never left on any tx
+// was still in the input buffer at the flush, as long as every output that its packet can take
+// stays up. Port reset runs therefore send nothing from a port to itself.
+localparam int ReasonPortResetFlush = NUM_REASONS - 1;
+
+int flush_port = -1;
+int flush_taken[int];
+int flush_flits[NUM_VCS];
+int flush_packets = 0;
+
+// Called in the first half cycle after ready falls; the flit on the pins now is not taken
+function automatic void flush_mark(input int port);
+  int pins_id;
+  pins_id = rx_valid[port] ? flit_id(rx_data[port]) : 0;
+  flush_port = port;
+  flush_taken.delete();
+  for (int id = traffic_first_id; id < next_id; id++) begin
+    if (pkt_src[id] != port || pkt_state[id] < PKT_SENDING) continue;
+    flush_taken[id] = pkt_flits_sent[id] - ((id == pins_id) ? 1 : 0);
+    if (flush_taken[id] <= pkt_flits_out[id]) flush_taken.delete(id);
+  end
+endfunction
+
+function automatic int flits_sum(input int flits[NUM_VCS]);
+  int total;
+  total = 0;
+  for (int v = 0; v < NUM_VCS; v++) total += flits[v];
+  return total;
+endfunction
+
+// Once everything taken before the reset has left, book what the flush discarded: its packets
+// under reason port reset flush and its flits per VC as input discards
+function automatic void flush_book();
+  int left;
+  for (int v = 0; v < NUM_VCS; v++) flush_flits[v] = 0;
+  flush_packets = 0;
+  foreach (flush_taken[id]) begin
+    left = flush_taken[id] - pkt_flits_out[id];
+    if (left < 0) begin
+      sb_error($sformatf("port reset flush: %0d flits of %s left, %0d taken", pkt_flits_out[id],
+                         pkt_text(id), flush_taken[id]));
+    end else if (left > 0) begin
+      flush_flits[pkt_in_vc[id]] += left;
+      flush_packets++;
+    end
+  end
+  exp_in_count[flush_port][ReasonPortResetFlush] += flush_packets;
+  $display("port reset flush: input %0d held %0d flits of %0d packets", flush_port,
+           flits_sum(flush_flits), flush_packets);
+endfunction
+
+// Input discards per VC of the reset port: the flush, plus the first-cycle flit that came
+// without a credit
+task automatic flush_check_discards(input int first_cycle_vc);
+  int expected;
+  for (int v = 0; v < NUM_VCS; v++) begin
+    expected = flush_flits[v] + ((v == first_cycle_vc) ? 1 : 0);
+    counter_expect(16'(REG_VC_COUNTERS + 256 * flush_port + 32 * KIND_IN_DISCARD + 4 * v),
+                   expected, $sformatf("VC_COUNTER port %0d vc %0d input discards", flush_port, v));
+  end
+endtask
 
 // Per-port throughput over a window
 int rate_start_out[NUM_PORTS];

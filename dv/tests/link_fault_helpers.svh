@@ -131,7 +131,7 @@ function automatic void watch_rx_sample();
                             port, vc));
     end
     flit = klv_tb_errmodel_pkg::make_flit(rx_head[port], rx_tail[port], rx_poison[port], data);
-    route_reason = REASON_RESERVED;
+    route_reason = klv_tb_errmodel_pkg::REASON_NONE;
     route.port = -1;
     route.vc = -1;
     if (rx_head[port]) begin
@@ -248,6 +248,41 @@ function automatic int watch_check_delivered(input string label);
   end
   return missing;
 endfunction
+
+// Pin trace of one port, +TRACE_PORT=p: every flit on tx and rx, every credit pulse and
+// every change of the link state, with the running flits-sent count of the scoreboard
+int trace_port = -1;
+bit trace_link_q = 1'b0;
+
+initial begin
+  if (!$value$plusargs("TRACE_PORT=%d", trace_port)) trace_port = -1;
+end
+
+always @(posedge clk) begin
+  int q;
+  bit link;
+  q = trace_port;
+  if (q >= 0 && q < NUM_PORTS) begin
+    link = rst_n && ready[q] && partner_ready[q];
+    if (link != trace_link_q) begin
+      $display("trace %0d: port %0d ready %b partner_ready %b", tb_cycle, q, ready[q],
+               partner_ready[q]);
+    end
+    if (tx_valid[q]) begin
+      $display("trace %0d: tx vc %0d h%0d t%0d p%0d id %0d index %0d link %b credit 0x%h sent %0d",
+               tb_cycle, tx_vc[q], tx_head[q], tx_tail[q], tx_poison[q], flit_id(tx_data[q]),
+               flit_index(tx_data[q]), link, tx_credit[q], flits_out[q]);
+    end else if (tx_credit[q] != '0) begin
+      $display("trace %0d: tx credit 0x%h link %b", tb_cycle, tx_credit[q], link);
+    end
+    if (rx_valid[q]) begin
+      $display("trace %0d: rx vc %0d h%0d t%0d p%0d id %0d index %0d link %b", tb_cycle, rx_vc[q],
+               rx_head[q], rx_tail[q], rx_poison[q], flit_id(rx_data[q]), flit_index(rx_data[q]),
+               link);
+    end
+    trace_link_q = link;
+  end
+end
 
 // A random port that is not in the list
 function automatic int draw_free_port(input int taken[$]);

@@ -102,6 +102,10 @@ task automatic test_dr10_partner_stops();
 
   // The rest of the stalled packet is discarded, then its partner is heard again
   partner_release(stalled_port, MAX_PKT_LEN - Dr10SentBefore);
+  tb_wait(20);
+  counter_expect(16'(REG_VC_COUNTERS + 256 * stalled_port + 32 * KIND_IN_DISCARD),
+                 MAX_PKT_LEN - Dr10SentBefore,
+                 $sformatf("VC_COUNTER port %0d vc 0 input discards", stalled_port));
   @(negedge clk);
   bfm_inject_rate[stalled_port] = 100;
   header = hdr_make(terminal_address(output_port), terminal_address(stalled_port), 5, 0);

@@ -79,6 +79,7 @@ endfunction
 
 // Ready fell: the port is down and everything toward it or from it may be cut
 function automatic void reset_went_down(input int port);
+  flush_mark(port);
   reset_count_open(port);
   void'(release_toward(port));
   void'(release_from(port));
@@ -185,11 +186,12 @@ task automatic reset_probe_credits(input int port, input int probe_id, input int
   bfm_set_allotment(port, probe_vc, DS_ALLOTMENT_RESET);
 endtask
 
-// One port reset in mid-traffic with the checks common to every role
-task automatic port_reset_one(input int port, input int probe_src, input string label);
+// One port reset in mid-traffic with the checks common to every role; returns the VC of the
+// flit sent in the first cycle after the release and the cycle ready rose
+task automatic port_reset_one(input int port, input int probe_src, input string label,
+                              output int stray_vc, output int high_cycle);
   port_reset_result_t result;
   int probe_id;
-  int stray_vc;
   int stray_dst;
 
   // Slow downstream credits keep packets queued toward the port when the reset hits
@@ -197,9 +199,11 @@ task automatic port_reset_one(input int port, input int probe_src, input string 
   tb_wait(ResetTrafficBefore);
 
   // The probe packet fixes the link VC whose fresh credits are counted after the release. The
-  // stray flits go in on a legal VC to a port other than this one.
+  // stray flits and credits use that VC too, which is a legal arrival VC of every role, so the
+  // probe also shows that the credit of the first cycle after the release was taken. The stray
+  // flits go to a port other than this one.
   probe_id = reset_packet_to(probe_src, port, 12);
-  stray_vc = random_vc(port, rand_range(0, 1));
+  stray_vc = pkt_exp_vc[probe_id];
   stray_dst = port ^ 4;
 
   // No head toward the port may meet the cycles in which it goes down
@@ -231,11 +235,34 @@ task automatic port_reset_one(input int port, input int probe_src, input string 
   reset_check_release(port, stray_vc, label, result);
   reset_probe_credits(port, probe_id, stray_vc, label);
   traffic_to[port] = 1'b1;
+  high_cycle = result.high_cycle;
 endtask
+
+// After the release the port carries whole packets both ways again
+function automatic void reset_check_resumed(input int port, input int high_cycle,
+                                            input string label);
+  int sent;
+  int received;
+  sent = 0;
+  received = 0;
+  for (int id = traffic_first_id; id < next_id; id++) begin
+    if (!pkt_out_done[id] || pkt_out_poison[id] || pkt_out_head_cycle[id] <= high_cycle) continue;
+    if (pkt_src[id] == port && pkt_head_cycle[id] > high_cycle) received++;
+    if (pkt_out_port[id] == port) sent++;
+  end
+  $display("%s: after the release input %0d delivered %0d packets, output %0d sent %0d", label,
+           port, received, port, sent);
+  if (received == 0 || sent == 0) begin
+    sb_error($sformatf("%s: port %0d carried no whole packet in one direction after the release",
+                      label, port));
+  end
+endfunction
 
 task automatic port_reset_test(input int role, input string label);
   int port;
   int probe_src;
+  int first_cycle_vc;
+  int high_cycle;
 
   cfg_mixed_fabric();
   cfg_reset_min_time(ResetMinTime);
@@ -246,13 +273,20 @@ task automatic port_reset_test(input int role, input string label);
 
   traffic_setup(1'b1);
   traffic_ordered_percent = 25;
+  traffic_no_self = 1'b1;
   traffic_start();
-  port_reset_one(port, probe_src, label);
+  port_reset_one(port, probe_src, label, first_cycle_vc, high_cycle);
   tb_wait(ResetTrafficAfter);
   traffic_end();
   tb_drain(40000);
   drained_book(port);
+  reset_check_resumed(port, high_cycle, label);
   exp_discard_either[port] = 1'b1;
+
+  // Counter checks from here on report every mismatch, not only the first
+  max_errors = 50;
+  flush_book();
+  flush_check_discards(first_cycle_vc);
 endtask
 
 task automatic test_port_reset_terminal();
@@ -357,6 +391,7 @@ task automatic test_port_reset_rowbuf();
   port_down_mirror(port, 1'b0);
   reset_check_release(port, 0, "port_reset_rowbuf", result);
   tb_drain(20000);
+  flush_book();
 
   // Every packet whose head left the input ended with a tail, whole or as an error tail
   truncated = 0;
@@ -394,4 +429,9 @@ task automatic test_port_reset_rowbuf();
       pkt_send(pkt_create(port, (n % 2) * NUM_LEVELS, header));
     end
   end
+
+  // Counter checks from here on report every mismatch, not only the first
+  max_errors = 50;
+  if (flits_sum(flush_flits) == 0) sb_error("the flush found no flit in the input buffer");
+  flush_check_discards(0);
 endtask
