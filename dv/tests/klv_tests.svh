@@ -19,6 +19,7 @@
 `include "test_link_dead_three_waiting.svh"
 `include "test_link_cut_ordered.svh"
 `include "test_port_reset.svh"
+`include "test_link_counts.svh"
 `include "test_table_swap_inflight.svh"
 `include "test_counters.svh"
 `include "adaptive_helpers.svh"
@@ -71,6 +72,8 @@
 `KLV_TEST(port_reset_local)
 `KLV_TEST(port_reset_global)
 `KLV_TEST(port_reset_rowbuf)
+`KLV_TEST(link_death_counts)
+`KLV_TEST(link_reset_counts)
 `KLV_TEST(table_swap_inflight)
 `KLV_TEST(counters_random)
 `KLV_TEST(counters_same_cycle)
