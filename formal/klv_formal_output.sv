@@ -7,80 +7,106 @@
 // downstream router is a buffer of ALLOT flits per VC that drains at will
 // and returns one credit per drained flit. With LINK_TOGGLE set the link may
 // drop at any cycle, the partner then forgets its buffer and open packets,
-// and only the ownership checks apply.
+// and only the ownership checks apply. Packets keep one service class and
+// are at most MAX_LEN flits long, and the age threshold is AGE_THRESHOLD, so
+// that a body flit with a credit has a bound, BODY_WAIT_MAX, on the cycles it
+// can be passed over; the requester counts are free.
 module klv_formal_output
   import klv_pkg::*;
 #(
-    parameter int ALLOT       = 4,
-    parameter bit LINK_TOGGLE = 1'b0
+    parameter int ALLOT         = 4,
+    parameter bit LINK_TOGGLE   = 1'b0,
+    parameter int MAX_LEN       = 4,
+    parameter int AGE_THRESHOLD = 6,
+    parameter int BODY_WAIT_MAX = 24
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              link_request,
-    input logic [TILE_ROWS-1:0][NUM_VCS-1:0] arrive,
-    input logic [TILE_ROWS-1:0][NUM_VCS-1:0] arrive_tail,
-    input logic [  NUM_VCS-1:0]              drain,
-    input logic [  NUM_VCS-1:0]              return_credit
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic                                                 link_request,
+    input logic    [TILE_ROWS-1:0][NUM_VCS-1:0]                 arrive,
+    input logic    [TILE_ROWS-1:0][NUM_VCS-1:0]                 arrive_tail,
+    input logic    [  NUM_VCS-1:0]                              drain,
+    input logic    [  NUM_VCS-1:0]                              return_credit,
+    input sclass_t [TILE_ROWS-1:0][NUM_VCS-1:0]                 arrive_class,
+    input logic    [TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] reqcount
 );
 
   localparam int HOLD_W = $clog2(ALLOT + 1);
   localparam int SUM_W = ALLOT_W + 1;
-  localparam int WAIT_W = $clog2(NUM_VCS + 1);
+  localparam int WAIT_W = $clog2(BODY_WAIT_MAX + 2);
+  localparam int LEN_W = $clog2(MAX_LEN + 1);
   localparam logic [HOLD_W-1:0] ONE = HOLD_W'(1);
 
   typedef logic [ROW_W-1:0] row_t;
 
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0]             front_valid_q;
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0]             front_tail_q;
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0]             inside_packet_q;
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0]             front_head;
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0]             front_read;
+  logic       [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 front_valid_q;
+  logic       [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 front_tail_q;
+  logic       [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 inside_packet_q;
+  logic       [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 front_head;
+  logic       [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 front_read;
+  sclass_t    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 front_class_q;
+  logic       [   TILE_ROWS-1:0][ NUM_VCS-1:0][     LEN_W-1:0] arrived_len_q;
+  logic       [   TILE_ROWS-1:0][ NUM_VCS-1:0][CBUF_CNT_W-1:0] occupancy;
+  logic       [NUM_SCLASSES-1:0][WEIGHT_W-1:0]                 class_weight;
+  logic       [     NUM_VCS-1:0]                               vc_waiting;
+  logic                                                        buffer_busy;
+  logic                                                        alloc_link_up;
+  logic                                                        fault_starved;
+  logic                                                        fault_activity;
+  logic                                                        fault_busy;
+  out_event_t                                                  port_event;
 
-  logic [TILE_ROWS-1:0]                          alloc_buffer_read_valid;
-  vc_t                                           alloc_buffer_read_vc;
-  logic                                          alloc_port_grant_valid_s12;
-  logic [    ROW_W-1:0]                          alloc_port_grant_row_s12;
-  vc_t                                           alloc_port_grant_vc_s12;
-  logic                                          alloc_port_grant_discard_s12;
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0]             alloc_colbuf_blocked;
-  logic [  NUM_VCS-1:0]                          port_alloc_credit_ok;
+  logic       [   TILE_ROWS-1:0]                               alloc_buffer_read_valid;
+  vc_t                                                         alloc_buffer_read_vc;
+  logic                                                        alloc_port_grant_valid_s12;
+  logic       [       ROW_W-1:0]                               alloc_port_grant_row_s12;
+  vc_t                                                         alloc_port_grant_vc_s12;
+  logic                                                        alloc_port_grant_discard_s12;
+  logic       [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 alloc_colbuf_blocked;
+  logic       [     NUM_VCS-1:0]                               port_alloc_credit_ok;
 
-  logic [TILE_ROWS-1:0][ FLIT_W-1:0]             buffer_port_read_data;
-  logic [TILE_ROWS-1:0]                          buffer_port_read_head;
-  logic [TILE_ROWS-1:0]                          buffer_port_read_tail;
+  logic       [   TILE_ROWS-1:0][  FLIT_W-1:0]                 buffer_port_read_data;
+  logic       [   TILE_ROWS-1:0]                               buffer_port_read_head;
+  logic       [   TILE_ROWS-1:0]                               buffer_port_read_tail;
 
-  logic [CNT_SEL_W-1:0]                          counter_select;
-  logic [COUNTER_W-1:0]                          counter_value;
-  logic                                          tx_valid;
-  logic                                          tx_head;
-  logic                                          tx_tail;
-  logic                                          tx_poison;
-  vc_t                                           tx_vc;
-  logic [   FLIT_W-1:0]                          tx_data;
-  logic [  NUM_VCS-1:0][ALLOT_W-1:0]             port_estimator_credit;
-  logic [  NUM_VCS-1:0]                          tx_credit;
+  logic                                                        tx_valid;
+  logic                                                        tx_head;
+  logic                                                        tx_tail;
+  logic                                                        tx_poison;
+  vc_t                                                         tx_vc;
+  logic       [      FLIT_W-1:0]                               tx_data;
+  logic       [     NUM_VCS-1:0][ ALLOT_W-1:0]                 port_estimator_credit;
+  logic       [     NUM_VCS-1:0]                               tx_credit;
 
-  logic [  NUM_VCS-1:0]                          spend_s12;
-  logic [  NUM_VCS-1:0]                          spend_s13_q;
-  logic [  NUM_VCS-1:0]                          credit_pulse_q;
-  logic [  NUM_VCS-1:0][ HOLD_W-1:0]             held_q;
-  logic [  NUM_VCS-1:0][ HOLD_W-1:0]             owed_q;
-  logic [  NUM_VCS-1:0][  SUM_W-1:0]             credit_total;
-  logic [  NUM_VCS-1:0]                          link_open_q;
-  logic [  NUM_VCS-1:0][  ROW_W-1:0]             link_owner_q;
-  logic [  NUM_VCS-1:0]                          tx_on_vc;
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0]             body_ready;
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0]             body_wait_over;
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0][WAIT_W-1:0] body_wait_q;
+  logic       [     NUM_VCS-1:0]                               spend_s12;
+  logic       [     NUM_VCS-1:0]                               spend_s13_q;
+  logic       [     NUM_VCS-1:0]                               credit_pulse_q;
+  logic       [     NUM_VCS-1:0][  HOLD_W-1:0]                 held_q;
+  logic       [     NUM_VCS-1:0][  HOLD_W-1:0]                 owed_q;
+  logic       [     NUM_VCS-1:0][   SUM_W-1:0]                 credit_total;
+  logic       [     NUM_VCS-1:0]                               link_open_q;
+  logic       [     NUM_VCS-1:0][   ROW_W-1:0]                 link_owner_q;
+  logic       [     NUM_VCS-1:0]                               tx_on_vc;
+  logic       [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 body_ready;
+  logic       [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 body_wait_over;
+  logic       [   TILE_ROWS-1:0][ NUM_VCS-1:0][    WAIT_W-1:0] body_wait_q;
 
-  logic                                          link_up;
+  logic                                                        link_up;
 
-  assign counter_select = '0;
   assign link_up = LINK_TOGGLE ? link_request : 1'b1;
+
+  // Class weights at their reset values, 8:4:2:1 from class 0
+  for (genvar c = 0; c < NUM_SCLASSES; c++) begin : g_weight
+    assign class_weight[c] = WEIGHT_W'(8 >> c);
+  end
 
   // Column buffer fronts
   for (genvar k = 0; k < TILE_ROWS; k++) begin : g_row
     for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
+      logic arrive_last;
+
+      // A packet takes one class for all its flits and ends by MAX_LEN flits
+      assign arrive_last = arrive_tail[k][w] || (arrived_len_q[k][w] == LEN_W'(MAX_LEN - 1));
       assign front_head[k][w] = !inside_packet_q[k][w];
       assign front_read[k][w] = alloc_buffer_read_valid[k] && (alloc_buffer_read_vc == vc_t'(w));
 
@@ -88,11 +114,19 @@ module klv_formal_output
         if (!rst_n) begin
           front_valid_q[k][w]   <= 1'b0;
           front_tail_q[k][w]    <= 1'b0;
+          front_class_q[k][w]   <= '0;
+          arrived_len_q[k][w]   <= '0;
           inside_packet_q[k][w] <= 1'b0;
         end else begin
           if (!front_valid_q[k][w] || front_read[k][w]) begin
             front_valid_q[k][w] <= arrive[k][w];
-            front_tail_q[k][w]  <= arrive_tail[k][w];
+            front_tail_q[k][w]  <= arrive_last;
+            if (arrive[k][w] && (arrived_len_q[k][w] == '0)) begin
+              front_class_q[k][w] <= arrive_class[k][w];
+            end
+            if (arrive[k][w]) begin
+              arrived_len_q[k][w] <= arrive_last ? '0 : arrived_len_q[k][w] + LEN_W'(1);
+            end
           end
           if (front_read[k][w]) begin
             inside_packet_q[k][w] <= !front_tail_q[k][w];
@@ -115,13 +149,34 @@ module klv_formal_output
     end
   end
 
+  // The queue holds its front and nothing behind it
+  for (genvar k = 0; k < TILE_ROWS; k++) begin : g_occupancy
+    for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
+      assign occupancy[k][w] = CBUF_CNT_W'(front_valid_q[k][w]);
+    end
+  end
+
+  always_comb begin
+    vc_waiting = '0;
+    for (int k = 0; k < TILE_ROWS; k++) begin
+      vc_waiting = vc_waiting | front_valid_q[k];
+    end
+  end
+
+  assign buffer_busy = |front_valid_q;
+
   klv_output_alloc u_alloc (
       .clk                         (clk),
       .rst_n                       (rst_n),
-      .link_up                     (link_up),
+      .link_up                     (alloc_link_up),
       .buffer_alloc_front_valid    (front_valid_q),
       .buffer_alloc_front_head     (front_head),
       .buffer_alloc_front_tail     (front_tail_q),
+      .buffer_alloc_front_class    (front_class_q),
+      .buffer_alloc_occupancy      (occupancy),
+      .colch_alloc_reqcount        (reqcount),
+      .cfg_class_weight            (class_weight),
+      .cfg_age_threshold           (AGE_W'(AGE_THRESHOLD)),
       .port_alloc_credit_ok        (port_alloc_credit_ok),
       .alloc_buffer_read_valid     (alloc_buffer_read_valid),
       .alloc_buffer_read_vc        (alloc_buffer_read_vc),
@@ -136,6 +191,13 @@ module klv_formal_output
       .clk                         (clk),
       .rst_n                       (rst_n),
       .link_up                     (link_up),
+      .fault_drain                 (1'b0),
+      .alloc_port_waiting          (vc_waiting),
+      .buffer_port_busy            (buffer_busy),
+      .port_alloc_link_up          (alloc_link_up),
+      .port_fault_starved          (fault_starved),
+      .port_fault_activity         (fault_activity),
+      .port_fault_busy             (fault_busy),
       .tx_credit                   (tx_credit),
       .alloc_port_grant_valid_s12  (alloc_port_grant_valid_s12),
       .alloc_port_grant_row_s12    (alloc_port_grant_row_s12),
@@ -146,8 +208,7 @@ module klv_formal_output
       .buffer_port_read_tail       (buffer_port_read_tail),
       .buffer_port_read_poison     ('0),
       .port_alloc_credit_ok        (port_alloc_credit_ok),
-      .counter_select              (counter_select),
-      .counter_value               (counter_value),
+      .port_event                  (port_event),
       .tx_valid                    (tx_valid),
       .tx_head                     (tx_head),
       .tx_tail                     (tx_tail),
@@ -225,7 +286,7 @@ module klv_formal_output
     for (genvar w = 0; w < NUM_VCS; w++) begin : g_wait_vc
       assign body_ready[k][w] = front_valid_q[k][w] && inside_packet_q[k][w]
                                 && port_alloc_credit_ok[w];
-      assign body_wait_over[k][w] = (body_wait_q[k][w] > WAIT_W'(NUM_VCS - 1));
+      assign body_wait_over[k][w] = (body_wait_q[k][w] > WAIT_W'(BODY_WAIT_MAX));
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -239,21 +300,13 @@ module klv_formal_output
     end
   end
 
+  klv_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   // Properties, restated as concurrent assertions in the checker
 `ifdef FORMAL
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_n);
-    end else begin
-      assume (rst_n);
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (rst_n) begin

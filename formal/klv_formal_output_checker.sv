@@ -2,9 +2,10 @@
 module klv_formal_output_checker
   import klv_pkg::*;
 #(
-    parameter int ALLOT       = 4,
-    parameter int SUM_W       = 10,
-    parameter bit LINK_TOGGLE = 1'b0
+    parameter int ALLOT         = 4,
+    parameter int SUM_W         = 10,
+    parameter bit LINK_TOGGLE   = 1'b0,
+    parameter int BODY_WAIT_MAX = 24
 ) (
     input logic                              clk,
     input logic                              rst_n,
@@ -27,7 +28,7 @@ module klv_formal_output_checker
 
   body_wait_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || LINK_TOGGLE) body_wait_over == '0)
-  else $error("body flit with a credit passed over more than %0d times", NUM_VCS - 1);
+  else $error("body flit with a credit passed over more than %0d times", BODY_WAIT_MAX);
 
   for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
     spend_with_credit :
@@ -52,9 +53,10 @@ module klv_formal_output_checker
 endmodule
 
 bind klv_formal_output klv_formal_output_checker #(
-    .ALLOT      (ALLOT),
-    .SUM_W      (SUM_W),
-    .LINK_TOGGLE(LINK_TOGGLE)
+    .ALLOT        (ALLOT),
+    .SUM_W        (SUM_W),
+    .LINK_TOGGLE  (LINK_TOGGLE),
+    .BODY_WAIT_MAX(BODY_WAIT_MAX)
 ) u_formal_output_checker (
     .clk           (clk),
     .rst_n         (rst_n),

@@ -4,26 +4,28 @@ module klv_formal_sim;
   localparam int CYCLES = 20000;
   localparam int RESET_CYCLES = 4;
 
-  logic                                                clk;
-  logic                                                rst_n;
+  logic clk;
+  logic rst_n;
 
-  logic                                                buffer_write_request;
-  logic                                                buffer_write_queue;
-  logic                                                buffer_write_meta;
-  logic [                   1:0]                       buffer_write_data;
-  logic                                                buffer_read_request;
-  logic                                                buffer_read_queue;
-  logic                                                buffer_track_first;
-  logic                                                buffer_track_second;
+  logic buffer_write_request;
+  logic buffer_write_queue;
+  logic buffer_write_meta;
+  logic [1:0] buffer_write_data;
+  logic buffer_read_request;
+  logic buffer_read_queue;
+  logic buffer_track_first;
+  logic buffer_track_second;
 
-  logic [                   3:0]                       arbiter_request;
-  logic                                                arbiter_advance;
+  logic [3:0] arbiter_request;
+  logic arbiter_advance;
 
   logic [klv_pkg::TILE_ROWS-1:0][klv_pkg::NUM_VCS-1:0] output_arrive;
   logic [klv_pkg::TILE_ROWS-1:0][klv_pkg::NUM_VCS-1:0] output_arrive_tail;
-  logic [  klv_pkg::NUM_VCS-1:0]                       output_drain;
-  logic [  klv_pkg::NUM_VCS-1:0]                       output_return_credit;
-  logic                                                output_link_request;
+  logic [klv_pkg::NUM_VCS-1:0] output_drain;
+  logic [klv_pkg::NUM_VCS-1:0] output_return_credit;
+  logic output_link_request;
+  klv_pkg::sclass_t [klv_pkg::TILE_ROWS-1:0][klv_pkg::NUM_VCS-1:0] output_arrive_class;
+  logic [klv_pkg::TILE_ROWS-1:0][klv_pkg::NUM_VCS-1:0][klv_pkg::REQCOUNT_W-1:0] output_reqcount;
 
   // Clock and reset
   initial begin
@@ -61,6 +63,12 @@ module klv_formal_sim;
     output_drain <= $bits(output_drain)'($urandom);
     output_return_credit <= $bits(output_return_credit)'($urandom);
     output_link_request <= ($urandom % 64) != 0;
+    output_arrive_class <= $bits(output_arrive_class)'($urandom);
+    for (int k = 0; k < klv_pkg::TILE_ROWS; k++) begin
+      for (int w = 0; w < klv_pkg::NUM_VCS; w++) begin
+        output_reqcount[k][w] <= klv_pkg::REQCOUNT_W'($urandom % (klv_pkg::TILE_COLS + 1));
+      end
+    end
   end
 
   klv_formal_vc_buffer u_vc_buffer (
@@ -90,7 +98,9 @@ module klv_formal_sim;
       .arrive       (output_arrive),
       .arrive_tail  (output_arrive_tail),
       .drain        (output_drain),
-      .return_credit(output_return_credit)
+      .return_credit(output_return_credit),
+      .arrive_class (output_arrive_class),
+      .reqcount     (output_reqcount)
   );
 
   klv_formal_output #(
@@ -102,7 +112,9 @@ module klv_formal_sim;
       .arrive       (output_arrive),
       .arrive_tail  (output_arrive_tail),
       .drain        (output_drain),
-      .return_credit(output_return_credit)
+      .return_credit(output_return_credit),
+      .arrive_class (output_arrive_class),
+      .reqcount     (output_reqcount)
   );
 
 endmodule

@@ -14,10 +14,11 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D KLV_SMALL --top klv_formal_vc_buffer klv_ram_1r1w.sv klv_vc_buffer.sv klv_formal_vc_buffer.sv
+read_slang -D FORMAL -D KLV_SMALL --top klv_formal_vc_buffer klv_ram_1r1w.sv klv_vc_buffer.sv klv_formal_reset.sv klv_formal_vc_buffer.sv
 prep -top klv_formal_vc_buffer
 
 [files]
+klv_formal_reset.sv
 ../rtl/klv_ram_1r1w.sv
 ../rtl/klv_vc_buffer.sv
 klv_formal_vc_buffer.sv

@@ -193,21 +193,13 @@ module klv_formal_vc_buffer #(
     end
   end
 
+  klv_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   // Properties, restated as concurrent assertions in the checker
 `ifdef FORMAL
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_n);
-    end else begin
-      assume (rst_n);
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
