@@ -90,6 +90,7 @@ task automatic test_link_reset_counts();
   int feeders[2];
   int ids[2];
   int stray_dst;
+  int waited;
   int taken[$];
 
   cfg_terminal_fabric();
@@ -107,7 +108,14 @@ task automatic test_link_reset_counts();
     @(negedge clk);
     bfm_return_mode[port] = RETURN_QUARTER;
     count_streams(port, feeders, ids);
-    while (pkt_out_head_cycle[ids[0]] < 0 || pkt_out_head_cycle[ids[1]] < 0) tb_wait(1);
+    waited = 0;
+    while (pkt_out_head_cycle[ids[0]] < 0 || pkt_out_head_cycle[ids[1]] < 0) begin
+      tb_wait(1);
+      if (++waited > CountLimit) begin
+        tb_fail($sformatf("the streams to port %0d never started", port));
+        return;
+      end
+    end
     tb_wait(rand_range(4, 40));
 
     port_reset_enter(port, result);

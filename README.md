@@ -310,7 +310,7 @@ packets starts no discard.
 
 | issue | reason |
 |---|---|
-| `link_dead_three_waiting`, `link_cut_ordered` and `port_reset_local` fail on one counter | In each, the flits-sent counter (`OUT_COUNTER` select 0) of the port that died or was reset differs from the scoreboard: port 40 reads 159 against 160 in `link_dead_three_waiting`, port 42 reads 2,776 against 2,778 in `link_cut_ordered`, port 26 reads 1,148 against 1,147 in `port_reset_local`. Every other check of these tests passes. The counting rule is now fixed: every flit that leaves on `tx` counts once as sent, including an error tail at a death, an error tail is not a packet, and a flit not put on the wire is never sent. The scoreboard counts exactly the flits that the link partner takes with the link up, so it already follows the rule, and the RTL counters are being brought to it. `link_death_counts` and `link_reset_counts` isolate the two cases (error tails on two open VCs at a death, and flits streaming out at the cycle `ready` falls) |
+| `link_dead_three_waiting`, `link_cut_ordered` and `port_reset_local` fail on one counter | In each, the flits-sent counter (`OUT_COUNTER` select 0) of the port that died or was reset differs from the scoreboard: port 40 reads 159 against 160 in `link_dead_three_waiting`, port 42 reads 2,776 against 2,778 in `link_cut_ordered`, port 26 reads 1,148 against 1,147 in `port_reset_local`. Every other check of these tests passes. The counting rule is now fixed: every flit that leaves on `tx` counts once as sent, including an error tail at a death, an error tail is not a packet, and a flit not put on the wire is never sent. The scoreboard counts exactly the flits that the link partner takes with the link up, so it already follows the rule, and the RTL counters are being brought to it. `link_death_counts` and `link_reset_counts` isolate the two cases (error tails on two open VCs at a death, and flits streaming out at the cycle `ready` falls) and are listed as known failures with them |
 | The six `hotspot_*` tests | each runs 100,000 cycles of a 63-to-1 hotspot, and in the last CI run (eight simulations at once) every one reached its 1,200 s wall-clock limit before its end, so none counts as a pass. The 33-flit phases of the two age tests were not reached. `hotspot_rows` also misses its target: inputs 0.714 to 9.719 of an equal share against 0.95 to 1.05, because an input alone on its VC in its row is still favoured (DR-4 not met). The fair-share and class-share figures above meet their targets |
 | Timing at 450 MHz (`make synth`) | missed. The tile run, made on the RTL before adaptive routing, arbitration and fault handling were merged, gave -1186 ps: column-buffer blocked bits from other tiles feed subswitch VC and switch allocation and the row-buffer read with no register at the receiving tile, and row-buffer blocked bits feed the row-bus arbiter and the input buffer's free list the same way (-847 ps); inside the input port a written flit goes through the bypass, the arbiter and the free-list update in one cycle (-280 ps flop to flop). The fixes (register the crossing credit and blocked bits at the receiving tile with one more slot of credit, split VC from switch allocation, register the arbiter's pop) change the credit loops and were not attempted. The configuration paths of the input front and route unit were fixed (one attempt, unit runs above); the route unit still misses by 92.9 ps on the least loaded pick from `cong_estimate`. The table-write and configuration broadcast to 64 tiles needs a buffer tree or a pipelined distribution. The tile has not been synthesized again on the merged RTL. |
 | Full `make synth` from a clean clone | the target's scripts were run one step at a time; one complete run of the target was started and cancelled, so its printed table has not been seen |
@@ -320,7 +320,7 @@ packets starts no discard.
 | Mutant rows caught by top-level tests | M06, M09, M16 and M20 are not run in CI because each needs its own full-size testbench build; `make mutants-top` runs them and has not been run |
 | Full-size lint and elaboration | Verilator `-Wall` and Yosys run on one full-size tile and on the whole router in the reduced build, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB, so CI does not run them |
 | An owner that starts after a waiting packet of the same input | `tb_switch_waiting_first` fails: a waiting 8-flit packet fills its row buffer while nothing of its input streams there, and a packet of the same input that then takes a free column VC streams 33 flits in 46 cycles instead of at most 37 until the waiting head gets its VC. This is the price of letting whole waiting packets leave the input queue, which the throughput target needs (see the architecture document, "Throughput under uniform traffic") |
-| Flits discarded by a port-reset flush | the port reset tests now expect them counted: one event of reason 15 (port reset flush) per packet that had a flit in the input buffer at the flush, and each such flit as an input discard (`VC_COUNTER` kind 0) on its arrival VC. The testbench cannot see the buffer, so it takes these flits from the pins: a flit the input took before `ready` fell that never leaves on any `tx` was in the buffer at the flush, which holds because these runs send nothing from the reset port to itself. The tests fail on these counts until the RTL counts the flush |
+| Flits discarded by a port-reset flush | `port_reset_terminal`, `port_reset_local`, `port_reset_global` and `port_reset_rowbuf` now expect them counted: one event of reason 15 (port reset flush) per packet that had a flit in the input buffer at the flush, and each such flit as an input discard (`VC_COUNTER` kind 0) on its arrival VC. The testbench cannot see the buffer, so it takes these flits from the pins: a flit the input took before `ready` fell that never leaves on any `tx` was in the buffer at the flush, which holds because these runs send nothing from the reset port to itself. The tests fail on these counts until the RTL counts the flush, so they are listed as known failures |
 | Escalation scope | a head's wait is counted and escalated per arbitration point, not from the input queue front to the pins, and an escalated head does not displace a next owner already chosen; the whole-path bound of the age threshold plus 64 cycles rests on the hotspot age tests |
 | Drain completion and adaptive re-routing | a head that the adaptive unit sends to another port appears in that port's busy bit only once it is on the row bus, so a drain can report done just before such a packet arrives; the output in drain mode still discards it |
 | Stage names in the output slice | signal suffixes such as `_s10` and `_s12` are one cycle off the latency table since the row-buffer write-cycle pick moved every stage one edge earlier |
