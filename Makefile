@@ -25,7 +25,7 @@ TB_FLAGS     := --main --exe --timing --assert --hierarchical --x-assign unique 
                 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" dv/tb/sim.vlt
 
 .PHONY: all lint lint-full lint-small elab elab-full elab-small test tb unit mutants mutants-top \
-        regress probe synth formal formal-sim clean
+        regress probe synth formal formal-sim coverage coverage-tb clean
 
 all: lint elab test
 
@@ -105,6 +105,25 @@ formal-sim:
 	  { tail -30 $(BUILD)/formal/sim/build.log; exit 1; }
 	$(BUILD)/formal/sim/Vklv_formal_sim +verilator+rand+reset+2 | tee $(BUILD)/formal/sim/run.log
 	grep -q PASS $(BUILD)/formal/sim/run.log
+
+# Coverage: the 64-port testbench built once more with line, branch and cover-property
+# points in a folder of its own, then the regression list run on it and merged. Outside
+# CI, see the README for its cost
+COV_BUILD    := $(BUILD)/coverage
+COV_BIN      := $(COV_BUILD)/tb/V$(TB_TOP)
+COV_FLAGS    := --coverage-line --coverage-user
+
+coverage-tb: $(COV_BIN)
+
+$(COV_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh)
+	mkdir -p $(COV_BUILD)/tb
+	$(VERILATOR) $(TB_FLAGS) $(COV_FLAGS) -Mdir $(COV_BUILD)/tb -f $(RTL_F) -f $(TB_F) \
+	  > $(COV_BUILD)/tb/build.log 2>&1 || { tail -50 $(COV_BUILD)/tb/build.log; exit 1; }
+	$(MAKE) -C $(COV_BUILD)/tb -f V$(TB_TOP)_hier.mk -j $(JOBS) hier_build \
+	  >> $(COV_BUILD)/tb/build.log 2>&1 || { tail -50 $(COV_BUILD)/tb/build.log; exit 1; }
+
+coverage: coverage-tb
+	scripts/run_coverage.sh $(COV_BIN) $(COV_BUILD) $(JOBS)
 
 # Lost cycles per arbitration point and cause in the uniform random test
 probe: tb

@@ -14,7 +14,8 @@ module klv_adaptive_unit_checker
     /* verilator lint_off UNUSEDSIGNAL */  // only the header
     input int_flit_t                  adaptive_arbiter_bypass_flit,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                       write_take_q
+    input logic                       write_take_q,
+    input logic                       nonminimal_event
 );
 
   localparam int WAIT_W = $clog2(NUM_QUEUES + 2);
@@ -61,6 +62,13 @@ module klv_adaptive_unit_checker
     else $error("queue %0d head waited %0d cycles for its decision", q, wait_q);
   end
 
+  // Corner cases reached
+  nonminimal_decision :
+  cover property (@(posedge clk) disable iff (in_reset) nonminimal_event);
+
+  nonminimal_decision_on_bypass :
+  cover property (@(posedge clk) disable iff (in_reset) arbiter_buffer_bypass && write_take_q);
+
 endmodule
 
 bind klv_adaptive_unit klv_adaptive_unit_checker u_adaptive_unit_checker (
@@ -74,5 +82,6 @@ bind klv_adaptive_unit klv_adaptive_unit_checker u_adaptive_unit_checker (
     .buffer_adaptive_bypass_valid(buffer_adaptive_bypass_valid),
     .arbiter_buffer_bypass       (arbiter_buffer_bypass),
     .adaptive_arbiter_bypass_flit(adaptive_arbiter_bypass_flit),
-    .write_take_q                (write_take_q)
+    .write_take_q                (write_take_q),
+    .nonminimal_event            (nonminimal_event)
 );

@@ -11,7 +11,8 @@ module klv_counter_bank_checker
     input logic                                   rst_n,
     input logic                                   request_valid,
     input logic [     INDEX_W-1:0]                request_index,
-    input logic [NUM_COUNTERS-1:0][PENDING_W-1:0] pending
+    input logic [NUM_COUNTERS-1:0][PENDING_W-1:0] pending,
+    input logic [NUM_COUNTERS-1:0]                count_event
 );
 
   // A separate net keeps Verilator from flagging rst_n as used both
@@ -52,6 +53,15 @@ module klv_counter_bank_checker
     else $error("counter %0d pending count %0d above %0d", c, pending[c], PENDING_MAX);
   end
 
+  // Corner cases reached
+  read_meets_event :
+  cover property (@(posedge clk) disable iff (in_reset)
+      request_valid && count_event[request_index]);
+
+  read_with_events_pending :
+  cover property (@(posedge clk) disable iff (in_reset)
+      request_valid && (pending[request_index] != '0));
+
 endmodule
 
 bind klv_counter_bank klv_counter_bank_checker #(
@@ -62,5 +72,6 @@ bind klv_counter_bank klv_counter_bank_checker #(
     .rst_n        (rst_n),
     .request_valid(request_valid_q),
     .request_index(request_index_q),
-    .pending      (pending_q)
+    .pending      (pending_q),
+    .count_event  (count_event)
 );

@@ -79,6 +79,23 @@ module klv_fault_ctrl_checker
   assert property (@(posedge clk) disable iff (global_reset) flush |=> !flush)
   else $error("input flush held for more than one cycle");
 
+
+  // Corner cases reached
+  link_declared_dead :
+  cover property (@(posedge clk) disable iff (global_reset) $rose(dead));
+
+  drain_completes :
+  cover property (@(posedge clk) disable iff (global_reset) $rose(drain_done));
+
+  port_reset_completes :
+  cover property (@(posedge clk) disable iff (global_reset) $rose(reset_done));
+
+  input_flushed :
+  cover property (@(posedge clk) disable iff (global_reset) flush);
+
+  link_revived :
+  cover property (@(posedge clk) disable iff (global_reset) $fell(dead));
+
 endmodule
 
 bind klv_fault_ctrl klv_fault_ctrl_checker u_fault_ctrl_checker (

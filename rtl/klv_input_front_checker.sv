@@ -29,7 +29,13 @@ module klv_input_front_checker
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                      front_buffer_trunc_valid,
     input vc_t                                       front_buffer_trunc_vc,
-    input logic      [     NUM_VCS-1:0]              buffer_front_release
+    input logic      [     NUM_VCS-1:0]              buffer_front_release,
+    input logic      [     NUM_VCS-1:0][ALLOT_W-1:0] allotment_q,
+    input logic      [     NUM_VCS-1:0]              timer_fire,
+    input logic      [     NUM_VCS-1:0]              end_fire,
+    input logic                                      head_good,
+    input vc_t                                       head_vc,
+    input logic      [       LEN_W-1:0]              head_length
 );
 
   localparam int HELD_W = IBUF_CNT_W + 1;
@@ -182,6 +188,30 @@ module klv_input_front_checker
       route_front_valid_s4 == (slot_forward_s4 && slot_head_s4))
   else $error("route result valid %b does not meet a head in stage 4", route_front_valid_s4);
 
+  // Corner cases reached
+  logic [NUM_VCS-1:0] held_by_total;
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_held_by_total
+    assign held_by_total[v] = (committed_q[v] < allotment_q[v]) &&
+        (committed_q[v] < reservation_q[v]) && (int'(total_now) >= IBUF_DEPTH);
+  end
+
+  input_timeout_fires :
+  cover property (@(posedge clk) disable iff (in_reset) timer_fire != '0);
+
+  dead_link_ends_open_packet :
+  cover property (@(posedge clk) disable iff (in_reset) end_fire != '0);
+
+  grant_held_by_buffer_total :
+  cover property (@(posedge clk) disable iff (in_reset) link_up && (held_by_total != '0));
+
+  longest_packet_on_two_flit_allotment :
+  cover property (@(posedge clk) disable iff (in_reset)
+      head_good && (int'(allotment_q[head_vc]) == 2) && (int'(head_length) == MAX_PKT_LEN));
+
+  link_drops_with_packet_open :
+  cover property (@(posedge clk) disable iff (in_reset) $fell(link_up) && (outstanding_q != '0));
+
 endmodule
 
 bind klv_input_front klv_input_front_checker u_input_front_checker (
@@ -208,5 +238,11 @@ bind klv_input_front klv_input_front_checker u_input_front_checker (
     .front_buffer_flit       (front_buffer_flit),
     .front_buffer_trunc_valid(front_buffer_trunc_valid),
     .front_buffer_trunc_vc   (front_buffer_trunc_vc),
-    .buffer_front_release    (buffer_front_release)
+    .buffer_front_release    (buffer_front_release),
+    .allotment_q             (allotment_q),
+    .timer_fire              (timer_fire),
+    .end_fire                (end_fire),
+    .head_good               (head_good),
+    .head_vc                 (link_vc_s2),
+    .head_length             (link_header.length)
 );

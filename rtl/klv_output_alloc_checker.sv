@@ -15,7 +15,9 @@ module klv_output_alloc_checker
     input logic [  NUM_VCS-1:0]              held,
     input logic [  NUM_VCS-1:0][  ROW_W-1:0] owner,
     input logic [  NUM_VCS-1:0]              next_valid,
-    input logic [  NUM_VCS-1:0][  ROW_W-1:0] next_owner
+    input logic [  NUM_VCS-1:0][  ROW_W-1:0] next_owner,
+    input logic [TILE_ROWS-1:0][NUM_VCS-1:0] escalated,
+    input logic [  NUM_VCS-1:0]              lifted
 );
 
   typedef logic [ROW_W-1:0] row_t;
@@ -124,6 +126,30 @@ module klv_output_alloc_checker
     else $error("link VC %0d: row %0d is owner and next owner", w, owner[w]);
   end
 
+  // Corner cases reached
+  logic [NUM_VCS-1:0] head_waiting_on_vc;
+
+  always_comb begin
+    head_waiting_on_vc = '0;
+    for (int k = 0; k < TILE_ROWS; k++) begin
+      head_waiting_on_vc |= front_valid[k] & front_head[k];
+    end
+  end
+
+  link_drops_mid_packet_with_heads_waiting :
+  cover property (@(posedge clk) disable iff (in_reset) $fell(
+      link_up
+  ) && ((open_q & head_waiting_on_vc) != '0));
+
+  head_escalated :
+  cover property (@(posedge clk) disable iff (in_reset) $rose(|escalated));
+
+  escalation_lifts_owner :
+  cover property (@(posedge clk) disable iff (in_reset) (lifted & held) != '0);
+
+  queued_flit_discarded :
+  cover property (@(posedge clk) disable iff (in_reset) pick_drop);
+
 endmodule
 
 bind klv_output_alloc klv_output_alloc_checker u_output_alloc_checker (
@@ -140,5 +166,7 @@ bind klv_output_alloc klv_output_alloc_checker u_output_alloc_checker (
     .held        (held),
     .owner       (owner),
     .next_valid  (next_valid),
-    .next_owner  (next_owner)
+    .next_owner  (next_owner),
+    .escalated   (escalated),
+    .lifted      (lifted)
 );

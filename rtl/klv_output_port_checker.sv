@@ -89,6 +89,21 @@ module klv_output_port_checker
   assert property (@(posedge clk) disable iff (in_reset) tx_live && !tx_head |-> open_q[tx_vc])
   else $error("body or tail on VC %0d with no open packet", tx_vc);
 
+
+  // Corner cases reached
+  error_tail_sent :
+  cover property (@(posedge clk) disable iff (in_reset) tx_error_tail);
+
+  drain_with_packet_on_wire :
+  cover property (@(posedge clk) disable iff (in_reset) $rose(drain) && (open_q != '0));
+
+  head_follows_tail_on_vc :
+  cover property (@(posedge clk) disable iff (in_reset) tx_live && tx_head && $past(
+      tx_live && tx_tail
+  ) && (tx_vc == $past(
+      tx_vc
+  )));
+
 endmodule
 
 bind klv_output_port klv_output_port_checker #(

@@ -78,6 +78,14 @@ module klv_regs_checker
       !(counter_request_valid && counter_request_valid_q))
   else $error("counter request valid for two cycles");
 
+  // Corner cases reached
+  access_during_reset :
+  cover property (@(posedge clk) apb_psel && in_reset);
+
+  access_refused :
+  cover property (@(posedge clk) disable iff (in_reset) apb_psel && apb_penable && apb_pready &&
+      apb_pslverr);
+
 endmodule
 
 bind klv_regs klv_regs_checker u_regs_checker (

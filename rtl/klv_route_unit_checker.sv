@@ -15,8 +15,9 @@ module klv_route_unit_checker
     input logic        route_front_drop_s4,
     input reason_e     route_front_reason_s4,
     /* verilator lint_off UNUSEDSIGNAL */  // the candidate is checked downstream
-    input adapt_side_t route_front_side_s4
+    input adapt_side_t route_front_side_s4,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic        active_bank
 );
 
   // A separate net keeps Verilator from flagging rst_n as both a synchronous
@@ -93,6 +94,31 @@ module klv_route_unit_checker
       !route_front_drop_s4 && (route_front_side_s4.min_port == route_front_port_s4))
   else $error("adaptive candidates on a dropped head or off its minimal port");
 
+  // Corner cases reached
+  bank_swap_during_lookup :
+  cover property (@(posedge clk) disable iff (in_reset) $changed(
+      active_bank
+  ) && (front_route_valid_s2 || $past(
+      front_route_valid_s2
+  ) || route_front_valid_s4));
+
+  route_error_drop :
+  cover property (@(posedge clk) disable iff (in_reset)
+      route_front_valid_s4 && route_front_drop_s4 && (route_front_reason_s4 == REASON_ROUTE_ERROR));
+
+  unroutable_drop :
+  cover property (@(posedge clk) disable iff (in_reset)
+      route_front_valid_s4 && route_front_drop_s4 && (route_front_reason_s4 == REASON_UNROUTABLE));
+
+  ordered_dead_drop :
+  cover property (@(posedge clk) disable iff (in_reset)
+      route_front_valid_s4 && route_front_drop_s4 && (route_front_reason_s4 == REASON_ORDERED_DEAD));
+
+  progressive_candidate :
+  cover property (@(posedge clk) disable iff (in_reset)
+      route_front_valid_s4 && !route_front_drop_s4 &&
+      (route_front_side_s4.kind == ADAPT_PROGRESSIVE));
+
 endmodule
 
 bind klv_route_unit klv_route_unit_checker u_route_unit_checker (
@@ -106,5 +132,6 @@ bind klv_route_unit klv_route_unit_checker u_route_unit_checker (
     .route_front_vc_s4    (route_front_vc_s4),
     .route_front_drop_s4  (route_front_drop_s4),
     .route_front_reason_s4(route_front_reason_s4),
-    .route_front_side_s4  (route_front_side_s4)
+    .route_front_side_s4  (route_front_side_s4),
+    .active_bank          (cfg_global.active_bank)
 );

@@ -2,30 +2,32 @@
 module klv_rowbus_arbiter_checker
   import klv_pkg::*;
 (
-    input logic                                                      clk,
-    input logic                                                      rst_n,
-    input logic      [TILE_COLS-1:0][   NUM_VCS-1:0][RBUF_CNT_W-1:0] occupancy,
-    input logic      [TILE_COLS-1:0][RBUF_CNT_W-1:0]                 shared,
-    input logic      [TILE_COLS-1:0][   NUM_VCS-1:0]                 credit,
-    input logic      [TILE_COLS-1:0][   NUM_VCS-1:0]                 blocked,
-    input logic      [TILE_COLS-1:0][   NUM_VCS-1:0]                 send,
-    input logic                                                      grant_valid,
-    input logic                                                      pick_ram,
-    input logic                                                      pick_bypass,
-    input logic                                                      pick_error_tail,
-    input logic      [  NUM_VCS-1:0]                                 vc_pick,
-    input logic      [  NUM_VCS-1:0]                                 vc_head,
-    input logic      [  NUM_VCS-1:0]                                 vc_tail,
-    input sclass_t   [  NUM_VCS-1:0]                                 vc_class,
-    input logic      [  NUM_VCS-1:0]                                 lock_valid,
-    input sclass_t   [  NUM_VCS-1:0]                                 lock_class,
-    input logic      [  NUM_VCS-1:0]                                 error_tail_pending,
-    input logic      [  NUM_VCS-1:0]                                 error_tail_request,
-    input logic                                                      staged_valid,
-    input logic                                                      read_valid,
-    input logic                                                      rowbus_valid,
+    input logic                                                       clk,
+    input logic                                                       rst_n,
+    input logic                                                       flush,
+    input logic      [NUM_QUEUES-1:0]                                 escalated,
+    input logic      [ TILE_COLS-1:0][   NUM_VCS-1:0][RBUF_CNT_W-1:0] occupancy,
+    input logic      [ TILE_COLS-1:0][RBUF_CNT_W-1:0]                 shared,
+    input logic      [ TILE_COLS-1:0][   NUM_VCS-1:0]                 credit,
+    input logic      [ TILE_COLS-1:0][   NUM_VCS-1:0]                 blocked,
+    input logic      [ TILE_COLS-1:0][   NUM_VCS-1:0]                 send,
+    input logic                                                       grant_valid,
+    input logic                                                       pick_ram,
+    input logic                                                       pick_bypass,
+    input logic                                                       pick_error_tail,
+    input logic      [   NUM_VCS-1:0]                                 vc_pick,
+    input logic      [   NUM_VCS-1:0]                                 vc_head,
+    input logic      [   NUM_VCS-1:0]                                 vc_tail,
+    input sclass_t   [   NUM_VCS-1:0]                                 vc_class,
+    input logic      [   NUM_VCS-1:0]                                 lock_valid,
+    input sclass_t   [   NUM_VCS-1:0]                                 lock_class,
+    input logic      [   NUM_VCS-1:0]                                 error_tail_pending,
+    input logic      [   NUM_VCS-1:0]                                 error_tail_request,
+    input logic                                                       staged_valid,
+    input logic                                                       read_valid,
+    input logic                                                       rowbus_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // only framing, VC and port are checked
-    input int_flit_t                                                 rowbus_flit
+    input int_flit_t                                                  rowbus_flit
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -156,11 +158,26 @@ module klv_rowbus_arbiter_checker
   assert property (@(posedge clk) disable iff (in_reset) read_valid |-> staged_valid)
   else $error("input buffer read data outside a staged pick");
 
+  // Corner cases reached
+  flush_with_flits_in_row_buffers :
+  cover property (@(posedge clk) disable iff (in_reset) flush && (occupancy != '0));
+
+  queue_escalated :
+  cover property (@(posedge clk) disable iff (in_reset) $rose(|escalated));
+
+  error_tail_on_row_bus :
+  cover property (@(posedge clk) disable iff (in_reset) grant_valid && pick_error_tail);
+
+  blocked_vc_in_row_buffer :
+  cover property (@(posedge clk) disable iff (in_reset) (blocked & send) != '0);
+
 endmodule
 
 bind klv_rowbus_arbiter klv_rowbus_arbiter_checker u_rowbus_arbiter_checker (
     .clk               (clk),
     .rst_n             (rst_n),
+    .flush             (fault_input_flush),
+    .escalated         (escalated),
     .occupancy         (occupancy_q),
     .shared            (shared_q),
     .credit            (rowbuf_input_credit),

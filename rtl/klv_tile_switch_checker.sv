@@ -14,7 +14,8 @@ module klv_tile_switch_checker
     input vc_t  [TILE_COLS-1:0][NUM_VCS-1:0]                 front_out_vc,
     input logic [TILE_ROWS-1:0][NUM_VCS-1:0]                 colbuf_credit,
     input logic [TILE_ROWS-1:0][NUM_VCS-1:0]                 colbuf_blocked,
-    input logic [TILE_ROWS-1:0][NUM_VCS-1:0][CBUF_CNT_W-1:0] design_occupancy
+    input logic [TILE_ROWS-1:0][NUM_VCS-1:0][CBUF_CNT_W-1:0] design_occupancy,
+    input logic [TILE_COLS-1:0][NUM_VCS-1:0]                 escalated
 );
 
   localparam int SHARED_SLOTS = CBUF_DEPTH - NUM_VCS;
@@ -162,6 +163,13 @@ module klv_tile_switch_checker
     end
   end
 
+  // Corner cases reached
+  column_head_escalated :
+  cover property (@(posedge clk) disable iff (in_reset) $rose(|escalated));
+
+  column_vc_blocked :
+  cover property (@(posedge clk) disable iff (in_reset) colbuf_blocked != '0);
+
 endmodule
 
 bind klv_tile_switch klv_tile_switch_checker u_tile_switch_checker (
@@ -177,5 +185,6 @@ bind klv_tile_switch klv_tile_switch_checker u_tile_switch_checker (
     .front_out_vc    (front_out_vc),
     .colbuf_credit   (colbuf_credit),
     .colbuf_blocked  (colbuf_blocked),
-    .design_occupancy(u_alloc.occupancy_q)
+    .design_occupancy(u_alloc.occupancy_q),
+    .escalated       (u_alloc.escalated)
 );

@@ -54,6 +54,10 @@ module klv_vc_buffer_checker #(
   assert property (@(posedge clk) disable iff (in_reset) slots_in_use == held_total)
   else $error("VC buffer uses %0d slots for %0d flits", slots_in_use, held_total);
 
+  // Corner cases reached
+  buffer_full :
+  cover property (@(posedge clk) disable iff (in_reset) free_q == '0);
+
 endmodule
 
 bind klv_vc_buffer klv_vc_buffer_checker #(

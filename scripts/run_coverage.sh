@@ -1,0 +1,201 @@
+#!/usr/bin/env bash
+# Runs the regression list on the coverage testbench, merges the results and reports rtl/
+# Usage: run_coverage.sh BINARY OUT [JOBS]
+set -u
+bin="$1"
+out="$2"
+jobs="${3:-3}"
+list=dv/tests/cases/regression.list
+exclusions=dv/coverage/exclusions
+target=90
+
+fail() {
+  echo "run_coverage: $*" >&2
+  echo "coverage: FAIL"
+  exit 1
+}
+
+[[ -x "$bin" ]] || fail "no coverage testbench at $bin"
+[[ -s "$list" ]] || fail "empty or missing list $list"
+[[ -f "$exclusions" ]] || fail "missing exclusion file $exclusions"
+command -v verilator_coverage > /dev/null 2>&1 || fail "verilator_coverage is not on PATH"
+
+# At most three full-size runs at once, fewer if memory is short
+available_kb=$(awk '/MemAvailable/ {print $2}' /proc/meminfo)
+memory_jobs=$((available_kb / (2600 * 1024)))
+((memory_jobs < 1)) && memory_jobs=1
+((jobs > memory_jobs)) && jobs=$memory_jobs
+((jobs > 3)) && jobs=3
+
+# The 100,000-cycle hotspot lines take 10 to 20 minutes each and are left out unless
+# KLV_COV_HOTSPOT=1, in which case they run after the others
+rm -rf "$out/runs" "$out/annotated"
+mkdir -p "$out/runs"
+grep -v '^\s*#' "$list" | awk 'NF >= 2' > "$out/runs/all.list"
+grep -v ' hotspot_' <(sed 's/^/ /' "$out/runs/all.list") | sed 's/^ //' > "$out/runs/selected.list"
+if [[ "${KLV_COV_HOTSPOT:-0}" == 1 ]]; then
+  grep '^hotspot_' "$out/runs/all.list" >> "$out/runs/selected.list"
+fi
+left_out=$(grep -c '^hotspot_' "$out/runs/all.list")
+[[ "${KLV_COV_HOTSPOT:-0}" == 1 ]] && left_out=0
+
+run_one() {
+  local bin="$1" out="$2" test="$3" seed="$4" limit="$5"
+  shift 5
+  local name="${test}__${seed}"
+  local start=$SECONDS
+  # Coverage counters slow the run, so the list's wall-clock limit is doubled
+  local measure=()
+  [[ -x /usr/bin/time ]] && measure=(/usr/bin/time -f %M -o "$out/runs/$name.kb")
+  timeout $((limit * 2)) "${measure[@]}" "$bin" "+TEST=$test" "+SEED=$seed" "$@" +verilator+rand+reset+2 \
+    "+verilator+seed+$(printf '%s' "$seed" | cksum | cut -d' ' -f1 | cut -c1-9)" \
+    "+verilator+coverage+file+$out/runs/$name.dat" > "$out/runs/$name.log" 2>&1
+  local rc=$?
+  local verdict=FAIL
+  if [[ $rc -eq 0 ]] && grep -q "^TEST $test SEED $seed PASS" "$out/runs/$name.log"; then
+    verdict=PASS
+  elif [[ $rc -eq 124 ]]; then
+    verdict=TIMEOUT
+  fi
+  echo "$test $seed $verdict $((SECONDS - start))" > "$out/runs/$name.result"
+}
+export -f run_one
+
+echo "run_coverage: $(wc -l < "$out/runs/selected.list") runs, $jobs at a time, $left_out hotspot runs left out"
+start=$SECONDS
+awk '{
+    limit = 900; extra = ""
+    for (i = 3; i <= NF; i++) if ($i ~ /^\+/) extra = extra " " $i; else limit = $i
+    print $1, $2, limit extra
+  }' "$out/runs/selected.list" |
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"' "$bin" "$out"
+echo "run_coverage: runs took $((SECONDS - start)) s"
+
+# Every run must leave its data file; a run that failed its test still counts its points
+missing=0
+while read -r test seed _; do
+  name="${test}__${seed}"
+  read -r _ _ verdict wall < "$out/runs/$name.result"
+  echo "  $verdict $test $seed ($wall s)"
+  if [[ ! -s "$out/runs/$name.dat" ]]; then
+    echo "  no coverage data from $test $seed"
+    missing=$((missing + 1))
+  fi
+done < "$out/runs/selected.list"
+
+# Merge, then keep line and branch points for the line report and cover points apart
+verilator_coverage --write "$out/merged.dat" "$out"/runs/*.dat || fail "merge failed"
+grep -av $'\x01t\x02user\x01' "$out/merged.dat" > "$out/code.dat"
+verilator_coverage --annotate-min 1 --write-info "$out/code.info" "$out/code.dat" ||
+  fail "lcov export failed"
+verilator_coverage --annotate-min 1 --annotate-all --annotate "$out/annotated" "$out/merged.dat" \
+  > /dev/null || fail "annotation failed"
+
+# Per-file figures for rtl/, less the excluded files and lines. A line counts once
+# whatever the number of instances, hit if any instance ran it. A branch is an if,
+# else if, else or case-item arm, with the same rule across instances.
+gawk -v target="$target" -v report="$out/report.txt" '
+  function excluded_line(f, l) { return (f in whole) || ((f, l) in skip) }
+  ARGIND == 1 {
+    if ($0 ~ /^\s*(#|$)/) next
+    if (NF < 2) { printf "exclusion without a reason: %s\n", $0; unreasoned++; next }
+    split($1, spec, ":")
+    if (spec[2] == "") { whole[spec[1]] = 1; next }
+    n = split(spec[2], ranges, ",")
+    for (r = 1; r <= n; r++) {
+      m = split(ranges[r], ends, "-")
+      for (l = ends[1] + 0; l <= ends[m] + 0; l++) skip[spec[1], l] = 1
+    }
+    next
+  }
+  ARGIND == 2 && /^SF:/ { file = substr($0, 4); seen[file] = 1; next }
+  ARGIND == 2 && /^DA:/ {
+    if (file !~ /^rtl\//) next
+    split(substr($0, 4), da, ",")
+    if (excluded_line(file, da[1])) { excluded_lines++; next }
+    files[file] = 1; lines[file]++; if (da[2] > 0) lines_hit[file]++
+    next
+  }
+  ARGIND == 3 && /^C / {
+    count = $NF
+    key = $0
+    sub(/^C \047/, "", key)
+    sub(/\047 [0-9]+$/, "", key)
+    n = split(key, fields, "\001")
+    delete point
+    for (i = 2; i <= n; i++) { split(fields[i], kv, "\002"); point[kv[1]] = kv[2] }
+    file = point["f"]
+    if (file !~ /^rtl\//) next
+    if (point["t"] != "branch" && !(point["t"] == "line" && point["o"] ~ /^(if|else|elsif|case)$/)) next
+    if (excluded_line(file, point["l"])) { excluded_branches++; next }
+    id = file SUBSEP point["l"] SUBSEP point["n"] SUBSEP point["t"]
+    files[file] = 1; arm[id] += count; arm_file[id] = file
+    next
+  }
+  function pct(hit, all) { return all ? sprintf("%5.1f", 100 * hit / all) : "    -" }
+  END {
+    for (w in whole) if (!(w in seen)) printf "exclusion names %s, which has no coverage points\n", w
+    for (id in arm) { branches[arm_file[id]]++; if (arm[id] > 0) branches_hit[arm_file[id]]++ }
+    printf "%-34s %18s %18s\n", "file", "lines", "branches" > report
+    n = asorti(files, sorted)
+    for (i = 1; i <= n; i++) {
+      f = sorted[i]
+      line_total += lines[f]; line_hit += lines_hit[f]
+      branch_total += branches[f]; branch_hit += branches_hit[f]
+      printf "%-34s %5d/%5d %5s%% %5d/%5d %5s%%\n", f, lines_hit[f], lines[f], pct(lines_hit[f], lines[f]),
+        branches_hit[f], branches[f], pct(branches_hit[f], branches[f]) > report
+      if (100 * lines_hit[f] < target * lines[f] || 100 * branches_hit[f] < target * branches[f])
+        under = under " " f
+    }
+    printf "%-34s %5d/%5d %5s%% %5d/%5d %5s%%\n", "total", line_hit, line_total, pct(line_hit, line_total),
+      branch_hit, branch_total, pct(branch_hit, branch_total) > report
+    printf "excluded: %d lines, %d branch points\n", excluded_lines, excluded_branches > report
+    printf "files under %d%%:%s\n", target, (under == "" ? " none" : under) > report
+    if (unreasoned) exit 1
+    exit !(line_total > 0 && 100 * line_hit >= target * line_total && 100 * branch_hit >= target * branch_total)
+  }
+' "$exclusions" "$out/code.info" "$out/code.dat"
+code_ok=$?
+cat "$out/report.txt"
+
+# Cover properties, summed over the instances of their module
+gawk '
+  /^C / {
+    count = $NF
+    key = $0
+    sub(/^C \047/, "", key)
+    sub(/\047 [0-9]+$/, "", key)
+    n = split(key, fields, "\001")
+    delete point
+    for (i = 2; i <= n; i++) { split(fields[i], kv, "\002"); point[kv[1]] = kv[2] }
+    if (point["t"] != "user") next
+    id = point["f"] ":" point["l"] " " point["o"]
+    hits[id] += count
+  }
+  END {
+    n = asorti(hits, sorted)
+    for (i = 1; i <= n; i++) {
+      printf "%12d  %s\n", hits[sorted[i]], sorted[i]
+      if (hits[sorted[i]] == 0) missed++
+    }
+    printf "cover points: %d, not hit: %d\n", n, missed
+    exit !(n > 0 && missed == 0)
+  }
+' "$out/merged.dat" > "$out/cover_points.txt"
+cover_ok=$?
+cat "$out/cover_points.txt"
+
+failed=$(grep -lv ' PASS ' "$out"/runs/*.result | wc -l)
+echo "runs: $(ls "$out"/runs/*.result | wc -l), test failures among them: $failed, hotspot runs left out: $left_out"
+if ls "$out"/runs/*.kb > /dev/null 2>&1; then
+  echo "largest run: $(sort -n "$out"/runs/*.kb | tail -1 | awk '{printf "%.1f GB", $1 / 1048576}')"
+fi
+echo "annotated sources: $out/annotated"
+if ((missing > 0)); then
+  fail "$missing runs left no coverage data"
+fi
+if ((code_ok != 0 || cover_ok != 0)); then
+  echo "coverage: FAIL (line and branch target $target%, every cover point hit)"
+  exit 1
+fi
+echo "coverage: PASS"
