@@ -111,7 +111,7 @@ formal-sim:
 # CI, see the README for its cost
 COV_BUILD    := $(BUILD)/coverage
 COV_BIN      := $(COV_BUILD)/tb/V$(TB_TOP)
-COV_FLAGS    := --coverage-line --coverage-user
+COV_FLAGS    := --coverage-line --coverage-user +define+KLV_COVERAGE
 
 coverage-tb: $(COV_BIN)
 

@@ -5,7 +5,7 @@ set -u
 bin="$1"
 out="$2"
 jobs="${3:-3}"
-list=dv/tests/cases/regression.list
+list="${KLV_COV_LIST:-dv/tests/cases/regression.list}"
 exclusions=dv/coverage/exclusions
 target=90
 

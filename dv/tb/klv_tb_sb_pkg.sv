@@ -128,11 +128,20 @@ package klv_tb_sb_pkg;
   int latency_worst_id = 0;
 
   // Reporting
+  // A fatal end skips the coverage write of a normal finish, so the coverage
+  // build writes its points before it stops
+  function automatic void coverage_write();
+`ifdef KLV_COVERAGE
+    $c("Verilated::threadContextp()->coveragep()->write();");
+`endif
+  endfunction
+
   function automatic void sb_error(string message);
     error_count++;
     if (error_count <= 20) $display("ERROR cycle %0d: %s", cycle, message);
     if (error_count >= max_errors) begin
       $display("TEST %s SEED %s FAIL %s", test_name, seed_name, message);
+      coverage_write();
       $fatal(1, "test failed");
     end
   endfunction

@@ -194,6 +194,7 @@ module klv_tb_top;
       $finish;
     end else begin
       $display("TEST %s SEED %s FAIL %0d errors", name, seed, error_count);
+      coverage_write();
       $fatal(1, "test failed");
     end
   end
