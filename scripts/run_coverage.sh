@@ -63,11 +63,13 @@ export -f run_one
 
 echo "run_coverage: $(wc -l < "$out/runs/selected.list") runs, $jobs at a time, $left_out hotspot runs left out"
 start=$SECONDS
+# The runs with the longest limits start first, so that they do not set the wall time
+# alone, and hotspot runs, when asked for, come last
 awk '{
     limit = 900; extra = ""
     for (i = 3; i <= NF; i++) if ($i ~ /^\+/) extra = extra " " $i; else limit = $i
-    print $1, $2, limit extra
-  }' "$out/runs/selected.list" |
+    print ($1 ~ /^hotspot_/ ? 0 : limit), $1, $2, limit extra
+  }' "$out/runs/selected.list" | sort -s -k1,1nr | cut -d' ' -f2- |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"' "$bin" "$out"
 echo "run_coverage: runs took $((SECONDS - start)) s"
 
@@ -134,7 +136,7 @@ gawk -v target="$target" -v report="$out/report.txt" '
   }
   function pct(hit, all) { return all ? sprintf("%5.1f", 100 * hit / all) : "    -" }
   END {
-    for (w in whole) if (!(w in seen)) printf "exclusion names %s, which has no coverage points\n", w
+    for (w in whole) if (!(w in seen)) printf "note: excluded %s has no line points\n", w
     for (id in arm) { branches[arm_file[id]]++; if (arm[id] > 0) branches_hit[arm_file[id]]++ }
     printf "%-34s %18s %18s\n", "file", "lines", "branches" > report
     n = asorti(files, sorted)
