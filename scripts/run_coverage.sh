@@ -27,17 +27,15 @@ memory_jobs=$((available_kb / (2600 * 1024)))
 ((jobs > memory_jobs)) && jobs=$memory_jobs
 ((jobs > 3)) && jobs=3
 
-# The 100,000-cycle hotspot lines take 10 to 20 minutes each and are left out unless
-# KLV_COV_HOTSPOT=1, in which case they run after the others
+# The 100,000-cycle hotspot lines take 10 to 20 minutes each and are left out, except
+# those whose test name matches the extended regular expression KLV_COV_HOTSPOT
+# (for example "." for all), which run after the others
 rm -rf "$out/runs" "$out/annotated"
 mkdir -p "$out/runs"
 grep -v '^\s*#' "$list" | awk 'NF >= 2' > "$out/runs/all.list"
-grep -v ' hotspot_' <(sed 's/^/ /' "$out/runs/all.list") | sed 's/^ //' > "$out/runs/selected.list"
-if [[ "${KLV_COV_HOTSPOT:-0}" == 1 ]]; then
-  grep '^hotspot_' "$out/runs/all.list" >> "$out/runs/selected.list"
-fi
-left_out=$(grep -c '^hotspot_' "$out/runs/all.list")
-[[ "${KLV_COV_HOTSPOT:-0}" == 1 ]] && left_out=0
+awk -v pick="${KLV_COV_HOTSPOT:-}" '$1 !~ /^hotspot_/ || (pick != "" && $1 ~ pick)' \
+  "$out/runs/all.list" > "$out/runs/selected.list"
+left_out=$(($(wc -l < "$out/runs/all.list") - $(wc -l < "$out/runs/selected.list")))
 
 run_one() {
   local bin="$1" out="$2" test="$3" seed="$4" limit="$5"
