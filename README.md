@@ -48,7 +48,8 @@ covers each finding `doc/design_review.rst`.
 | Per-port and per-VC flit, packet, stall, drop and non-minimal counters in a RAM bank per tile, clear and read-clear | built |
 | Formal proofs of the VC buffer, the round-robin arbiter and the output port (`make formal`) | built; the input port and switch slice have no proof |
 | Synthesis and pre-placement timing (`make synth`) | built; 450 MHz missed, see known issues |
-| Coverage and layout (`make pnr`) | not built |
+| Code coverage and cover points (`make coverage`) | built; the full-size run has not completed, see known issues |
+| Layout (`make pnr`) | not built |
 
 ## Layout of the repository
 
@@ -87,6 +88,7 @@ make lint elab test
 | `make formal` | runs the harness checkers in Verilator (`make formal-sim`), then the prove and cover task of every `formal/*.sby` on the reduced build, three at a time with a 10-minute limit each; outside CI, about 3 minutes |
 | `make mutants-top` | runs the mutant rows caught by top-level tests, one full testbench build each; outside CI |
 | `make synth` | synthesis and pre-placement timing on ASAP7 (see below); outside CI |
+| `make coverage` | builds the 64-port testbench with coverage in `build/coverage/tb`, runs the regression list on it without the hotspot tests, and prints line and branch coverage per `rtl/` file and every cover point's hits (see below); outside CI |
 
 `JOBS` sets the parallel builds and runs (default `nproc`). Full-size
 simulations run in parallel up to the free memory at about 2.6 GB each, and
@@ -273,6 +275,84 @@ and have not been repeated on the present RTL. A complete `make synth` run
 from a clean clone was started but cancelled, so the printed table of the
 target itself has not been seen yet.
 
+## Coverage
+
+`make coverage` builds the 64-port testbench a second time, in its own
+folder `build/coverage/tb`, with Verilator's line coverage and with the
+cover properties (`--coverage-line --coverage-user`). Verilator's line
+coverage also records every arm of an if, else if, else and case item. The
+target then runs the lines of `dv/tests/cases/regression.list` on that
+binary, three at a time and longest first, merges the data files with
+`verilator_coverage`, and prints a table of line and branch coverage for
+each file in `rtl/` and in total, followed by the hit count of every cover
+point. Annotated sources go to `build/coverage/annotated`. The target fails
+when the total line or branch figure is below 90%, when a cover point was
+never hit, or when a run left no data.
+
+The figures are per source line, not per instance. Verilator keeps one
+counter per module for all instances of it, so a line or an arm of a unit
+counts as covered when any of the 64 tiles runs it. A line is a source line
+that carries a line point, and a branch is one arm. Testbench files are not
+counted. The lines in `dv/coverage/exclusions` are taken out of both figures,
+each with its reason. Today these are the bound checkers, which hold only
+assertions and cover points, and the polynomial table of `klv_lfsr`, a
+constant function that runs at elaboration. An exclusion without a reason
+fails the target.
+
+A failing test ends in `$fatal`, which skips the coverage write of a normal
+finish, so in the coverage build (`+define+KLV_COVERAGE`) the scoreboard
+writes the points just before it stops. A run cut at its wall-clock limit,
+which is twice the list's because the counters slow the simulation, leaves
+no data and fails the target.
+
+The six 100,000-cycle hotspot lines are left out by default, because each
+takes 10 to 20 minutes without coverage. `KLV_COV_HOTSPOT` takes an extended
+regular expression of the hotspot tests to run after the others, for example
+`make coverage KLV_COV_HOTSPOT=hotspot_age_min`, or `.` for all six. Note
+that only the two age tests set a low age threshold, so the escalation cover
+points are expected to stay at zero without them.
+
+### Cover points
+
+The cover points sit in the bound checkers, except three that span units,
+which are in `dv/tb/klv_tb_cover.sv` and bind to the input port and the tile
+output. Their hits are summed over all instances.
+
+| corner case | cover points | file |
+|---|---|---|
+| link declared dead mid-packet while inputs wait on it | `starved_link_dies_mid_packet_with_heads_waiting`, `starved_link_dies_with_three_rows_waiting`, `link_drops_mid_packet_with_heads_waiting`, `drain_with_packet_on_wire`, `dead_link_ends_open_packet`, `link_declared_dead` | tile output, output allocator, output port, input front, fault controller |
+| input reset while its flits sit in row buffers | `flush_with_flits_in_row_buffers`, `input_flushed`, `port_reset_completes` | row-bus arbiter, fault controller |
+| bank swap with packets in flight | `bank_swap_with_flits_buffered`, `bank_swap_during_lookup` | input port, route unit |
+| escalation past the age threshold | `queue_escalated`, `column_head_escalated`, `head_escalated`, `escalation_lifts_owner` | row-bus arbiter, switch slice, output allocator |
+| UGAL non-minimal decision, progressive candidate | `nonminimal_decision`, `nonminimal_decision_on_bypass`, `progressive_candidate` | adaptive unit, route unit |
+| drain completing, link revived | `drain_completes`, `link_revived` | fault controller |
+| counter read in the cycle of an event | `read_meets_event`, `read_with_events_pending` | counter bank |
+| two-flit allotment under a 33-flit packet | `longest_packet_on_two_flit_allotment` | input front |
+| grant held by the buffer total (DR-9) | `grant_held_by_buffer_total` | input front |
+| input timeout, link down with a packet open (DR-10, SR-1) | `input_timeout_fires`, `link_drops_with_packet_open` | input front |
+| route error, unroutable and ordered-dead drops | `route_error_drop`, `unroutable_drop`, `ordered_dead_drop` | route unit |
+| error tails on the row bus and on the link | `error_tail_on_row_bus`, `error_tail_sent`, `queued_flit_discarded` | row-bus arbiter, output port, output allocator |
+| blocked VC takes its reserved slot only (DR-2) | `blocked_vc_in_row_buffer`, `column_vc_blocked` | row-bus arbiter, switch slice |
+| head on the cycle after a tail on one link VC (DR-11) | `head_follows_tail_on_vc` | output port |
+| full row or column buffer | `buffer_full` | VC buffer |
+| APB access during reset, refused access | `access_during_reset`, `access_refused` | register block |
+
+### Cost
+
+The coverage build was started under the machine-wide slot for heavy builds
+with `JOBS=3` while two other full-size builds and several simulations were
+running. Its Verilator step and the tile took about 20 minutes. The link
+partner model of the testbench is elaborated once per port and comes to 65
+files of about 3.2 MB of C++, which compiled at about one file a minute, so
+the build needs well over an hour on a loaded machine. That alone rules it
+out of the per-landing CI. No full-size coverage run has finished yet, so
+the run time, memory and the figures themselves are still to be measured.
+
+On the reduced build (`+define+KLV_SMALL`, where the 64-port tests do not
+pass) the same flow built in 3.5 minutes and produced the per-file table,
+the cover-point list and the annotated sources from four runs, which is
+how the target itself was checked.
+
 ## Mutants
 
 `dv/mutants/mutants.tsv` holds 30 deliberate test bugs, one-line RTL faults
@@ -315,7 +395,8 @@ packets starts no discard.
 | Timing at 450 MHz (`make synth`) | missed. The tile run, made on the RTL before adaptive routing, arbitration and fault handling were merged, gave -1186 ps: column-buffer blocked bits from other tiles feed subswitch VC and switch allocation and the row-buffer read with no register at the receiving tile, and row-buffer blocked bits feed the row-bus arbiter and the input buffer's free list the same way (-847 ps); inside the input port a written flit goes through the bypass, the arbiter and the free-list update in one cycle (-280 ps flop to flop). The fixes (register the crossing credit and blocked bits at the receiving tile with one more slot of credit, split VC from switch allocation, register the arbiter's pop) change the credit loops and were not attempted. The configuration paths of the input front and route unit were fixed (one attempt, unit runs above); the route unit still misses by 92.9 ps on the least loaded pick from `cong_estimate`. The table-write and configuration broadcast to 64 tiles needs a buffer tree or a pipelined distribution. The tile has not been synthesized again on the merged RTL. |
 | Full `make synth` from a clean clone | the target's scripts were run one step at a time; one complete run of the target was started and cancelled, so its printed table has not been seen |
 | CI time | the aim is ten minutes; the measured runs are in the CI section above. The 100,000-cycle hotspot tests and the two `framing_errors` seeds set the wall time |
-| Coverage and `make pnr` | not built |
+| `make pnr` | not built |
+| Coverage figures | `make coverage` has been checked end to end on the reduced build only. Its full-size build was still compiling at the end of the session, so no line, branch or cover-point figure of the 64-port testbench has been measured yet and the 90% target is not shown to be met (see "Coverage") |
 | Formal coverage | the input port, the input buffer and the switch slice have no proof, so ownership on the column channel and drop accounting rest on simulation; the output proofs check credits only with the link up, and reset is proved only at the start (see the microarchitecture's "Formal proofs" section) |
 | Mutant rows caught by top-level tests | M06, M09, M16 and M20 are not run in CI because each needs its own full-size testbench build; `make mutants-top` runs them and has not been run |
 | Full-size lint and elaboration | Verilator `-Wall` and Yosys run on one full-size tile and on the whole router in the reduced build, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB, so CI does not run them |
