@@ -308,7 +308,8 @@ no data and fails the target.
 The six 100,000-cycle hotspot lines are left out by default, because each
 takes 10 to 20 minutes without coverage. `KLV_COV_HOTSPOT` takes an extended
 regular expression of the hotspot tests to run after the others, for example
-`make coverage KLV_COV_HOTSPOT=hotspot_age_min`, or `.` for all six. Note
+`make coverage KLV_COV_HOTSPOT=hotspot_age_min`, or `.` for all six.
+`KLV_COV_LIST` names another list file in the same format. Note
 that only the two age tests set a low age threshold, so the escalation cover
 points are expected to stay at zero without them.
 
@@ -341,10 +342,11 @@ output. Their hits are summed over all instances.
 
 The coverage build was started under the machine-wide slot for heavy builds
 with `JOBS=3` while two other full-size builds and several simulations were
-running. Its Verilator step and the tile took about 20 minutes. The link
-partner model of the testbench is elaborated once per port and comes to 65
-files of about 3.2 MB of C++, which compiled at about one file a minute, so
-the build needs well over an hour on a loaded machine. That alone rules it
+running. Verilator took 4 minutes for the tile and the top, and the tile
+library was compiled 12 minutes after the start. The testbench top is the
+slow part. Its link partner model comes to 65 files of about 3.2 MB of C++,
+which compiled at about one file every 1.5 minutes with three jobs, so the
+build needs well over two hours on a loaded machine. That alone rules it
 out of the per-landing CI. No full-size coverage run has finished yet, so
 the run time, memory and the figures themselves are still to be measured.
 
