@@ -342,13 +342,14 @@ output. Their hits are summed over all instances.
 
 The coverage build was started under the machine-wide slot for heavy builds
 with `JOBS=3` while two other full-size builds and several simulations were
-running. Verilator took 4 minutes for the tile and the top, and the tile
-library was compiled 12 minutes after the start. The testbench top is the
-slow part. Its link partner model comes to 65 files of about 3.2 MB of C++,
-which compiled at about one file every 1.5 minutes with three jobs, so the
-build needs well over two hours on a loaded machine. That alone rules it
-out of the per-landing CI. No full-size coverage run has finished yet, so
-the run time, memory and the figures themselves are still to be measured.
+running (a load of about 20 on 8 cores). Verilator took 4 minutes for the
+tile and the top, and the tile library was compiled 12 minutes after the
+start. The testbench top is the slow part. Its link partner model alone
+comes to 65 files of about 3.2 MB of C++, and 47 minutes after the start
+only 12 of them had compiled, so the build was stopped. At that rate it
+needs over two hours on a loaded machine, which alone keeps coverage out of
+the per-landing CI. No full-size coverage run has been made, so the run
+time, the memory and the figures themselves have not been measured.
 
 On the reduced build (`+define+KLV_SMALL`, where the 64-port tests do not
 pass) the same flow built in 3.5 minutes and produced the per-file table,
@@ -398,7 +399,7 @@ packets starts no discard.
 | Full `make synth` from a clean clone | the target's scripts were run one step at a time; one complete run of the target was started and cancelled, so its printed table has not been seen |
 | CI time | the aim is ten minutes; the measured runs are in the CI section above. The 100,000-cycle hotspot tests and the two `framing_errors` seeds set the wall time |
 | `make pnr` | not built |
-| Coverage figures | `make coverage` has been checked end to end on the reduced build only. Its full-size build was still compiling at the end of the session, so no line, branch or cover-point figure of the 64-port testbench has been measured yet and the 90% target is not shown to be met (see "Coverage") |
+| Coverage figures | `make coverage` has been checked end to end on the reduced build only. Its full-size build was stopped after 47 minutes with the testbench top a fifth compiled, so no line, branch or cover-point figure of the 64-port testbench has been measured and the 90% target is not shown to be met (see "Coverage") |
 | Formal coverage | the input port, the input buffer and the switch slice have no proof, so ownership on the column channel and drop accounting rest on simulation; the output proofs check credits only with the link up, and reset is proved only at the start (see the microarchitecture's "Formal proofs" section) |
 | Mutant rows caught by top-level tests | M06, M09, M16 and M20 are not run in CI because each needs its own full-size testbench build; `make mutants-top` runs them and has not been run |
 | Full-size lint and elaboration | Verilator `-Wall` and Yosys run on one full-size tile and on the whole router in the reduced build, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB, so CI does not run them |
