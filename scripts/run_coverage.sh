@@ -96,6 +96,13 @@ verilator_coverage --annotate-min 1 --annotate-all --annotate "$out/annotated" "
 # else if, else or case-item arm, with the same rule across instances.
 gawk -v target="$target" -v report="$out/report.txt" '
   function excluded_line(f, l) { return (f in whole) || ((f, l) in skip) }
+
+  # Counters are set before use: gawk 5.2.1 corrupts array elements that are
+  # read before they are ever assigned
+  function touch(f) {
+    if (f in files) return
+    files[f] = 1; lines[f] = 0; lines_hit[f] = 0; branches[f] = 0; branches_hit[f] = 0
+  }
   ARGIND == 1 {
     if ($0 ~ /^\s*(#|$)/) next
     if (NF < 2) { printf "exclusion without a reason: %s\n", $0; unreasoned++; next }
@@ -113,7 +120,7 @@ gawk -v target="$target" -v report="$out/report.txt" '
     if (file !~ /^rtl\//) next
     split(substr($0, 4), da, ",")
     if (excluded_line(file, da[1])) { excluded_lines++; next }
-    files[file] = 1; lines[file]++; if (da[2] > 0) lines_hit[file]++
+    touch(file); lines[file]++; if (da[2] > 0) lines_hit[file]++
     next
   }
   ARGIND == 3 && /^C / {
@@ -129,7 +136,9 @@ gawk -v target="$target" -v report="$out/report.txt" '
     if (point["t"] != "branch" && !(point["t"] == "line" && point["o"] ~ /^(if|else|elsif|case)$/)) next
     if (excluded_line(file, point["l"])) { excluded_branches++; next }
     id = file SUBSEP point["l"] SUBSEP point["n"] SUBSEP point["t"]
-    files[file] = 1; arm[id] += count; arm_file[id] = file
+    touch(file)
+    if (!(id in arm)) arm[id] = 0
+    arm[id] += count; arm_file[id] = file
     next
   }
   function pct(hit, all) { return all ? sprintf("%5.1f", 100 * hit / all) : "    -" }
@@ -170,6 +179,7 @@ gawk '
     for (i = 2; i <= n; i++) { split(fields[i], kv, "\002"); point[kv[1]] = kv[2] }
     if (point["t"] != "user") next
     id = point["f"] ":" point["l"] " " point["o"]
+    if (!(id in hits)) hits[id] = 0
     hits[id] += count
   }
   END {
