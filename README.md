@@ -290,7 +290,8 @@ when the total line or branch figure is below 90%, when a cover point was
 never hit, or when a run left no data.
 
 The figures are per source line, not per instance. Verilator keeps one
-counter per module for all instances of it, so a line or an arm of a unit
+counter per module and parameter set for all instances of it, and the
+report adds the counters of one source line, so a line or an arm of a unit
 counts as covered when any of the 64 tiles runs it. A line is a source line
 that carries a line point, and a branch is one arm. Testbench files are not
 counted. The lines in `dv/coverage/exclusions` are taken out of both figures,
