@@ -29,7 +29,20 @@ module klv_dwrr_arbiter #(
 );
 
   logic [NUM_CLASSES-1:0]      class_positive;
+  logic [NUM_CLASSES-1:0]      class_active;
   logic [          N-1:0][1:0] standing;
+
+  // A class that requests is active whether its requester is a head or the
+  // body of a packet under way, so that a body which lost a cycle is still
+  // refilled and cannot be passed over for as long as other classes request
+  always_comb begin
+    class_active = class_waiting;
+    for (int i = 0; i < N; i++) begin
+      if (req[i]) begin
+        class_active[req_class[i]] = 1'b1;
+      end
+    end
+  end
 
   klv_deficit_counters #(
       .NUM_CLASSES(NUM_CLASSES),
@@ -38,7 +51,7 @@ module klv_dwrr_arbiter #(
   ) u_deficit (
       .clk           (clk),
       .rst_n         (rst_n),
-      .class_waiting (class_waiting),
+      .class_waiting (class_active),
       .weight        (weight),
       .charge_valid  (charge_valid),
       .charge_class  (charge_class),

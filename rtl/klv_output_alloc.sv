@@ -149,7 +149,8 @@ module klv_output_alloc
     assign lifted[w] = |escalated_vc;
   end
 
-  // Class deficits, charged per flit sent
+  // Class deficits, charged per flit sent. An owner with a flit to send
+  // keeps its class active, so a body that lost a cycle is still refilled.
   always_comb begin
     class_waiting = '0;
     for (int k = 0; k < TILE_ROWS; k++) begin
@@ -157,6 +158,11 @@ module klv_output_alloc
         if (head_waiting[k][w]) begin
           class_waiting[buffer_alloc_front_class[k][w]] = 1'b1;
         end
+      end
+    end
+    for (int w = 0; w < NUM_VCS; w++) begin
+      if (send_request[w]) begin
+        class_waiting[owner_class[w]] = 1'b1;
       end
     end
   end

@@ -3,7 +3,10 @@
 // Four requesters, one per class, send packets that hold the grant to their
 // tail, as a VC does. The flit shares must follow the weights within 5%, a
 // class that idles must not save up, and a head whose wait reaches the
-// threshold must win as soon as the packet on the point ends.
+// threshold must win as soon as the packet on the point ends. Bodies of
+// packets under way on several VCs, which request with no head waiting, must
+// still share by weight, so a low class that lost a cycle is not passed over
+// for as long as a high class streams.
 module tb_klv_dwrr;
 
   localparam int N = 4;
@@ -72,13 +75,17 @@ module tb_klv_dwrr;
 
   // Packet sources: a queue of lengths per requester and the packet that
   // holds the point
-  int  queue_length[N][$];
-  int  owner;
-  int  remaining;
-  int  flits[N];
-  int  wait_start[N];
-  int  longest_wait[N];
-  bit  escalation_on;
+  int           queue_length  [N] [$];
+  int           owner;
+  int           remaining;
+  int           flits         [N];
+  int           wait_start    [N];
+  int           longest_wait  [N];
+  bit           escalation_on;
+  bit           bodies_mode;
+  logic [N-1:0] body_req;
+  int           last_grant    [N];
+  int           longest_gap   [N];
 
   function automatic int draw_length(int mode);
     case (mode)
@@ -93,13 +100,17 @@ module tb_klv_dwrr;
   always @(negedge clk) begin
     class_waiting = '0;
     head_waiting  = '0;
-    for (int i = 0; i < N; i++) begin
-      if (queue_length[i].size() > 0 && !(remaining > 0 && owner == i)) begin
-        head_waiting[i]  = 1'b1;
-        class_waiting[i] = 1'b1;
+    if (bodies_mode) begin
+      req = body_req;
+    end else begin
+      for (int i = 0; i < N; i++) begin
+        if (queue_length[i].size() > 0 && !(remaining > 0 && owner == i)) begin
+          head_waiting[i]  = 1'b1;
+          class_waiting[i] = 1'b1;
+        end
       end
+      req = (remaining > 0) ? N'(1) << owner : head_waiting;
     end
-    req = (remaining > 0) ? N'(1) << owner : head_waiting;
   end
 
   assign advance      = grant_valid;
@@ -111,11 +122,19 @@ module tb_klv_dwrr;
       for (int i = 0; i < N; i++) begin
         if (head_waiting[i] && wait_start[i] < 0) wait_start[i] = cycle;
       end
+      if (bodies_mode) begin
+        for (int i = 0; i < N; i++) begin
+          if (grant_valid && int'(grant_index) == i) begin
+            if (cycle - last_grant[i] > longest_gap[i]) longest_gap[i] = cycle - last_grant[i];
+            last_grant[i] = cycle;
+          end
+        end
+      end
       if (grant_valid) begin
         int winner;
         winner = int'(grant_index);
         flits[winner]++;
-        if (remaining == 0) begin
+        if (!bodies_mode && remaining == 0) begin
           int waited;
           owner = winner;
           remaining = queue_length[winner].pop_front();
@@ -142,6 +161,8 @@ module tb_klv_dwrr;
       flits[i] = 0;
       wait_start[i] = -1;
       longest_wait[i] = 0;
+      last_grant[i] = cycle;
+      longest_gap[i] = 0;
     end
     repeat (2) @(posedge clk);
     rst_n = 1'b1;
@@ -177,8 +198,8 @@ module tb_klv_dwrr;
       expected = real'((weight[i] == 0) ? 1 : int'(weight[i])) / real'(weight_sum);
       $display("%s: class %0d share %0.4f, weight share %0.4f", name, i, share, expected);
       if (share < 0.95 * expected || share > 1.05 * expected) begin
-        error($sformatf("%s: class %0d share %0.4f outside 5%% of %0.4f", name, i, share,
-                        expected));
+        error($sformatf("%s: class %0d share %0.4f outside 5%% of %0.4f", name, i, share, expected
+              ));
       end
     end
   endtask
@@ -235,8 +256,68 @@ module tb_klv_dwrr;
     if (flits[3] == 0) error("class 3 never served");
   endtask
 
+  // Bodies of a class 0 and a class 3 packet request every cycle with no head
+  // waiting anywhere, as two VCs' packets under way at an output do. Class 3
+  // must get its weight's share, one flit in every round of 8 + 1, and so is
+  // never passed over for more than a round and one flit.
+  task automatic bodies();
+    real share;
+    weight = {8'd1, 8'd2, 8'd4, 8'd8};
+    threshold = '1;
+    reset_point();
+    bodies_mode = 1'b1;
+    body_req = 4'b1001;
+    repeat (9000) @(posedge clk);
+    #1;
+    bodies_mode = 1'b0;
+    body_req = '0;
+    if (cycle - last_grant[3] > longest_gap[3]) longest_gap[3] = cycle - last_grant[3];
+    share = real'(flits[3]) / real'(flits[0] + flits[3]);
+    $display("bodies: class 3 share %0.4f, weight share %0.4f, longest gap %0d cycles", share,
+             1.0 / 9.0, longest_gap[3]);
+    if (share < 0.95 / 9.0 || share > 1.05 / 9.0) begin
+      error($sformatf("bodies: class 3 share %0.4f outside 5%% of %0.4f", share, 1.0 / 9.0));
+    end
+    if (longest_gap[3] > 10)
+      error($sformatf("class 3 body passed over for %0d cycles", longest_gap[3]));
+  endtask
+
+  // Class 3 runs alone for a long time, then class 0 joins with bodies on
+  // another VC: class 3 must still get its share from the first round, not
+  // pay back the flits it sent while nobody else wanted the point
+  task automatic alone_then_contest();
+    real share;
+    weight = {8'd1, 8'd2, 8'd4, 8'd8};
+    threshold = '1;
+    reset_point();
+    bodies_mode = 1'b1;
+    body_req = 4'b1000;
+    repeat (3000) @(posedge clk);
+    #1;
+    flits[0] = 0;
+    flits[3] = 0;
+    longest_gap[3] = 0;
+    body_req = 4'b1001;
+    repeat (900) @(posedge clk);
+    #1;
+    bodies_mode = 1'b0;
+    body_req = '0;
+    if (cycle - last_grant[3] > longest_gap[3]) longest_gap[3] = cycle - last_grant[3];
+    share = real'(flits[3]) / real'(flits[0] + flits[3]);
+    $display("alone then contest: class 3 share %0.4f, weight share %0.4f, longest gap %0d", share,
+             1.0 / 9.0, longest_gap[3]);
+    if (share < 0.95 / 9.0 || share > 1.05 / 9.0) begin
+      error($sformatf(
+            "alone then contest: class 3 share %0.4f outside 5%% of %0.4f", share, 1.0 / 9.0));
+    end
+    if (longest_gap[3] > 10)
+      error($sformatf("class 3 passed over for %0d cycles after running alone", longest_gap[3]));
+  endtask
+
   initial begin
     weight = '0;
+    bodies_mode = 1'b0;
+    body_req = '0;
     threshold = '1;
     req = '0;
     head_waiting = '0;
@@ -251,6 +332,8 @@ module tb_klv_dwrr;
     shares("0:3:0:12, 8-flit", 0, 3, 0, 12, 0);
     no_saving();
     escalation();
+    bodies();
+    alone_then_contest();
 
     if (errors == 0) begin
       $display("PASS tb_klv_dwrr");
