@@ -557,8 +557,13 @@ the refill. Without that, the choice made in the refill cycle falls back to
 plain round robin and an 8:4:2:1 mix of 8-flit packets comes out 8:8:2:1 in
 the unit testbench. Counting a streaming class as active matters too. A
 class that sends a long packet has no head at the front, and if it missed
-the refills it would fall behind its weight. A class alone can overdraw
-without limit, so the count stops at its floor rather than wrap.
+the refills it would fall behind its weight. At the row bus and the output,
+where the bodies of packets on several VCs compete flit by flit, a class is
+also active while a body of its class requests. Without that, a body that
+lost one cycle to another class left the refills, stayed at zero and was
+passed over for as long as the other class had flits (found by the output
+harness, see "Formal proofs"). A class alone can overdraw without limit, so
+the count stops at its floor rather than wrap.
 
 .. list-table:: Where the class deficits are kept and charged
    :header-rows: 1
@@ -899,25 +904,14 @@ drives the unit from free inputs, legalises them itself (a write waits for a
 free slot, a column buffer front holds until it is read), and keeps small
 monitor state machines, so every property is one expression over registered
 state. The only assumption is a reset in the first cycle, after which
-``rst_n`` stays high. The data is carried and never computed, so it is cut
+``rst_n`` stays high; it is held by ``klv_formal_reset``, which every
+harness instantiates. The data is carried and never computed, so it is cut
 to a few symbolic bits.
 
 Every proof is unbounded (``abc pdr``), and each file also has a cover task
 (``smtbmc yices``, depth 24) that shows the monitors can reach their
 interesting states, for example a tracked flit leaving or a VC waiting on an
 empty credit counter.
-
-RAM macros
-----------
-
-Arrays go through ``klv_ram_1r1w`` and ``klv_ram_1rw``. With
-``KLV_ASAP7_MACROS`` defined, as ``make synth`` does, an array of more than
-4,096 bits is tiled from ASAP7 macros and a smaller one stays in flops. The
-wrapper chooses the macro type with ``klv_pkg::macro_pick``, which takes the
-type whose tiling, including a 2 um placement halo on every side, has the
-least area. Two-port arrays use the register-file macros (one read and one
-write port), single-port arrays the ``fakeram7`` macros. The unused columns
-of the last macro are tied off, and the unused rows are never addressed.
 
 .. list-table::
    :header-rows: 1
@@ -937,21 +931,24 @@ of the last macro are tied off, and the unused rows are never addressed.
        one-hot, requested, and present whenever any request is.
    * - ``klv_formal_output``
      - ``klv_output_alloc`` and ``klv_output_port``, 2 rows, 2 link VCs,
-       4 downstream credits per VC, link up
+       4 downstream credits per VC, link up, class weights 8:4:2:1, age
+       threshold 6, free requester counts, packets of 1 to 4 flits with one
+       service class each
      - On the link, a head comes only on a closed VC and a body flit only on
        an open one, and every flit of an open packet comes from the row of its
        head. A flit leaves on the VC its queue asked for. No flit is picked
        on a VC without a credit, and per VC the credit counter plus the
        credits and flits in flight plus the partner's buffer and owed credits
        always equals the allotment. A body flit of an open packet whose VC
-       has a credit is read within one lost cycle (the other VC's pick).
+       has a credit is passed over at most 24 times (``BODY_WAIT_MAX``)
+       before it is read.
    * - ``klv_formal_output_link``
      - as above, with ``link_up`` free
      - The link ownership checks above, with the link dropping at any cycle.
        The partner clears its open packets when the link drops.
 
 ``make formal`` gave these results (wall time with three proofs at once on
-a shared 8-core machine):
+the 8-core machine while other builds ran):
 
 .. list-table::
    :header-rows: 1
@@ -960,17 +957,35 @@ a shared 8-core machine):
      - prove task
      - cover task
    * - ``klv_formal_vc_buffer``
-     - proved, 159 s
+     - proved, 407 s
      - every cover reached
    * - ``klv_formal_rr_arbiter``
-     - proved, 1 s
+     - proved, 0 s
      - every cover reached
    * - ``klv_formal_output``
-     - proved, 21 s
+     - proved, 105 s
      - every cover reached
    * - ``klv_formal_output_link``
-     - proved, 10 s
+     - proved, 32 s
      - every cover reached
+
+The body-flit bound was NUM_VCS - 1 lost picks while the output picked
+flits by plain round robin. With class deficits and requester tokens a
+class with the larger weight may take several flits in a row, so the bound
+is now a number of picks, and the harness keeps one class per packet and at
+most 4 flits per packet, which bounds how long an escalated head can lift the
+owner of its VC. With 4 credits per VC the credit loop also paces the
+competing VC, so this bound is looser than it looks. Run by hand with 12
+credits per VC (bounded model check, ``smtbmc``), the harness found a real
+fault: a body whose class had no head waiting dropped out of the deficit
+refills after losing one cycle and was passed over for as long as another
+class streamed (more than 24 picks at depth 30). The deficit counters now
+count a requesting body as active (see "Arbitration"), and
+``tb_klv_dwrr`` keeps the case. With the fix and 12 credits, a body still
+waited 31 picks at depth 36, because flits that escalation sends charge
+their class, which then waits a further round of the other classes' weights;
+the unbounded proof with 8 or 12 credits did not finish within 50 minutes,
+so no bound is claimed for allotments above 4.
 
 The tracked-flit method works like this. The harness picks a flit at its
 write and records its data, metadata and the number of flits ahead of it in
@@ -998,10 +1013,25 @@ The proofs leave out the following:
   the partner's credit state after a link drop is the link protocol's
   business. They count dropped flits nowhere, and they do not prove that a
   waiting head gets its VC within a bound, only that a packet in progress
-  keeps moving.
+  keeps moving, and that only with 4 credits per VC (above).
 * The arbiter proof covers ``klv_rr_arbiter`` only. The priority and
   weighted arbiters are not proved.
 * Reset is taken only at the start, never in mid-traffic.
+
+RAM macros
+----------
+
+Arrays go through ``klv_ram_1r1w`` and ``klv_ram_1rw``. With
+``KLV_ASAP7_MACROS`` defined, as ``make synth`` does, an array of more than
+4,096 bits is tiled from ASAP7 macros and a smaller one stays in flops. The
+wrapper chooses the macro type with ``klv_pkg::macro_pick``, which takes the
+type whose tiling, including a 2 um placement halo on every side, has the
+least area. Two-port arrays use the register-file macros (one read and one
+write port), single-port arrays the ``fakeram7`` macros. The unused columns
+of the last macro are tied off, and the unused rows are never addressed.
+
+.. list-table::
+   :header-rows: 1
 
    * - array
      - size
