@@ -276,8 +276,6 @@ module klv_output_port
       port_event_q <= '0;
     end else begin
       for (int w = 0; w < NUM_VCS; w++) begin
-        port_event_q.flit[w] <= send && (flit_vc_s13_q == vc_t'(w));
-        port_event_q.packet[w] <= send && flit_head_s13_q && (flit_vc_s13_q == vc_t'(w));
         port_event_q.stall[w] <= link_up && alloc_port_waiting[w] && (credit_q[w] == '0);
         port_event_q.link_down_discard[w] <= drop && (flit_vc_s13_q == vc_t'(w));
         port_event_q.drain_discard[w] <= drain_discard_q[w];
@@ -285,6 +283,27 @@ module klv_output_port
     end
   end
 
-  assign port_event = port_event_q;
+  // The flits on the wire are counted at the pins, error tails included,
+  // because the link can fall in the cycle a flit sits in the link register.
+  // Such a flit never reaches the partner, so it is a link-down discard.
+  logic tx_error_tail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_error_tail_q <= 1'b0;
+    end else begin
+      tx_error_tail_q <= error_tail;
+    end
+  end
+
+  always_comb begin
+    port_event = port_event_q;
+    for (int w = 0; w < NUM_VCS; w++) begin
+      port_event.flit[w] = tx_valid && link_up && (tx_vc == vc_t'(w));
+      port_event.packet[w] = tx_valid && link_up && tx_head && (tx_vc == vc_t'(w));
+      port_event.link_down_discard[w] = port_event_q.link_down_discard[w]
+          || (tx_valid && !link_up && !tx_error_tail_q && (tx_vc == vc_t'(w)));
+    end
+  end
 
 endmodule

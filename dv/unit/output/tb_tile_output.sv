@@ -277,11 +277,11 @@ module tb_tile_output;
       expect_head[w] = 1'b0;
     end
     if (tx_valid) begin
-      flits_on_pins++;
-      heads_on_pins += int'(tx_head);
       if (!link_up) begin
         flits_ignored++;
       end else begin
+        flits_on_pins++;
+        heads_on_pins += int'(tx_head);
         receive();
         if (first_tx_cycle < 0) begin
           first_tx_cycle = cycle;
@@ -459,9 +459,9 @@ module tb_tile_output;
             heads_on_pins
             ));
     end
-    if (drops != flits_skipped - flits_ignored) begin
+    if (drops != flits_skipped) begin
       error($sformatf(
-            "%s: %0d link-down drops counted, %0d flits missing and %0d ignored",
+            "%s: %0d link-down drops counted, %0d flits missing, %0d of them on tx with the link down",
             name,
             drops,
             flits_skipped,
