@@ -662,6 +662,11 @@ that VC, which is then taken as a new packet.
      - ordered dead
      - ordered packet whose flow hash picks a port that is down
      - packet dropped whole
+   * - 15
+     - port reset flush
+     - packet whose tail sits in the input buffer, without poison, when a
+       port reset flushes the buffer (see Port reset)
+     - packet dropped, or truncated in a row buffer if its head has left
 
 For one head, the checks in order are bad length, bad VC, class mismatch,
 then the route checks; the first failing one is counted. A one-flit packet
@@ -1119,9 +1124,20 @@ counter for that VC is zero. The sum of the per-VC stall counts of a port
 is therefore at least its port stall count, and larger when several VCs
 stall at once.
 
+A flit is sent (select 0 and kind 1) when it is on ``tx[p]`` in a cycle in
+which ``ready[p]`` and ``partner_ready[p]`` are both high, which is when the
+partner takes it. Every such flit counts once, the error tails included,
+both those that end a truncated packet from an input and those that the
+output sends at a death. A packet is sent (select 1 and kind 2) when its head
+is sent, so an error tail is never a packet. A flit that does not reach the
+wire is never sent. The output discards it instead and counts it in select 2
+(link down) or select 3 (drain), and in kind 4. This includes a flit that is
+already in the output's link register when the link goes down.
+
 Input flits discarded on a VC (kind 0) count each flit that the input did not
 write to its buffer: flits without credit, flits of packets dropped whole,
-and the flits discarded after a truncation. The error tail that ends a
+and the flits discarded after a truncation. They also count the flits that a
+port-reset flush removes from the buffer. The error tail that ends a
 truncated packet is written, so it is not a discard. Reason counters count
 events instead, one per packet dropped or truncated. For example a 5-flit
 packet with a bad length adds 1 to ``IN_COUNTER`` select 3 and 5 to kind 0
@@ -1211,6 +1227,10 @@ Where requests meet
    * - several events for one port in one cycle (a flit, a packet, a drop
        and stalls on several VCs)
      - every counter concerned counts its event in that cycle, none is lost
+   * - the count of a port-reset flush in the sample cycle of a read or
+       clear of one of its counters
+     - like a single event: the whole count is left out of the value read
+       and kept after the clear
    * - a port's status bit rises in the cycle software clears its
        ``INT_STATUS`` bit
      - the bit stays set
@@ -1398,9 +1418,16 @@ credits at both ends. Software starts it by writing 1 to bit ``p`` of
    link down, as at any link-down.
 #. 16 cycles after ``ready`` falls, input ``p`` discards every flit in its
    input buffer. Packets whose head had already left for a row buffer are
-   ended there with an error tail. The discarded flits are not counted
-   individually. The input keeps its row-bus credit counters running, since
-   its flits can still sit in row buffers.
+   ended there with an error tail. The input keeps its row-bus credit
+   counters running, since its flits can still sit in row buffers. The flush
+   is counted in one step, within 8 cycles and before ``RESET_DONE[p]`` is
+   set. Each discarded flit adds 1 to ``VC_COUNTER`` kind 0 of its VC. Each
+   packet whose tail was in the buffer without poison adds 1 to
+   ``IN_COUNTER`` select 15 (port reset flush). A packet whose tail carries
+   poison or is an error tail was counted under its own reason when it was
+   truncated or poisoned, for example link down in step 2, so it is not
+   counted again. Because the link has been down for 16 cycles, every packet
+   that still has flits in the buffer has its tail there too.
 #. The output drains as in drain mode. With the link down it sends nothing.
 #. When ``ready`` has been low for at least ``RESET_MIN_TIME`` cycles, the
    drain is complete and input ``p`` has nothing left in any row buffer, the

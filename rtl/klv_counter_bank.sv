@@ -6,7 +6,9 @@
 // slot for one cycle and runs down the same pipeline, so the value returned is
 // the RAM word plus the pending count at that cycle, and an event in that
 // cycle stays pending for the next access. Two write-back registers forward
-// sums that have not reached the RAM yet.
+// sums that have not reached the RAM yet. A few counters also take a bulk
+// amount in one cycle (the flits and packets of a port-reset flush) into a
+// wider pending count.
 module klv_counter_bank
   import klv_pkg::*;
 #(
@@ -14,12 +16,14 @@ module klv_counter_bank
     parameter  int WIDTH        = COUNTER_W,
     localparam int INDEX_W      = (NUM_COUNTERS > 1) ? $clog2(NUM_COUNTERS) : 1
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  port_t                               port_id,
-    input  counter_request_t                    counter_request,
-    input  logic             [NUM_COUNTERS-1:0] count_event,
-    output logic             [       WIDTH-1:0] counter_value
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    input  port_t                                                 port_id,
+    input  counter_request_t                                      counter_request,
+    input  logic             [ NUM_COUNTERS-1:0]                  count_event,
+    input  logic                                                  count_bulk_valid,
+    input  logic             [NUM_BANK_BULK-1:0][BANK_BULK_W-1:0] count_bulk,
+    output logic             [        WIDTH-1:0]                  counter_value
 );
 
   // The scan comes back to a counter within NUM_COUNTERS slots plus those
@@ -27,6 +31,21 @@ module klv_counter_bank
   // takes at most one event per cycle.
   localparam int PENDING_MAX = NUM_COUNTERS + NUM_COUNTERS / 4 + 4;
   localparam int PENDING_W = $clog2(PENDING_MAX + 1);
+
+  // A port reset takes at least 38 cycles from one flush to the next, so a
+  // scan round sees at most three flushes; we leave room for four
+  localparam int BULK_MAX = (1 << BANK_BULK_W) - 1;
+  localparam int BULK_PENDING_MAX = PENDING_MAX + 4 * BULK_MAX;
+  localparam int BULK_PENDING_W = $clog2(BULK_PENDING_MAX + 1);
+
+  function automatic int bulk_lane(input int counter);
+    for (int lane = 0; lane < NUM_BANK_BULK; lane++) begin
+      if (bank_bulk_counter(lane) == counter) begin
+        return lane;
+      end
+    end
+    return -1;
+  endfunction
 
   typedef logic [INDEX_W-1:0] index_t;
 
@@ -36,7 +55,7 @@ module klv_counter_bank
     logic reply;
     logic stale;
     index_t index;
-    logic [PENDING_W-1:0] pending;
+    logic [BULK_PENDING_W-1:0] pending;
   } operation_t;
 
   typedef struct packed {
@@ -80,24 +99,50 @@ module klv_counter_bank
 
   // Pending counts. A word not written since reset is stale and reads as 0,
   // so the RAM needs no clearing pass after reset.
-  logic        [NUM_COUNTERS-1:0][PENDING_W-1:0] pending_q;
-  logic        [NUM_COUNTERS-1:0]                stale_q;
-  write_back_t                                   write_q;
-  write_back_t                                   write_prev_q;
+  logic        [NUM_COUNTERS-1:0][BULK_PENDING_W-1:0] pending_q;
+  logic        [NUM_COUNTERS-1:0]                     stale_q;
+  write_back_t                                        write_q;
+  write_back_t                                        write_prev_q;
 
   for (genvar c = 0; c < NUM_COUNTERS; c++) begin : g_pending
+    localparam int Lane = bulk_lane(c);
+
     logic issued;
 
     assign issued = (issue_index == index_t'(c));
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        pending_q[c] <= '0;
-      end else if (issued) begin
-        pending_q[c] <= PENDING_W'(count_event[c]);
-      end else if (count_event[c]) begin
-        pending_q[c] <= pending_q[c] + PENDING_W'(1);
+    if (Lane >= 0) begin : g_bulk
+      logic [BULK_PENDING_W-1:0] count_q;
+      logic [BULK_PENDING_W-1:0] amount;
+
+      assign amount = BULK_PENDING_W'(count_event[c])
+                      + (count_bulk_valid ? BULK_PENDING_W'(count_bulk[Lane]) : '0);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_q <= '0;
+        end else if (issued) begin
+          count_q <= amount;
+        end else if (count_event[c] || count_bulk_valid) begin
+          count_q <= count_q + amount;
+        end
       end
+
+      assign pending_q[c] = count_q;
+    end else begin : g_single
+      logic [PENDING_W-1:0] count_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_q <= '0;
+        end else if (issued) begin
+          count_q <= PENDING_W'(count_event[c]);
+        end else if (count_event[c]) begin
+          count_q <= count_q + PENDING_W'(1);
+        end
+      end
+
+      assign pending_q[c] = BULK_PENDING_W'(count_q);
     end
 
     always_ff @(posedge clk or negedge rst_n) begin

@@ -2,16 +2,17 @@
 module klv_counter_bank_checker
   import klv_pkg::*;
 #(
-    parameter  int NUM_COUNTERS = 4,
-    parameter  int PENDING_MAX  = 8,
-    localparam int PENDING_W    = $clog2(PENDING_MAX + 1),
-    localparam int INDEX_W      = (NUM_COUNTERS > 1) ? $clog2(NUM_COUNTERS) : 1
+    parameter  int NUM_COUNTERS     = 4,
+    parameter  int PENDING_MAX      = 8,
+    parameter  int BULK_PENDING_MAX = 16,
+    localparam int BULK_PENDING_W   = $clog2(BULK_PENDING_MAX + 1),
+    localparam int INDEX_W          = (NUM_COUNTERS > 1) ? $clog2(NUM_COUNTERS) : 1
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   request_valid,
-    input logic [     INDEX_W-1:0]                request_index,
-    input logic [NUM_COUNTERS-1:0][PENDING_W-1:0] pending
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        request_valid,
+    input logic [     INDEX_W-1:0]                     request_index,
+    input logic [NUM_COUNTERS-1:0][BULK_PENDING_W-1:0] pending
 );
 
   // A separate net keeps Verilator from flagging rst_n as used both
@@ -46,17 +47,29 @@ module klv_counter_bank_checker
       !request_valid || int'(request_index) < NUM_COUNTERS)
   else $error("counter access to index %0d of %0d", request_index, NUM_COUNTERS);
 
+  function automatic bit takes_bulk(input int counter);
+    for (int lane = 0; lane < NUM_BANK_BULK; lane++) begin
+      if (bank_bulk_counter(lane) == counter) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   for (genvar c = 0; c < NUM_COUNTERS; c++) begin : g_pending
+    localparam int Limit = takes_bulk(c) ? BULK_PENDING_MAX : PENDING_MAX;
+
     pending_in_range :
-    assert property (@(posedge clk) disable iff (in_reset) int'(pending[c]) <= PENDING_MAX)
-    else $error("counter %0d pending count %0d above %0d", c, pending[c], PENDING_MAX);
+    assert property (@(posedge clk) disable iff (in_reset) int'(pending[c]) <= Limit)
+    else $error("counter %0d pending count %0d above %0d", c, pending[c], Limit);
   end
 
 endmodule
 
 bind klv_counter_bank klv_counter_bank_checker #(
-    .NUM_COUNTERS(NUM_COUNTERS),
-    .PENDING_MAX (PENDING_MAX)
+    .NUM_COUNTERS    (NUM_COUNTERS),
+    .PENDING_MAX     (PENDING_MAX),
+    .BULK_PENDING_MAX(BULK_PENDING_MAX)
 ) u_counter_bank_checker (
     .clk          (clk),
     .rst_n        (rst_n),

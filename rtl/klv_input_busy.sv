@@ -6,27 +6,32 @@
 // too, so a packet is seen here on every cycle until the tile has it. Heads
 // are counted by the port the route unit gave them, both at the write and
 // when they leave the buffer, because the adaptive decision may send a head
-// elsewhere on its way to the row bus.
+// elsewhere on its way to the row bus. We also keep the flits of each VC and
+// the complete packets held in the buffer, so that a port-reset flush can be
+// counted in one cycle.
 module klv_input_busy
   import klv_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      fault_input_flush,
-    input  logic                      front_buffer_valid,
-    input  logic                      buffer_read_valid,
-    input  logic                      arbiter_bypass,
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         fault_input_flush,
+    input  logic                         front_buffer_valid,
+    input  logic                         buffer_read_valid,
+    input  logic                         arbiter_bypass,
     /* verilator lint_off UNUSEDSIGNAL */  // head and route only
-    input  int_flit_t                 front_buffer_flit,
-    input  int_flit_t                 buffer_read_flit,
-    input  int_flit_t                 input_rowbus_flit,
+    input  int_flit_t                    front_buffer_flit,
+    input  int_flit_t                    buffer_read_flit,
+    input  int_flit_t                    input_rowbus_flit,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                      input_rowbus_valid,
-    output logic      [NUM_PORTS-1:0] input_busy,
-    output logic                      input_quiet
+    input  logic                         input_rowbus_valid,
+    output logic         [NUM_PORTS-1:0] input_busy,
+    output logic                         input_quiet,
+    output flush_event_t                 input_flush
 );
 
   localparam int HEADS_W = IBUF_CNT_W + 1;
+  localparam int FLUSH_SETTLE = 4;
+  localparam int SETTLE_W = $clog2(FLUSH_SETTLE + 1);
 
   logic  [NUM_PORTS-1:0][HEADS_W-1:0] heads_q;
   logic  [  NUM_VCS-1:0]              open_q;
@@ -100,5 +105,87 @@ module klv_input_busy
       input_quiet <= !(|busy) && !head_in;
     end
   end
+
+  // Buffer contents for the flush count. A flit is held from its buffer
+  // write until its RAM read. A packet is complete in the buffer while its
+  // tail is held with poison clear; a truncated or poisoned packet was
+  // counted under its own reason already. By the flush the link has been down
+  // for 16 cycles, so every packet held has its tail or its error-tail mark.
+  logic                                          store;
+  logic                                          complete_up;
+  logic                                          complete_down;
+  logic         [   NUM_VCS-1:0]                 held_up;
+  logic         [   NUM_VCS-1:0]                 held_down;
+  logic         [   NUM_VCS-1:0][IBUF_CNT_W-1:0] held_q;
+  logic         [IBUF_CNT_W-1:0]                 complete_q;
+  logic         [  SETTLE_W-1:0]                 settle_q;
+  logic                                          flush_last;
+  flush_event_t                                  flush_event_q;
+
+  assign store = front_buffer_valid && !arbiter_bypass;
+  assign complete_up = store && front_buffer_flit.tail && !front_buffer_flit.poison;
+  assign complete_down = buffer_read_valid && buffer_read_flit.tail && !buffer_read_flit.poison;
+
+  // Reads of flits popped up to the flush cycle still arrive after it, so
+  // the count is taken a few cycles later
+  assign flush_last = (settle_q == SETTLE_W'(1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+    end else if (fault_input_flush) begin
+      settle_q <= SETTLE_W'(FLUSH_SETTLE);
+    end else if (settle_q != '0) begin
+      settle_q <= settle_q - SETTLE_W'(1);
+    end
+  end
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_held
+    assign held_up[v]   = store && (front_buffer_flit.vc == vc_t'(v));
+    assign held_down[v] = buffer_read_valid && (buffer_read_flit.vc == vc_t'(v));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_q[v] <= '0;
+      end else if (flush_last) begin
+        held_q[v] <= IBUF_CNT_W'(held_up[v]);
+      end else if (held_up[v] != held_down[v]) begin
+        held_q[v] <= held_up[v] ? held_q[v] + IBUF_CNT_W'(1) : held_q[v] - IBUF_CNT_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      complete_q <= '0;
+    end else if (flush_last) begin
+      complete_q <= IBUF_CNT_W'(complete_up);
+    end else if (complete_up != complete_down) begin
+      complete_q <= complete_up ? complete_q + IBUF_CNT_W'(1) : complete_q - IBUF_CNT_W'(1);
+    end
+  end
+
+  // One count event per flush
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_event_q.valid <= 1'b0;
+    end else begin
+      flush_event_q.valid <= flush_last;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_event_q.packets <= '0;
+      flush_event_q.flits   <= '0;
+    end else if (flush_last) begin
+      flush_event_q.packets <= complete_q - IBUF_CNT_W'(complete_down);
+      for (int v = 0; v < NUM_VCS; v++) begin
+        flush_event_q.flits[v] <= held_q[v] - IBUF_CNT_W'(held_down[v]);
+      end
+    end
+  end
+
+  assign input_flush = flush_event_q;
 
 endmodule

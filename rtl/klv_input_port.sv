@@ -8,10 +8,11 @@ module klv_input_port
     input logic  link_up,
 
     // Fault controller
-    input  logic                 fault_input_end,
-    input  logic                 fault_input_flush,
-    output logic [NUM_PORTS-1:0] input_busy,
-    output logic                 input_quiet,
+    input  logic                         fault_input_end,
+    input  logic                         fault_input_flush,
+    output logic         [NUM_PORTS-1:0] input_busy,
+    output logic                         input_quiet,
+    output flush_event_t                 input_flush,
 
     // Link input
     input  logic               rx_valid,
@@ -215,7 +216,8 @@ module klv_input_port
       .input_rowbus_flit (input_rowbus_flit),
       .input_rowbus_valid(input_rowbus_valid),
       .input_busy        (input_busy),
-      .input_quiet       (input_quiet)
+      .input_quiet       (input_quiet),
+      .input_flush       (input_flush)
   );
 
 endmodule

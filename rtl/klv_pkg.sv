@@ -189,7 +189,7 @@ package klv_pkg;
     REASON_LINK_DOWN = 4'd12,
     REASON_DRAIN_DISCARD = 4'd13,
     REASON_ORDERED_DEAD = 4'd14,
-    REASON_RESERVED = 4'd15
+    REASON_PORT_FLUSH = 4'd15
   } reason_e;
 
   // Input counter selects beyond the reasons
@@ -273,6 +273,26 @@ package klv_pkg;
     logic [NUM_VCS-1:0] link_down_discard;
     logic [NUM_VCS-1:0] drain_discard;
   } out_event_t;
+
+  // Flits and complete packets that a port-reset flush discards, per VC for
+  // the flits, counted in one cycle
+  typedef struct packed {
+    logic valid;
+    logic [IBUF_CNT_W-1:0] packets;
+    logic [NUM_VCS-1:0][IBUF_CNT_W-1:0] flits;
+  } flush_event_t;
+
+  // Counters that take a flush count at once: reason port reset flush, then
+  // input discards (kind 0) of each VC
+  localparam int NUM_BANK_BULK = 1 + NUM_VCS;
+  localparam int BANK_BULK_W = IBUF_CNT_W;
+
+  function automatic int bank_bulk_counter(input int lane);
+    if (lane == 0) begin
+      return int'(REASON_PORT_FLUSH);
+    end
+    return BANK_VC_BASE + CNT_VC_IN_DISCARD * NUM_VCS + lane - 1;
+  endfunction
 
   // Counter read or clear, broadcast from the register block to every tile
   typedef struct packed {

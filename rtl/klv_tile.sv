@@ -92,6 +92,7 @@ module klv_tile
   logic                 output_fault_busy;
   logic [NUM_PORTS-1:0] input_busy;
   logic                 input_quiet;
+  flush_event_t         input_flush;
   logic [TILE_ROWS-1:0] switch_busy;
   in_event_t            input_event;
   logic                 input_nonminimal;
@@ -173,6 +174,7 @@ module klv_tile
     .fault_input_flush    (fault_input_flush),
     .input_busy           (input_busy),
     .input_quiet          (input_quiet),
+    .input_flush          (input_flush),
     .rx_valid             (rx_valid),
     .rx_head              (rx_head),
     .rx_tail              (rx_tail),
@@ -262,15 +264,31 @@ module klv_tile
     end
   end
 
-  assign reason_event = input_event.reason;
+  // A port-reset flush adds its packets and its flits per VC at once
+  logic [NUM_BANK_BULK-1:0][BANK_BULK_W-1:0] count_bulk;
+
+  always_comb begin
+    count_bulk[0] = input_flush.packets;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      count_bulk[1+v] = input_flush.flits[v];
+    end
+  end
+
+  always_comb begin
+    reason_event = input_event.reason;
+    reason_event[REASON_PORT_FLUSH] = input_event.reason[REASON_PORT_FLUSH]
+        || (input_flush.valid && (input_flush.packets != '0));
+  end
 
   klv_counter_bank u_counter_bank (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .port_id         (port_id),
-    .counter_request (counter_request),
-    .count_event     (count_event),
-    .counter_value   (counter_value)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .port_id          (port_id),
+    .counter_request  (counter_request),
+    .count_event      (count_event),
+    .count_bulk_valid (input_flush.valid),
+    .count_bulk       (count_bulk),
+    .counter_value    (counter_value)
   );
 
 endmodule

@@ -149,6 +149,7 @@
 #define KLV_REASON_LINK_DOWN       12u
 #define KLV_REASON_DRAIN_DISCARD   13u
 #define KLV_REASON_ORDERED_DEAD    14u
+#define KLV_REASON_PORT_FLUSH      15u
 #define KLV_IN_FLITS               16u
 #define KLV_IN_PACKETS             17u
 #define KLV_IN_NONMINIMAL          18u

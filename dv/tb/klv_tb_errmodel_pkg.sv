@@ -59,7 +59,7 @@ package klv_tb_errmodel_pkg;
     function new(int number);
       packet_number = number;
       ending = END_OPEN;
-      reason = REASON_RESERVED;
+      reason = REASON_NO_CREDIT;
       form = TAIL_EITHER;
       out_port = -1;
       out_vc = -1;
@@ -203,7 +203,7 @@ package klv_tb_errmodel_pkg;
       discard = 1'b1;
     endfunction
 
-    // One flit taken while the link is up. route_reason is REASON_RESERVED for
+    // One flit taken while the link is up. route_reason is REASON_NO_CREDIT for
     // a head that routes, otherwise REASON_UNROUTABLE or REASON_ROUTE_ERROR.
     // Returns the packet that the flit opened, if any.
     function klv_err_packet flit(input err_flit_t arrival, input bit has_credit,
@@ -269,7 +269,7 @@ package klv_tb_errmodel_pkg;
           count(REASON_POISON_IN);
           close(END_POISON_IN, REASON_POISON_IN);
         end else begin
-          close(END_COMPLETE, REASON_RESERVED);
+          close(END_COMPLETE, REASON_NO_CREDIT);
         end
       end else if (position == length) begin
         count(REASON_LONG_PACKET);

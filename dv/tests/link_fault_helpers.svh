@@ -131,7 +131,7 @@ function automatic void watch_rx_sample();
                             port, vc));
     end
     flit = klv_tb_errmodel_pkg::make_flit(rx_head[port], rx_tail[port], rx_poison[port], data);
-    route_reason = REASON_RESERVED;
+    route_reason = REASON_NO_CREDIT;
     route.port = -1;
     route.vc = -1;
     if (rx_head[port]) begin

@@ -36,6 +36,8 @@ module tb_klv_regs;
   logic             [         P-1:0][           31:0] counter_value;
   logic             [         P-1:0][NUM_REASONS-1:0] reason_event = '0;
   logic             [         P-1:0][          N-1:0] count_event = '0;
+  logic             [         P-1:0]                  bulk_valid = '0;
+  logic [P-1:0][NUM_BANK_BULK-1:0][BANK_BULK_W-1:0] bulk_amount = '0;
 
   klv_regs u_regs (
       .clk            (clk),
@@ -67,8 +69,10 @@ module tb_klv_regs;
         .rst_n          (rst_n),
         .port_id        (port_t'(p)),
         .counter_request(counter_request),
-        .count_event    (count_event[p]),
-        .counter_value  (counter_value[p])
+        .count_event     (count_event[p]),
+        .count_bulk_valid(bulk_valid[p]),
+        .count_bulk      (bulk_amount[p]),
+        .counter_value   (counter_value[p])
     );
   end
 
@@ -85,8 +89,10 @@ module tb_klv_regs;
       .rst_n          (rst_n),
       .port_id        ('0),
       .counter_request(narrow_request),
-      .count_event    (narrow_event),
-      .counter_value  (narrow_value)
+      .count_event     (narrow_event),
+      .count_bulk_valid(1'b0),
+      .count_bulk      ('0),
+      .counter_value   (narrow_value)
   );
 
   // Results
@@ -133,6 +139,11 @@ module tb_klv_regs;
       for (int c = 0; c < N; c++) begin
         if (!rst_n) model_count[p][c] = 0;
         else if (count_event[p][c]) model_count[p][c]++;
+      end
+      if (rst_n && bulk_valid[p]) begin
+        for (int lane = 0; lane < NUM_BANK_BULK; lane++) begin
+          model_count[p][bank_bulk_counter(lane)] += longint'(bulk_amount[p][lane]);
+        end
       end
     end
   end
@@ -267,6 +278,10 @@ module tb_klv_regs;
     return word;
   endfunction
 
+  // Bulk adds of a flush come at least 38 cycles apart on one port
+  localparam int BULK_SPACING = 38;
+  int bulk_wait[P];
+
   always @(negedge clk) begin
     if (events_on) begin
       for (int p = 0; p < P; p++) begin
@@ -274,6 +289,16 @@ module tb_klv_regs;
           logic [31:0] word;
           word = random_word(density);
           for (int b = 0; b < 32 && c + b < N; b++) count_event[p][c+b] = word[b];
+        end
+        bulk_valid[p] = 1'b0;
+        if (bulk_wait[p] > 0) begin
+          bulk_wait[p]--;
+        end else if ($urandom_range(0, 99) < density / 4) begin
+          bulk_valid[p] = 1'b1;
+          bulk_wait[p]  = BULK_SPACING - 1;
+          for (int lane = 0; lane < NUM_BANK_BULK; lane++) begin
+            bulk_amount[p][lane] = BANK_BULK_W'($urandom_range(0, IBUF_DEPTH));
+          end
         end
       end
     end
@@ -516,6 +541,43 @@ module tb_klv_regs;
     expect_equal("transfer length", last_wait_cycles + 1, ACCESS_CYCLES);
   endtask
 
+  // A flush count added in the sample cycle is left for the next access, and
+  // one added the cycle before is read
+  task automatic check_bulk_sample(input int port, input int vc, input bit clear_access);
+    logic [31:0] data;
+    logic slverr;
+    longint access_edge;
+    logic [15:0] addr;
+    int early;
+    int late;
+    addr  = vc_counter(port, CNT_VC_IN_DISCARD, vc);
+    early = 37;
+    late  = IBUF_DEPTH;
+    counter_access(addr, 1'b1);
+    fork
+      apb(clear_access, addr, 32'h0, 4'hF, data, slverr, access_edge);
+      begin
+        longint first;
+        wait (apb_penable);
+        first = edge_count + 1;
+        wait (edge_count == first + SAMPLE_OFFSET - 2);
+        @(negedge clk);
+        bulk_amount[port] = '0;
+        bulk_amount[port][1+vc] = BANK_BULK_W'(early);
+        bulk_valid[port] = 1'b1;
+        @(negedge clk);
+        bulk_amount[port][1+vc] = BANK_BULK_W'(late);
+        @(negedge clk);
+        bulk_valid[port] = 1'b0;
+        bulk_amount[port] = '0;
+      end
+    join
+    if (!clear_access) expect_equal($sformatf("bulk sampled 0x%04h", addr), data, early);
+    reg_read(addr, data);
+    expect_equal($sformatf("bulk after sample 0x%04h", addr), data,
+                 (clear_access || read_clears) ? late : early + late);
+  endtask
+
   // Random events on every counter with accesses in between
   task automatic random_phase(input int accesses, input int percent, input int focus_port);
     density   = percent;
@@ -537,6 +599,7 @@ module tb_klv_regs;
     events_on = 1'b0;
     @(negedge clk);
     count_event = '0;
+    bulk_valid  = '0;
   endtask
 
   // Every counter of a few ports
@@ -603,8 +666,11 @@ module tb_klv_regs;
     reg_write(REG_CTRL, 32'h2);
     read_clears = 1'b1;
     check_sample_cycle(vc_counter(1, CNT_VC_IN_DISCARD, 0), 1'b0);
+    check_bulk_sample(17, NUM_VCS - 1, 1'b1);
     reg_write(REG_CTRL, 32'h0);
     read_clears = 1'b0;
+    check_bulk_sample(2, 0, 1'b0);
+    check_bulk_sample(40 % P, 1 % NUM_VCS, 1'b1);
 
     // Random runs: sparse, dense and every counter every cycle, which is the
     // worst case for the pending counts
