@@ -68,13 +68,17 @@ Units and files
      - APB4 completer, configuration, table writes, counter accesses
    * - ``klv_regs_status``
      - interrupt status and enable, port reset and re-enable, port status
+   * - ``klv_regs_fanout``
+     - row and tile registers that carry the configuration, table writes and
+       counter accesses to the tiles, and the counter replies back
    * - ``klv_counter_bank``
      - the counters of one tile in a RAM, with pending counts and a retire
        scan
    * - ``klv_fault_ctrl``
      - watchdog, dead bit, drain completion, port reset sequence, ``ready``
    * - ``klv_input_busy``
-     - outputs that one input still holds packets for
+     - outputs that one input still holds packets for, and the flits and
+       complete packets in its buffer for the flush count
    * - primitives
      - ``klv_rr_arbiter``, ``klv_prio_arbiter``, ``klv_wrr_arbiter``,
        ``klv_deficit_counters``, ``klv_dwrr_arbiter``,
@@ -307,20 +311,60 @@ Register block
 ~~~~~~~~~~~~~~
 
 ``klv_regs`` ports: ``clk``, ``rst_n`` (synchronized), the APB4 signals as
-at the top, ``irq``, ``cfg_global`` (``cfg_global_t``), ``cfg_port``
+at the top, ``irq``, ``cfg_global`` (``cfg_global_t``), ``cfg_update``
+(registered, high in the cycle a global register changes), ``cfg_port``
 (``cfg_port_t [NUM_PORTS-1:0]``), ``table_write`` (``table_write_t``),
 ``port_ctrl`` (``port_ctrl_t [NUM_PORTS-1:0]``, registered) and
 ``port_status`` (``port_status_t [NUM_PORTS-1:0]``, input),
-``counter_request`` (``counter_request_t``, registered, broadcast),
-``counter_value`` (``[NUM_PORTS-1:0][COUNTER_W-1:0]``, input) and
+``counter_request`` (``counter_request_t``, registered),
+``counter_row_value`` (``[R-1:0][COUNTER_W-1:0]``, input) and
 ``reason_event`` (``[NUM_PORTS-1:0][NUM_REASONS-1:0]``, input).
 
-Every transfer takes the same eight cycles. A counter access leaves as a
-one-cycle ``counter_request`` at the end of decode. The tile whose port
-matches registers it, its counter bank samples the counter in the next cycle
-and registers the sum, and the block picks that tile's ``counter_value`` in
-two mux levels. Nothing in the sequence waits on the tile, so the read
-latency is fixed.
+Every transfer takes the same eight cycles: capture, decode, fetch, select,
+sum, gather, commit and respond, with ``apb_pready`` high in respond. Nothing
+in the sequence waits on a tile, so every latency is fixed.
+
+The global configuration and the table writes would otherwise be single
+nets from the block to all 64 tiles. ``klv_regs_fanout`` in the top
+registers them once per row and once per tile, so every tile sees a change
+in the same cycle, two cycles after the block. The block applies these
+writes in sum instead of commit to make up for the two registers, so the
+tiles see them in respond as before, which keeps the bank swap and routing
+register cycles of the specification. Their checks (strobe, read-only,
+field limits) are all known after decode. Only an allotment needs the sum
+of select and sum, and the per-port registers (``cfg_port``) still change at
+commit and go to their tile without distribution registers, since each is
+a point-to-point net. ``cfg_update`` is the enable of the distribution
+registers, which reset to the register reset values (``CFG_GLOBAL_RESET`` in
+the package).
+
+.. list-table:: A counter access, by cycle of the access phase
+   :header-rows: 1
+
+   * - cycle
+     - step
+     - counter path
+   * - 1
+     - capture
+     - address decoded from ``apb_paddr``, ``counter_request`` registered
+   * - 2
+     - decode
+     - row register of ``klv_regs_fanout``
+   * - 3
+     - fetch
+     - the bank of the addressed port registers the request
+   * - 4
+     - select
+     - sample cycle, the bank reads its word and pending count
+   * - 5
+     - sum
+     - the bank adds and registers the value
+   * - 6
+     - gather
+     - the row register takes the value of the requested column
+   * - 7
+     - commit
+     - the block picks the row and registers ``apb_prdata``
 
 Counter bank
 ~~~~~~~~~~~~
@@ -335,6 +379,23 @@ counter per cycle, reads its word, adds the pending count and writes the sum
 back two cycles later, and the pending count restarts from the event of the
 visit cycle, so no event is lost or taken twice.
 
+Some counters also take a bulk amount in one cycle. A port-reset flush
+discards up to 256 flits and packets at once, which ``klv_input_busy``
+reports as one ``flush_event_t`` with the complete packets and the flits per
+VC held in the buffer. The tile passes it to the bank as ``count_bulk``,
+which adds the packets to reason 15 and the flits to kind 0 of each VC. These
+nine counters have 11-bit pending counts with an adder for the amount, and
+the others keep their incrementers. The amount goes into the pending count
+like an event, so a flush in the sample cycle of an access is counted once,
+by the next access.
+
+``klv_input_busy`` keeps ``held(v)``, the flits of VC ``v`` from their buffer
+write to their RAM read, and the complete packets, whose tail is held without
+poison. A flit popped in the flush cycle is still read and sent, so the count
+is taken four cycles after the flush, when every pop before it has been read,
+and the two counts restart from zero. A packet that has lost its head to a
+row buffer is in the count too, since the flush cuts it there.
+
 A register access takes the scan's slot for one cycle and goes down the same
 read, add and write-back pipeline, with the sum also sent to the register
 block and a zero written back for a clear. Two write-back registers forward
@@ -348,8 +409,10 @@ over plain counters is 63 of the 64 incrementers and their enables.
 
 The scan comes back to a counter within 64 slots plus the ones taken by
 register accesses, at most one in eight cycles, so a pending count never
-exceeds 84 of its 127. The bound checker asserts this and the access
-spacing. The bank runs on the global reset only, so a port reset keeps the
+exceeds 84 of its 127. A port takes at least 35 cycles from one flush to the
+next, because a port reset cannot end before 32 cycles of drain settle and
+the flush comes 17 cycles after it starts, so a bulk pending count sees at
+most three flushes between visits. It is sized for four. The bound checker asserts both bounds and the access spacing. The bank runs on the global reset only, so a port reset keeps the
 counts.
 
 Flow control inside the router

@@ -32,8 +32,8 @@ module klv_counter_bank
   localparam int PENDING_MAX = NUM_COUNTERS + NUM_COUNTERS / 4 + 4;
   localparam int PENDING_W = $clog2(PENDING_MAX + 1);
 
-  // A port reset takes at least 38 cycles from one flush to the next, so a
-  // scan round sees at most three flushes; we leave room for four
+  // A port takes at least 35 cycles from one flush to the next, so a scan
+  // round sees at most three flushes; we leave room for four
   localparam int BULK_MAX = (1 << BANK_BULK_W) - 1;
   localparam int BULK_PENDING_MAX = PENDING_MAX + 4 * BULK_MAX;
   localparam int BULK_PENDING_W = $clog2(BULK_PENDING_MAX + 1);

@@ -433,6 +433,33 @@ package klv_pkg;
   localparam int WATCHDOG_RESET = 0;
   localparam int RESET_MIN_TIME_RESET = 512;
 
+  // Configuration at reset, also held by the distribution registers
+  localparam cfg_global_t CFG_GLOBAL_RESET = '{
+      group_id: '0,
+      router_id: '0,
+      terminal_width: 3'd4,
+      router_width: 3'd5,
+      group_width: 4'd10,
+      adaptive_enable: 1'b0,
+      active_bank: 1'b0,
+      input_timeout: TIMEOUT_W'(INPUT_TIMEOUT_RESET),
+      port_role: '0,
+      port_valid: '1,
+      cong_filter_shift: CONG_SHIFT_W'(CONG_FILTER_SHIFT_RESET),
+      cong_scale: CONG_SHIFT_W'(CONG_SCALE_RESET),
+      ugal_bias: BIAS_W'(UGAL_BIAS_RESET),
+      group_count: GROUP_COUNT_W'(GROUP_COUNT_RESET),
+      class_weight: {
+        WEIGHT_W'(CLASS_WEIGHT_RESET[3]),
+        WEIGHT_W'(CLASS_WEIGHT_RESET[2]),
+        WEIGHT_W'(CLASS_WEIGHT_RESET[1]),
+        WEIGHT_W'(CLASS_WEIGHT_RESET[0])
+      },
+      age_threshold: AGE_W'(AGE_THRESHOLD_RESET),
+      watchdog_interval: WATCHDOG_W'(WATCHDOG_RESET),
+      reset_min_time: RESET_TIME_W'(RESET_MIN_TIME_RESET)
+  };
+
   // Interrupt causes above the input reasons
   localparam int INT_LINK_DEAD = 16;
   localparam int INT_DRAIN_DONE = 17;

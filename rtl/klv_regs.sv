@@ -2,11 +2,13 @@
 //
 // Every APB transfer runs through the same fixed sequence, one step per
 // cycle: capture, decode, fetch, select, sum, gather, commit and respond, so
-// each step holds at most one narrow add or one wide mux. A counter access is
-// sent to the counter bank of its tile at the end of decode, and the bank's
-// reply comes back in time for gather. apb_pready comes from a flop that is
-// clear in reset, which holds off any transfer until the block is out of
-// reset.
+// each step holds at most one narrow add or one wide mux. The tiles see the
+// configuration and table writes through two distribution registers, so we
+// apply those writes two steps before commit, which their checks allow. A
+// counter access is decoded from the APB address and sent at capture, and
+// the bank's reply comes back through a row register in time for commit.
+// apb_pready comes from a flop that is clear in reset, which holds off any
+// transfer until the block is out of reset.
 module klv_regs
   import klv_pkg::*;
 (
@@ -28,6 +30,7 @@ module klv_regs
     output logic                                                 irq,
     // Configuration
     output cfg_global_t                                          cfg_global,
+    output logic                                                 cfg_update,
     output cfg_port_t        [   NUM_PORTS-1:0]                  cfg_port,
     output table_write_t                                         table_write,
     // Port control and status
@@ -35,7 +38,7 @@ module klv_regs
     input  port_status_t     [   NUM_PORTS-1:0]                  port_status,
     // Counters and events from the tiles
     output counter_request_t                                     counter_request,
-    input  logic             [   NUM_PORTS-1:0][  COUNTER_W-1:0] counter_value,
+    input  logic             [   TILE_ROWS-1:0][  COUNTER_W-1:0] counter_row_value,
     input  logic             [   NUM_PORTS-1:0][NUM_REASONS-1:0] reason_event
 );
 
@@ -67,10 +70,6 @@ module klv_regs
   localparam int GROUP_COUNT_FIELD_W = 11;
   localparam int GROUP_COUNT_MIN = 2;
 
-  // Reset values
-  localparam logic [2:0] TERMINAL_WIDTH_RESET = 3'd4;
-  localparam logic [2:0] ROUTER_WIDTH_RESET = 3'd5;
-  localparam logic [3:0] GROUP_WIDTH_RESET = 4'd10;
 
   typedef enum logic [4:0] {
     KIND_NONE,
@@ -168,6 +167,7 @@ module klv_regs
   logic                                                  start;
   logic                                                  commit;
   logic                                                  commit_write;
+  logic                                                  early_write;
   logic                                                  refused;
 
   assign start = (step_q == STEP_IDLE) && apb_psel && apb_penable;
@@ -206,35 +206,74 @@ module klv_regs
   end
 
   // Decode
-  access_kind_e                     decode_kind;
-  logic         [ PORT_FIELD_W-1:0] addr_port_field;
-  logic         [ PORT_FIELD_W-1:0] addr_counter_port_field;
-  logic         [ PORT_FIELD_W-1:0] addr_vc_counter_port_field;
-  logic         [   VC_FIELD_W-1:0] addr_vc_field;
-  logic         [COUNTER_SEL_W-1:0] addr_counter_field;
-  logic         [   KIND_SEL_W-1:0] addr_kind_field;
-  logic                             decode_exists;
-  logic                             decode_read_only;
-  logic                             decode_value_ok;
-  logic                             decode_error;
-  port_t                            decode_counter_port;
-  logic         [ BANK_INDEX_W-1:0] decode_counter_index;
-  allot_t                           write_allot;
-  logic         [              2:0] write_terminal_width;
-  logic         [              2:0] write_router_width;
-  logic         [              3:0] write_group_width;
+  access_kind_e                    decode_kind;
+  logic         [PORT_FIELD_W-1:0] addr_port_field;
+  logic         [  VC_FIELD_W-1:0] addr_vc_field;
+  logic                            decode_exists;
+  logic                            decode_read_only;
+  logic                            decode_value_ok;
+  logic                            decode_error;
+  allot_t                          write_allot;
+  logic         [             2:0] write_terminal_width;
+  logic         [             2:0] write_router_width;
+  logic         [             3:0] write_group_width;
 
-  assign addr_vc_field = request_addr_q[WORD_LSB+:VC_FIELD_W];
+  assign addr_vc_field   = request_addr_q[WORD_LSB+:VC_FIELD_W];
   assign addr_port_field = request_addr_q[WORD_LSB+VC_FIELD_W+:PORT_FIELD_W];
-  assign addr_counter_field = request_addr_q[WORD_LSB+:COUNTER_SEL_W];
-  assign addr_counter_port_field = request_addr_q[COUNTER_STRIDE_W+:PORT_FIELD_W];
-  assign addr_kind_field = request_addr_q[WORD_LSB+VC_FIELD_W+:KIND_SEL_W];
-  assign addr_vc_counter_port_field = request_addr_q[VC_COUNTER_STRIDE_W+:PORT_FIELD_W];
 
   function automatic logic in_region(input logic [APB_ADDR_W-1:0] addr,
                                      input logic [APB_ADDR_W-1:0] base, input int region_w);
     return (addr >> region_w) == (base >> region_w);
   endfunction
+
+  // Counter address to the bank index of its tile. It is decoded from the
+  // APB address at capture as well as in decode.
+  typedef struct packed {
+    logic                    hit;
+    logic                    exists;
+    port_t                   port;
+    logic [BANK_INDEX_W-1:0] index;
+  } counter_decode_t;
+
+  function automatic counter_decode_t counter_decode(input logic [APB_ADDR_W-1:0] addr);
+    logic            [ PORT_FIELD_W-1:0] port_field;
+    logic            [ PORT_FIELD_W-1:0] vc_port_field;
+    logic            [COUNTER_SEL_W-1:0] select_field;
+    logic            [   KIND_SEL_W-1:0] kind_field;
+    logic            [   VC_FIELD_W-1:0] vc_field;
+    counter_decode_t                     result;
+    port_field = addr[COUNTER_STRIDE_W+:PORT_FIELD_W];
+    vc_port_field = addr[VC_COUNTER_STRIDE_W+:PORT_FIELD_W];
+    select_field = addr[WORD_LSB+:COUNTER_SEL_W];
+    kind_field = addr[WORD_LSB+VC_FIELD_W+:KIND_SEL_W];
+    vc_field = addr[WORD_LSB+:VC_FIELD_W];
+    result = '0;
+    if (in_region(addr, REG_VC_COUNTER_BASE, VC_COUNTER_REGION_W)) begin
+      result.hit = 1'b1;
+      result.exists = (int'(vc_port_field) < NUM_PORTS) &&
+          (int'(kind_field) < NUM_VC_COUNTER_KINDS) && (int'(vc_field) < NUM_VCS);
+      result.port = PORT_W'(vc_port_field);
+      result.index = BANK_INDEX_W'(BANK_VC_BASE) +
+          BANK_INDEX_W'(int'(kind_field) * NUM_VCS + int'(vc_field));
+    end else if (in_region(addr, REG_OUT_COUNTER_BASE, COUNTER_REGION_W)) begin
+      result.hit = 1'b1;
+      result.exists = (int'(port_field) < NUM_PORTS) && (int'(select_field) < NUM_OUT_COUNTERS);
+      result.port = PORT_W'(port_field);
+      result.index = BANK_INDEX_W'(BANK_OUT_BASE) + BANK_INDEX_W'(select_field);
+    end else if (in_region(addr, REG_IN_COUNTER_BASE, COUNTER_REGION_W)) begin
+      result.hit = 1'b1;
+      result.exists = (int'(port_field) < NUM_PORTS) && (int'(select_field) < NUM_IN_COUNTERS);
+      result.port = PORT_W'(port_field);
+      result.index = BANK_INDEX_W'(select_field);
+    end
+    return result;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the index went out at capture
+  counter_decode_t decode_counter;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign decode_counter = counter_decode(request_addr_q);
 
   function automatic logic port_word_exists(input logic [APB_ADDR_W-1:0] addr);
     return int'(addr[WORD_LSB]) * PORT_WORD_BITS < NUM_PORTS;
@@ -296,18 +335,9 @@ module klv_regs
           decode_kind = KIND_GROUP_TABLE;
         end else if (in_region(request_addr_q, REG_INGROUP_TABLE_BASE, IG_INDEX_W + WORD_LSB)) begin
           decode_kind = KIND_INGROUP_TABLE;
-        end else if (in_region(request_addr_q, REG_IN_COUNTER_BASE, COUNTER_REGION_W)) begin
-          decode_kind = KIND_COUNTER;
-          decode_exists = (int'(addr_counter_port_field) < NUM_PORTS) &&
-              (int'(addr_counter_field) < NUM_IN_COUNTERS);
-        end else if (in_region(request_addr_q, REG_OUT_COUNTER_BASE, COUNTER_REGION_W)) begin
-          decode_kind = KIND_COUNTER;
-          decode_exists = (int'(addr_counter_port_field) < NUM_PORTS) &&
-              (int'(addr_counter_field) < NUM_OUT_COUNTERS);
-        end else if (in_region(request_addr_q, REG_VC_COUNTER_BASE, VC_COUNTER_REGION_W)) begin
-          decode_kind = KIND_COUNTER;
-          decode_exists = (int'(addr_vc_counter_port_field) < NUM_PORTS) &&
-              (int'(addr_kind_field) < NUM_VC_COUNTER_KINDS) && (int'(addr_vc_field) < NUM_VCS);
+        end else if (decode_counter.hit) begin
+          decode_kind   = KIND_COUNTER;
+          decode_exists = decode_counter.exists;
         end
         if (decode_kind inside {KIND_ALLOTMENT, KIND_RESERVATION, KIND_DS_ALLOTMENT}) begin
           decode_exists = (int'(addr_port_field) < NUM_PORTS) && (int'(addr_vc_field) < NUM_VCS);
@@ -321,21 +351,6 @@ module klv_regs
 
   assign decode_error = (decode_kind == KIND_NONE) || !decode_exists ||
       (request_write_q && (decode_read_only || !request_strobe_ok_q));
-
-  // Counter address to the bank index of its tile
-  always_comb begin
-    if (in_region(request_addr_q, REG_VC_COUNTER_BASE, VC_COUNTER_REGION_W)) begin
-      decode_counter_port = PORT_W'(addr_vc_counter_port_field);
-      decode_counter_index = BANK_INDEX_W'(BANK_VC_BASE) +
-          BANK_INDEX_W'(int'(addr_kind_field) * NUM_VCS + int'(addr_vc_field));
-    end else if (in_region(request_addr_q, REG_OUT_COUNTER_BASE, COUNTER_REGION_W)) begin
-      decode_counter_port  = PORT_W'(addr_counter_port_field);
-      decode_counter_index = BANK_INDEX_W'(BANK_OUT_BASE) + BANK_INDEX_W'(addr_counter_field);
-    end else begin
-      decode_counter_port  = PORT_W'(addr_counter_port_field);
-      decode_counter_index = BANK_INDEX_W'(addr_counter_field);
-    end
-  end
 
   // Write value checks, except the allotment sum
   assign write_allot = request_data_q[ALLOT_W-1:0];
@@ -374,7 +389,7 @@ module klv_regs
       value_ok_q     <= 1'b0;
     end else if (step_q == STEP_DECODE) begin
       kind_q <= decode_kind;
-      port_q <= (decode_kind == KIND_COUNTER) ? decode_counter_port : PORT_W'(addr_port_field);
+      port_q <= (decode_kind == KIND_COUNTER) ? decode_counter.port : PORT_W'(addr_port_field);
       vc_q <= VC_W'(addr_vc_field);
       word_q <= request_addr_q[WORD_LSB+:2];
       table_index_q <= request_addr_q[WORD_LSB+:GT_INDEX_W];
@@ -383,19 +398,24 @@ module klv_regs
     end
   end
 
-  // The request leaves at the end of decode, the tile registers it at the end
-  // of fetch, its bank samples the counter in select and registers the sum at
-  // the end of sum, and we pick the port in gather and commit.
+  // The request leaves at capture, the router registers it per row in
+  // decode, its bank takes it at the end of fetch and samples the counter in
+  // select, the sum is registered at the end of sum, and the router's row
+  // register holds it for commit. A write with a bad strobe sends nothing.
+  counter_decode_t capture_counter;
+
+  assign capture_counter = counter_decode(apb_paddr);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counter_request_q <= '0;
     end else begin
-      counter_request_q.valid <= (step_q == STEP_DECODE) && (decode_kind == KIND_COUNTER) &&
-          !decode_error;
-      if (step_q == STEP_DECODE && decode_kind == KIND_COUNTER) begin
-        counter_request_q.clear <= request_write_q || read_clears_q;
-        counter_request_q.port  <= decode_counter_port;
-        counter_request_q.index <= decode_counter_index;
+      counter_request_q.valid <= start && capture_counter.hit && capture_counter.exists &&
+          (!apb_pwrite || (apb_pstrb == {STROBE_W{1'b1}}));
+      if (start && capture_counter.hit) begin
+        counter_request_q.clear <= apb_pwrite || read_clears_q;
+        counter_request_q.port  <= capture_counter.port;
+        counter_request_q.index <= capture_counter.index;
       end
     end
   end
@@ -508,34 +528,14 @@ module klv_regs
     end
   end
 
-  // Gather the counter reply in two mux levels
-  localparam int MUX_LOW_W = (PORT_W > 3) ? 3 : PORT_W;
-  localparam int MUX_GROUPS = NUM_PORTS >> MUX_LOW_W;
-
-  logic [MUX_GROUPS-1:0][COUNTER_W-1:0] counter_group;
-  logic [MUX_GROUPS-1:0][COUNTER_W-1:0] counter_group_q;
+  // The router's row registers hold the reply of the requested column, so
+  // commit only picks the row
   logic [APB_DATA_W-1:0] counter_read;
 
-  always_comb begin
-    for (int group = 0; group < MUX_GROUPS; group++) begin
-      logic [PORT_W-1:0] port;
-      port = PORT_W'(group << MUX_LOW_W) | PORT_W'(port_q[MUX_LOW_W-1:0]);
-      counter_group[group] = counter_value[port];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      counter_group_q <= '0;
-    end else if (step_q == STEP_GATHER) begin
-      counter_group_q <= counter_group;
-    end
-  end
-
-  if (MUX_GROUPS > 1) begin : g_counter_groups
-    assign counter_read = counter_group_q[port_q[PORT_W-1:MUX_LOW_W]];
-  end else begin : g_counter_group
-    assign counter_read = counter_group_q[0];
+  if (TILE_ROWS > 1) begin : g_counter_rows
+    assign counter_read = counter_row_value[port_q[PORT_W-1:COL_W]];
+  end else begin : g_counter_row
+    assign counter_read = counter_row_value[0];
   end
 
   // Commit
@@ -543,6 +543,11 @@ module klv_regs
   assign refused = !value_ok_q ||
       ((kind_q == KIND_ALLOTMENT) && (int'(allotment_sum_q) > IBUF_DEPTH));
   assign commit_write = commit && request_write_q && !decode_error_q && !refused;
+
+  // Writes whose checks are all made in decode take effect at sum, so that
+  // they reach the tiles through the distribution registers on the cycle a
+  // commit would reach them directly. Only the allotment sum needs commit.
+  assign early_write = (step_q == STEP_SUM) && request_write_q && !decode_error_q && value_ok_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -577,7 +582,7 @@ module klv_regs
       adaptive_enable_q <= 1'b0;
       read_clears_q     <= 1'b0;
       active_bank_q     <= 1'b0;
-    end else if (commit_write && kind_q == KIND_CTRL) begin
+    end else if (early_write && kind_q == KIND_CTRL) begin
       adaptive_enable_q <= request_data_q[0];
       read_clears_q     <= request_data_q[1];
       active_bank_q     <= active_bank_q ^ request_data_q[8];
@@ -588,7 +593,7 @@ module klv_regs
     if (!rst_n) begin
       group_id_q  <= '0;
       router_id_q <= '0;
-    end else if (commit_write && kind_q == KIND_ROUTER_ID) begin
+    end else if (early_write && kind_q == KIND_ROUTER_ID) begin
       group_id_q  <= request_data_q[GROUP_FIELD_W-1:0];
       router_id_q <= request_data_q[21:16];
     end
@@ -596,10 +601,10 @@ module klv_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      terminal_width_q <= TERMINAL_WIDTH_RESET;
-      router_width_q   <= ROUTER_WIDTH_RESET;
-      group_width_q    <= GROUP_WIDTH_RESET;
-    end else if (commit_write && kind_q == KIND_FIELD_WIDTHS) begin
+      terminal_width_q <= CFG_GLOBAL_RESET.terminal_width;
+      router_width_q   <= CFG_GLOBAL_RESET.router_width;
+      group_width_q    <= CFG_GLOBAL_RESET.group_width;
+    end else if (early_write && kind_q == KIND_FIELD_WIDTHS) begin
       terminal_width_q <= write_terminal_width;
       router_width_q   <= write_router_width;
       group_width_q    <= write_group_width;
@@ -609,7 +614,7 @@ module klv_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       input_timeout_q <= TIMEOUT_W'(INPUT_TIMEOUT_RESET);
-    end else if (commit_write && kind_q == KIND_INPUT_TIMEOUT) begin
+    end else if (early_write && kind_q == KIND_INPUT_TIMEOUT) begin
       input_timeout_q <= request_data_q[TIMEOUT_W-1:0];
     end
   end
@@ -619,7 +624,7 @@ module klv_regs
     if (!rst_n) begin
       cong_filter_shift_q <= CONG_SHIFT_W'(CONG_FILTER_SHIFT_RESET);
       cong_scale_q        <= CONG_SHIFT_W'(CONG_SCALE_RESET);
-    end else if (commit_write && kind_q == KIND_CONG_CTRL) begin
+    end else if (early_write && kind_q == KIND_CONG_CTRL) begin
       cong_filter_shift_q <= request_data_q[CONG_SHIFT_W-1:0];
       cong_scale_q        <= request_data_q[8+:CONG_SHIFT_W];
     end
@@ -628,7 +633,7 @@ module klv_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ugal_bias_q <= BIAS_W'(UGAL_BIAS_RESET);
-    end else if (commit_write && kind_q == KIND_UGAL_BIAS) begin
+    end else if (early_write && kind_q == KIND_UGAL_BIAS) begin
       ugal_bias_q <= request_data_q[BIAS_W-1:0];
     end
   end
@@ -636,7 +641,7 @@ module klv_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_count_q <= GROUP_COUNT_W'(GROUP_COUNT_RESET);
-    end else if (commit_write && kind_q == KIND_GROUP_COUNT) begin
+    end else if (early_write && kind_q == KIND_GROUP_COUNT) begin
       group_count_q <= request_data_q[GROUP_COUNT_W-1:0];
     end
   end
@@ -646,7 +651,7 @@ module klv_regs
       for (int class_index = 0; class_index < NUM_SCLASSES; class_index++) begin
         class_weight_q[class_index] <= WEIGHT_W'(CLASS_WEIGHT_RESET[class_index]);
       end
-    end else if (commit_write && kind_q == KIND_CLASS_WEIGHT) begin
+    end else if (early_write && kind_q == KIND_CLASS_WEIGHT) begin
       for (int class_index = 0; class_index < NUM_SCLASSES; class_index++) begin
         class_weight_q[class_index] <= request_data_q[class_index*8+:WEIGHT_W];
       end
@@ -656,7 +661,7 @@ module klv_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       age_threshold_q <= AGE_W'(AGE_THRESHOLD_RESET);
-    end else if (commit_write && kind_q == KIND_AGE_THRESHOLD) begin
+    end else if (early_write && kind_q == KIND_AGE_THRESHOLD) begin
       age_threshold_q <= request_data_q[AGE_W-1:0];
     end
   end
@@ -664,7 +669,7 @@ module klv_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       watchdog_q <= WATCHDOG_W'(WATCHDOG_RESET);
-    end else if (commit_write && kind_q == KIND_WATCHDOG) begin
+    end else if (early_write && kind_q == KIND_WATCHDOG) begin
       watchdog_q <= request_data_q[WATCHDOG_W-1:0];
     end
   end
@@ -672,7 +677,7 @@ module klv_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reset_min_time_q <= RESET_TIME_W'(RESET_MIN_TIME_RESET);
-    end else if (commit_write && kind_q == KIND_RESET_MIN_TIME) begin
+    end else if (early_write && kind_q == KIND_RESET_MIN_TIME) begin
       reset_min_time_q <= request_data_q[RESET_TIME_W-1:0];
     end
   end
@@ -706,7 +711,7 @@ module klv_regs
       port_valid_q <= '1;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        if (commit_write && kind_q == KIND_PORT_VALID &&
+        if (early_write && kind_q == KIND_PORT_VALID &&
             int'(word_q[0]) == port / PORT_WORD_BITS) begin
           port_valid_q[port] <= request_data_q[port%PORT_WORD_BITS];
         end
@@ -719,8 +724,7 @@ module klv_regs
       port_role_q <= '0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        if (commit_write && kind_q == KIND_PORT_ROLE && int'(word_q) == port / ROLE_WORD_PORTS)
-        begin
+        if (early_write && kind_q == KIND_PORT_ROLE && int'(word_q) == port / ROLE_WORD_PORTS) begin
           port_role_q[port] <= request_data_q[2*(port%ROLE_WORD_PORTS)+:2];
         end
       end
@@ -756,12 +760,12 @@ module klv_regs
     end
   end
 
-  // Table writes, one cycle after the commit
+  // Table writes, one cycle after they take effect
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_write_q <= '0;
     end else begin
-      table_write_q.valid <= commit_write && (kind_q inside {KIND_GROUP_TABLE, KIND_INGROUP_TABLE});
+      table_write_q.valid <= early_write && (kind_q inside {KIND_GROUP_TABLE, KIND_INGROUP_TABLE});
       table_write_q.ingroup <= (kind_q == KIND_INGROUP_TABLE);
       table_write_q.index   <= (kind_q == KIND_INGROUP_TABLE) ?
           GT_INDEX_W'(table_index_q[IG_INDEX_W-1:0]) : table_index_q;
@@ -772,6 +776,21 @@ module klv_regs
   end
 
   assign table_write = table_write_q;
+
+  // Marks the cycle a global register changes, for the distribution registers
+  logic cfg_update_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_update_q <= 1'b0;
+    end else begin
+      cfg_update_q <= early_write && (kind_q inside {KIND_CTRL, KIND_ROUTER_ID, KIND_FIELD_WIDTHS,
+          KIND_INPUT_TIMEOUT, KIND_CONG_CTRL, KIND_UGAL_BIAS, KIND_GROUP_COUNT, KIND_CLASS_WEIGHT,
+          KIND_AGE_THRESHOLD, KIND_WATCHDOG, KIND_RESET_MIN_TIME, KIND_PORT_VALID, KIND_PORT_ROLE});
+    end
+  end
+
+  assign cfg_update = cfg_update_q;
 
   // Configuration outputs
   always_comb begin

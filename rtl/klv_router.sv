@@ -45,10 +45,17 @@ module klv_router
   logic rst_n_sync;
 
   cfg_global_t                                   cfg_global;
+  logic                                          cfg_update;
   cfg_port_t [NUM_PORTS-1:0]                     cfg_port;
   table_write_t                                  table_write;
   counter_request_t                              counter_request;
+  logic [R-1:0][COUNTER_W-1:0]                   counter_row_value;
   logic [NUM_PORTS-1:0][COUNTER_W-1:0]           counter_value;
+
+  // Configuration, table writes and counter requests after distribution
+  cfg_global_t [NUM_PORTS-1:0]                   tile_cfg_global;
+  table_write_t [NUM_PORTS-1:0]                  tile_table_write;
+  counter_request_t [R-1:0]                      row_counter_request;
   logic [NUM_PORTS-1:0][NUM_REASONS-1:0]         reason_event;
   port_ctrl_t [NUM_PORTS-1:0]                    port_ctrl;
   port_status_t [NUM_PORTS-1:0]                  port_status;
@@ -95,13 +102,28 @@ module klv_router
     .apb_pslverr       (apb_pslverr),
     .irq               (irq),
     .cfg_global        (cfg_global),
+    .cfg_update        (cfg_update),
     .cfg_port          (cfg_port),
     .table_write       (table_write),
     .port_ctrl         (port_ctrl),
     .port_status       (port_status),
     .counter_request   (counter_request),
-    .counter_value     (counter_value),
+    .counter_row_value (counter_row_value),
     .reason_event      (reason_event)
+  );
+
+  klv_regs_fanout u_regs_fanout (
+    .clk                 (clk),
+    .rst_n               (rst_n_sync),
+    .cfg_global          (cfg_global),
+    .cfg_update          (cfg_update),
+    .table_write         (table_write),
+    .counter_request     (counter_request),
+    .counter_row_value   (counter_row_value),
+    .tile_cfg_global     (tile_cfg_global),
+    .tile_table_write    (tile_table_write),
+    .row_counter_request (row_counter_request),
+    .counter_value       (counter_value)
   );
 
   always_ff @(posedge clk or negedge rst_n_sync) begin
@@ -223,10 +245,10 @@ module klv_router
         .port_dead             (port_down_q),
         .drain_busy            (drain_busy[row][col]),
         .drain_busy_all        (drain_busy_all_q),
-        .cfg_global            (cfg_global),
+        .cfg_global            (tile_cfg_global[Port]),
         .cfg_port              (cfg_port[Port]),
-        .table_write           (table_write),
-        .counter_request       (counter_request),
+        .table_write           (tile_table_write[Port]),
+        .counter_request       (row_counter_request[row]),
         .counter_value         (counter_value[Port]),
         .reason_event          (reason_event[Port]),
         .cong_estimate         (cong_estimate[row][col]),

@@ -34,6 +34,11 @@ module tb_klv_regs;
   port_status_t     [         P-1:0]                  port_status = '0;
   counter_request_t                                   counter_request;
   logic             [         P-1:0][           31:0] counter_value;
+  logic                                               cfg_update;
+  logic             [ TILE_ROWS-1:0][           31:0] counter_row_value;
+  cfg_global_t      [         P-1:0]                  tile_cfg_global;
+  table_write_t     [         P-1:0]                  tile_table_write;
+  counter_request_t [ TILE_ROWS-1:0]                  row_counter_request;
   logic             [         P-1:0][NUM_REASONS-1:0] reason_event = '0;
   logic             [         P-1:0][          N-1:0] count_event = '0;
   logic             [         P-1:0]                  bulk_valid = '0;
@@ -53,14 +58,30 @@ module tb_klv_regs;
       .apb_pready     (apb_pready),
       .apb_pslverr    (apb_pslverr),
       .irq            (irq),
-      .cfg_global     (cfg_global),
-      .cfg_port       (cfg_port),
-      .table_write    (table_write),
-      .port_ctrl      (port_ctrl),
-      .port_status    (port_status),
-      .counter_request(counter_request),
-      .counter_value  (counter_value),
-      .reason_event   (reason_event)
+      .cfg_global       (cfg_global),
+      .cfg_update       (cfg_update),
+      .cfg_port         (cfg_port),
+      .table_write      (table_write),
+      .port_ctrl        (port_ctrl),
+      .port_status      (port_status),
+      .counter_request  (counter_request),
+      .counter_row_value(counter_row_value),
+      .reason_event     (reason_event)
+  );
+
+  // The distribution registers of the router, between the block and the banks
+  klv_regs_fanout u_regs_fanout (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_global         (cfg_global),
+      .cfg_update         (cfg_update),
+      .table_write        (table_write),
+      .counter_request    (counter_request),
+      .counter_row_value  (counter_row_value),
+      .tile_cfg_global    (tile_cfg_global),
+      .tile_table_write   (tile_table_write),
+      .row_counter_request(row_counter_request),
+      .counter_value      (counter_value)
   );
 
   for (genvar p = 0; p < P; p++) begin : g_bank
@@ -68,7 +89,7 @@ module tb_klv_regs;
         .clk            (clk),
         .rst_n          (rst_n),
         .port_id        (port_t'(p)),
-        .counter_request(counter_request),
+        .counter_request (row_counter_request[p/TILE_COLS]),
         .count_event     (count_event[p]),
         .count_bulk_valid(bulk_valid[p]),
         .count_bulk      (bulk_amount[p]),
@@ -278,8 +299,8 @@ module tb_klv_regs;
     return word;
   endfunction
 
-  // Bulk adds of a flush come at least 38 cycles apart on one port
-  localparam int BULK_SPACING = 38;
+  // Bulk adds of a flush come at least 35 cycles apart on one port
+  localparam int BULK_SPACING = 35;
   int bulk_wait[P];
 
   always @(negedge clk) begin
@@ -500,6 +521,77 @@ module tb_klv_regs;
     port_status = '0;
   endtask
 
+  // Every tile sees a swap, a table write and a routing register write in
+  // the cycle of apb_pready of the write, and not before
+  task automatic check_distribution();
+    logic [31:0] unused;
+    logic slverr;
+    longint access_edge;
+    logic old_bank;
+    logic [1:0] old_role;
+    bit done;
+
+    old_bank = cfg_global.active_bank;
+    done = 1'b0;
+    fork
+      apb(1'b1, REG_CTRL, 32'h100, 4'hF, unused, slverr, access_edge);
+      while (!done) begin
+        @(negedge clk);
+        for (int p = 0; p < P; p++) begin
+          if (tile_cfg_global[p].active_bank != (apb_pready ? !old_bank : old_bank)) begin
+            error($sformatf("tile %0d bank %0d with apb_pready %0d", p,
+                            tile_cfg_global[p].active_bank, apb_pready));
+          end
+        end
+        checks++;
+        done = apb_pready;
+      end
+    join
+    reg_expect(REG_STATUS, 32'(!old_bank));
+
+    done = 1'b0;
+    fork
+      apb(1'b1, REG_GROUP_TABLE_BASE + 16'(4 * 5), 32'h0000_8123, 4'hF, unused, slverr,
+          access_edge);
+      while (!done) begin
+        @(negedge clk);
+        for (int p = 0; p < P; p++) begin
+          if (tile_table_write[p].valid != apb_pready) begin
+            error($sformatf("tile %0d table write %0d with apb_pready %0d", p,
+                            tile_table_write[p].valid, apb_pready));
+          end
+          if (apb_pready && (tile_table_write[p].ingroup || tile_table_write[p].index != 5 ||
+                             tile_table_write[p].data != 16'h8123)) begin
+            error($sformatf("tile %0d table write to %0d of 0x%0h", p,
+                            tile_table_write[p].index, tile_table_write[p].data));
+          end
+        end
+        checks++;
+        done = apb_pready;
+      end
+    join
+
+    old_role = cfg_global.port_role[P-1];
+    done = 1'b0;
+    fork
+      apb(1'b1, REG_PORT_ROLE_BASE + 16'(4 * ((P - 1) / 16)), {2'(old_role + 1), 30'h0} >>
+          (2 * (15 - (P - 1) % 16)), 4'hF, unused, slverr, access_edge);
+      while (!done) begin
+        @(negedge clk);
+        for (int p = 0; p < P; p++) begin
+          if (tile_cfg_global[p].port_role[P-1] != (apb_pready ? 2'(old_role + 1) : old_role))
+          begin
+            error($sformatf("tile %0d role %0d with apb_pready %0d", p,
+                            tile_cfg_global[p].port_role[P-1], apb_pready));
+          end
+        end
+        checks++;
+        done = apb_pready;
+      end
+    join
+    reg_write(REG_PORT_ROLE_BASE + 16'(4 * ((P - 1) / 16)), 32'h0);
+  endtask
+
   // Counter addresses that the build does not have
   task automatic check_counter_decode();
     logic [31:0] data;
@@ -657,6 +749,7 @@ module tb_klv_regs;
     check_registers();
     check_interrupts();
     check_counter_decode();
+    check_distribution();
     check_wrap();
 
     // Sample cycle against single events, with reads and with clears
