@@ -45,7 +45,8 @@ covers each finding `doc/design_review.rst`.
 | Dead-link watchdog, drain mode with error tail and discard counts, drain completion, ordered-dead rule, re-enable | built, see known issues |
 | Port reset with minimum ready-low time, input flush with error tails in row buffers, link-facing state reset | built |
 | APB4 register block, C register header (`sw/klv_regs.h`), interrupt with link-dead, drain-done and reset-done causes | built |
-| Per-port and per-VC flit, packet, stall, drop and non-minimal counters in a RAM bank per tile, clear and read-clear | built |
+| Per-port and per-VC flit, packet, stall, drop and non-minimal counters in a RAM bank per tile, clear and read-clear, port-reset flush counted in one step | built |
+| Configuration, table writes and counter accesses distributed through row and tile registers (`klv_regs_fanout`) | built |
 | Formal proofs of the VC buffer, the round-robin arbiter and the output port (`make formal`) | built; the input port and switch slice have no proof |
 | Synthesis and pre-placement timing (`make synth`) | built; 450 MHz missed, see known issues |
 | Coverage and layout (`make pnr`) | not built |
@@ -146,7 +147,7 @@ lines starting with `FIGURE`.
 | idle cycles between back-to-back packets on one link VC (DR-11) | 0 | 0 | `dr11_back_to_back` (`make test`) |
 | `rst_n` release to `ready` | at most 3 cycles | 3 cycles | `global_reset` (`make test`) |
 | port reset: `ready` fall after the write, rise after the release | at most 4 cycles | 1 cycle each | `port_reset_terminal`, `port_reset_global`, `port_reset_rowbuf` (`make test`) |
-| link declared dead after the last activity, `WATCHDOG` = 200 | at most 208 cycles | 204 cycles | `link_dead_three_waiting` (`make test`, listed as a known failure for a counter) |
+| link declared dead after the last activity, `WATCHDOG` = 200 | at most 208 cycles | 204 cycles | `link_dead_three_waiting` (`make test`) |
 | other ports' rate while a link dies | at least 0.95 | 0.997 | `link_dead_three_waiting` (`make test`) |
 | input's new packet after its port reset, with its old flits in row buffers | 33 flits in at most 32 cycles after the head | 32 cycles | `port_reset_rowbuf` (`make test`) |
 
@@ -209,7 +210,9 @@ and 0.9 GB, the timing about 15 minutes.
 | `klv_output_alloc` | 2,015 | 249 | 0 | 463.1 | 1441.4 |
 | `klv_output_port` | 11,362 | 1,378 | 0 | 585.0 | 1525.0 |
 | `klv_vc_buffer` (column buffer) | 5,834 | 1,730 | 12 | 755.9 | 1359.6 |
-| `klv_regs` | 99,944 | 12,723 | 0 | 582.9 | 1480.9 |
+| `klv_regs` | 92,602 | 12,213 | 0 | 582.9 | 1273.0 |
+| `klv_counter_bank` (one tile) | 15,900 | 2,209 | 0 | 703.9 | 1374.7 |
+| `klv_regs_fanout` | 31,420 | 2,722 | 0 | 606.9 | 1703.2 |
 
 The worst slack covers all paths, including those that start or end at a
 port with the budgets above. The flop-to-flop slack leaves the ports out.
@@ -259,11 +262,16 @@ them no longer fail in the unit runs above:
 | -268.7 | `klv_tile_switch` | `g_row_input[7].u_row_buffer/count_q` | `g_row_input[7].u_row_buffer/front_meta_q` |
 
 Each failing path is listed with its logic and a proposed fix in the known
-issues below. The top's own logic is the reset synchronizer and 72 cells in
-all. Its worst path, `table_write` from the register block to all 64 tiles,
-shows -15,048 ps because it is one unbuffered net before placement, so it
-is not a figure of the logic but a reminder that the broadcast needs a
-buffer tree.
+issues below. In the top run the worst path, `table_write` from the register
+block to all 64 tiles, showed -15,048 ps because it was one unbuffered net
+before placement. The configuration, table writes and counter requests now
+go through `klv_regs_fanout`, which registers them once per row and once per
+tile (counter requests once per row, then in the bank), and the counter
+replies come back through one register per row. The largest fanout of a net
+from the register block is now the 8 row registers. The `klv_regs`,
+`klv_counter_bank` and `klv_regs_fanout` rows above come from unit runs of
+these three blocks with the commands shown above, after that change and the
+flush counting. The top has not been synthesized again.
 
 These figures come from the scripts behind `make synth` (`syn/synth.tcl`,
 then `syn/sta.tcl` on its netlists), run one step at a time. The tile, top
@@ -295,11 +303,11 @@ unit rows and is part of `make test` and CI. The results of the last CI run:
 | killed | M01, M02, M03, M04, M05, M07, M08, M10, M11, M12, M13, M14, M15, M17, M22, M23, M25, M26, M27, M29 |
 | shown equivalent | M21, M24 (an extra loop pass or generate block that only writes an element past the end of an array) |
 | left, does not build | M18 (macro build of `klv_ram_1r1w`), M30 (the width check of `klv_lfsr` rejects the 32-bit LFSR of `tb_klv_misc`) |
-| left, line gone | M19 (the output allocator was rewritten), M28 (the macro choice moved from `klv_ram_1r1w` into `klv_pkg::macro_pick`) |
+| left, line gone | M19 (the output allocator was rewritten), M28 (the macro choice moved from `klv_ram_1r1w` into `klv_pkg::macro_pick`), M20 (the counter reply mux moved from `klv_regs` into the row registers of `klv_regs_fanout`) |
 | waived | none |
-| not run | M06 (`routing`), M09, M16, M20 (`allotment_sum`) |
+| not run | M06 (`routing`), M09, M16 (`allotment_sum`) |
 
-The four rows with a top-level catching test are not run. Each needs its own
+The three rows with a top-level catching test are not run. Each needs its own
 full-size testbench build with the mutant in it (13 to 18 minutes measured)
 and then its test, so they stay outside CI in `make mutants-top`, which has
 not been run. M04 survived the first run and was killed after
@@ -310,17 +318,16 @@ packets starts no discard.
 
 | issue | reason |
 |---|---|
-| `link_dead_three_waiting`, `link_cut_ordered` and `port_reset_local` fail on one counter | In each, the flits-sent counter (`OUT_COUNTER` select 0) of the port that died or was reset differs from the scoreboard by one or two flits: port 40 reads 159 against 160 in `link_dead_three_waiting`, port 42 reads 2,776 against 2,778 in `link_cut_ordered`, port 26 reads 1,148 against 1,147 in `port_reset_local`. Every other check of these tests passes (death timing, error tail, drain completion, ordered-dead drops, ready timing, credit balance). The likely cause is whether an error tail sent on the wire at a death or link-down counts as a sent flit, which the interface specification does not state; it has not been settled |
+| `port_reset_local`, `port_reset_terminal`, `port_reset_global` and `port_reset_rowbuf` fail on `INT_STATUS` | A port-reset flush is now counted as the interface specification states (reason 15, port reset flush, and `VC_COUNTER` kind 0), and the scoreboard does not expect it yet, so the end check reads `INT_STATUS` with bit 15 set against an expected value without it (for example 0x69101 against 0x61101 in `port_reset_local`). The test stops at that check, so the counter reads after it were not reached in these runs. The sent-flit rule that settled the old counter mismatch (error tails and the link-register flit at link down) let `link_dead_three_waiting` and `link_cut_ordered` pass |
 | The six `hotspot_*` tests | each runs 100,000 cycles of a 63-to-1 hotspot, and in the last CI run (eight simulations at once) every one reached its 1,200 s wall-clock limit before its end, so none counts as a pass. The 33-flit phases of the two age tests were not reached. `hotspot_rows` also misses its target: inputs 0.714 to 9.719 of an equal share against 0.95 to 1.05, because an input alone on its VC in its row is still favoured (DR-4 not met). The fair-share and class-share figures above meet their targets |
-| Timing at 450 MHz (`make synth`) | missed. The tile run, made on the RTL before adaptive routing, arbitration and fault handling were merged, gave -1186 ps: column-buffer blocked bits from other tiles feed subswitch VC and switch allocation and the row-buffer read with no register at the receiving tile, and row-buffer blocked bits feed the row-bus arbiter and the input buffer's free list the same way (-847 ps); inside the input port a written flit goes through the bypass, the arbiter and the free-list update in one cycle (-280 ps flop to flop). The fixes (register the crossing credit and blocked bits at the receiving tile with one more slot of credit, split VC from switch allocation, register the arbiter's pop) change the credit loops and were not attempted. The configuration paths of the input front and route unit were fixed (one attempt, unit runs above); the route unit still misses by 92.9 ps on the least loaded pick from `cong_estimate`. The table-write and configuration broadcast to 64 tiles needs a buffer tree or a pipelined distribution. The tile has not been synthesized again on the merged RTL. |
+| Timing at 450 MHz (`make synth`) | missed. The tile run, made on the RTL before adaptive routing, arbitration and fault handling were merged, gave -1186 ps: column-buffer blocked bits from other tiles feed subswitch VC and switch allocation and the row-buffer read with no register at the receiving tile, and row-buffer blocked bits feed the row-bus arbiter and the input buffer's free list the same way (-847 ps); inside the input port a written flit goes through the bypass, the arbiter and the free-list update in one cycle (-280 ps flop to flop). The fixes (register the crossing credit and blocked bits at the receiving tile with one more slot of credit, split VC from switch allocation, register the arbiter's pop) change the credit loops and were not attempted. The configuration paths of the input front and route unit were fixed (one attempt, unit runs above); the route unit still misses by 92.9 ps on the least loaded pick from `cong_estimate`. The table-write and configuration broadcast to 64 tiles is now registered per row and per tile, and the top has not been synthesized again. The tile has not been synthesized again on the merged RTL. |
 | Full `make synth` from a clean clone | the target's scripts were run one step at a time; one complete run of the target was started and cancelled, so its printed table has not been seen |
 | CI time | the aim is ten minutes; the measured runs are in the CI section above. The 100,000-cycle hotspot tests and the two `framing_errors` seeds set the wall time |
 | Coverage and `make pnr` | not built |
 | Formal coverage | the input port, the input buffer and the switch slice have no proof, so ownership on the column channel and drop accounting rest on simulation; the output proofs check credits only with the link up, and reset is proved only at the start (see the microarchitecture's "Formal proofs" section) |
-| Mutant rows caught by top-level tests | M06, M09, M16 and M20 are not run in CI because each needs its own full-size testbench build; `make mutants-top` runs them and has not been run |
+| Mutant rows caught by top-level tests | M06, M09 and M16 are not run in CI because each needs its own full-size testbench build; `make mutants-top` runs them and has not been run |
 | Full-size lint and elaboration | Verilator `-Wall` and Yosys run on one full-size tile and on the whole router in the reduced build, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB, so CI does not run them |
 | An owner that starts after a waiting packet of the same input | `tb_switch_waiting_first` fails: a waiting 8-flit packet fills its row buffer while nothing of its input streams there, and a packet of the same input that then takes a free column VC streams 33 flits in 46 cycles instead of at most 37 until the waiting head gets its VC. This is the price of letting whole waiting packets leave the input queue, which the throughput target needs (see the architecture document, "Throughput under uniform traffic") |
-| Flits discarded by a port-reset flush | not counted under any reason; the interface specification says they are not counted one by one, while the requirements ask for every packet not delivered intact to be counted with a reason. Counting them needs a queue of drop events, because a flush drops many packets in one cycle |
 | Escalation scope | a head's wait is counted and escalated per arbitration point, not from the input queue front to the pins, and an escalated head does not displace a next owner already chosen; the whole-path bound of the age threshold plus 64 cycles rests on the hotspot age tests |
 | Drain completion and adaptive re-routing | a head that the adaptive unit sends to another port appears in that port's busy bit only once it is on the row bus, so a drain can report done just before such a packet arrives; the output in drain mode still discards it |
 | Stage names in the output slice | signal suffixes such as `_s10` and `_s12` are one cycle off the latency table since the row-buffer write-cycle pick moved every stage one edge earlier |
