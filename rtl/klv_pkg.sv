@@ -189,7 +189,7 @@ package klv_pkg;
     REASON_LINK_DOWN = 4'd12,
     REASON_DRAIN_DISCARD = 4'd13,
     REASON_ORDERED_DEAD = 4'd14,
-    REASON_RESERVED = 4'd15
+    REASON_PORT_FLUSH = 4'd15
   } reason_e;
 
   // Input counter selects beyond the reasons
@@ -273,6 +273,26 @@ package klv_pkg;
     logic [NUM_VCS-1:0] link_down_discard;
     logic [NUM_VCS-1:0] drain_discard;
   } out_event_t;
+
+  // Flits and complete packets that a port-reset flush discards, per VC for
+  // the flits, counted in one cycle
+  typedef struct packed {
+    logic valid;
+    logic [IBUF_CNT_W-1:0] packets;
+    logic [NUM_VCS-1:0][IBUF_CNT_W-1:0] flits;
+  } flush_event_t;
+
+  // Counters that take a flush count at once: reason port reset flush, then
+  // input discards (kind 0) of each VC
+  localparam int NUM_BANK_BULK = 1 + NUM_VCS;
+  localparam int BANK_BULK_W = IBUF_CNT_W;
+
+  function automatic int bank_bulk_counter(input int lane);
+    if (lane == 0) begin
+      return int'(REASON_PORT_FLUSH);
+    end
+    return BANK_VC_BASE + CNT_VC_IN_DISCARD * NUM_VCS + lane - 1;
+  endfunction
 
   // Counter read or clear, broadcast from the register block to every tile
   typedef struct packed {
@@ -412,6 +432,33 @@ package klv_pkg;
   localparam int AGE_THRESHOLD_MIN = 2176;
   localparam int WATCHDOG_RESET = 0;
   localparam int RESET_MIN_TIME_RESET = 512;
+
+  // Configuration at reset, also held by the distribution registers
+  localparam cfg_global_t CFG_GLOBAL_RESET = '{
+      group_id: '0,
+      router_id: '0,
+      terminal_width: 3'd4,
+      router_width: 3'd5,
+      group_width: 4'd10,
+      adaptive_enable: 1'b0,
+      active_bank: 1'b0,
+      input_timeout: TIMEOUT_W'(INPUT_TIMEOUT_RESET),
+      port_role: '0,
+      port_valid: '1,
+      cong_filter_shift: CONG_SHIFT_W'(CONG_FILTER_SHIFT_RESET),
+      cong_scale: CONG_SHIFT_W'(CONG_SCALE_RESET),
+      ugal_bias: BIAS_W'(UGAL_BIAS_RESET),
+      group_count: GROUP_COUNT_W'(GROUP_COUNT_RESET),
+      class_weight: {
+        WEIGHT_W'(CLASS_WEIGHT_RESET[3]),
+        WEIGHT_W'(CLASS_WEIGHT_RESET[2]),
+        WEIGHT_W'(CLASS_WEIGHT_RESET[1]),
+        WEIGHT_W'(CLASS_WEIGHT_RESET[0])
+      },
+      age_threshold: AGE_W'(AGE_THRESHOLD_RESET),
+      watchdog_interval: WATCHDOG_W'(WATCHDOG_RESET),
+      reset_min_time: RESET_TIME_W'(RESET_MIN_TIME_RESET)
+  };
 
   // Interrupt causes above the input reasons
   localparam int INT_LINK_DEAD = 16;
