@@ -30,52 +30,55 @@ module klv_formal_output
 
   typedef logic [ROW_W-1:0] row_t;
 
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0]             front_valid_q;
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0]             front_tail_q;
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0]             inside_packet_q;
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0]             front_head;
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0]             front_read;
+  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 front_valid_q;
+  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 front_tail_q;
+  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 inside_packet_q;
+  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 front_head;
+  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 front_read;
 
-  logic [TILE_ROWS-1:0]                          alloc_buffer_read_valid;
-  vc_t                                           alloc_buffer_read_vc;
-  logic                                          alloc_port_grant_valid_s12;
-  logic [    ROW_W-1:0]                          alloc_port_grant_row_s12;
-  vc_t                                           alloc_port_grant_vc_s12;
-  logic                                          alloc_port_grant_discard_s12;
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0]             alloc_colbuf_blocked;
-  logic [  NUM_VCS-1:0]                          port_alloc_credit_ok;
+  logic    [   TILE_ROWS-1:0]                               alloc_buffer_read_valid;
+  vc_t                                                      alloc_buffer_read_vc;
+  logic                                                     alloc_port_grant_valid_s12;
+  logic    [       ROW_W-1:0]                               alloc_port_grant_row_s12;
+  vc_t                                                      alloc_port_grant_vc_s12;
+  logic                                                     alloc_port_grant_discard_s12;
+  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 alloc_colbuf_blocked;
+  logic    [     NUM_VCS-1:0]                               port_alloc_credit_ok;
 
-  logic [TILE_ROWS-1:0][ FLIT_W-1:0]             buffer_port_read_data;
-  logic [TILE_ROWS-1:0]                          buffer_port_read_head;
-  logic [TILE_ROWS-1:0]                          buffer_port_read_tail;
+  logic    [   TILE_ROWS-1:0][  FLIT_W-1:0]                 buffer_port_read_data;
+  logic    [   TILE_ROWS-1:0]                               buffer_port_read_head;
+  logic    [   TILE_ROWS-1:0]                               buffer_port_read_tail;
 
-  logic [CNT_SEL_W-1:0]                          counter_select;
-  logic [COUNTER_W-1:0]                          counter_value;
-  logic                                          tx_valid;
-  logic                                          tx_head;
-  logic                                          tx_tail;
-  logic                                          tx_poison;
-  vc_t                                           tx_vc;
-  logic [   FLIT_W-1:0]                          tx_data;
-  logic [  NUM_VCS-1:0][ALLOT_W-1:0]             port_estimator_credit;
-  logic [  NUM_VCS-1:0]                          tx_credit;
+  logic                                                     tx_valid;
+  logic                                                     tx_head;
+  logic                                                     tx_tail;
+  logic                                                     tx_poison;
+  vc_t                                                      tx_vc;
+  logic    [      FLIT_W-1:0]                               tx_data;
+  logic    [     NUM_VCS-1:0][ ALLOT_W-1:0]                 port_estimator_credit;
+  logic    [     NUM_VCS-1:0]                               tx_credit;
 
-  logic [  NUM_VCS-1:0]                          spend_s12;
-  logic [  NUM_VCS-1:0]                          spend_s13_q;
-  logic [  NUM_VCS-1:0]                          credit_pulse_q;
-  logic [  NUM_VCS-1:0][ HOLD_W-1:0]             held_q;
-  logic [  NUM_VCS-1:0][ HOLD_W-1:0]             owed_q;
-  logic [  NUM_VCS-1:0][  SUM_W-1:0]             credit_total;
-  logic [  NUM_VCS-1:0]                          link_open_q;
-  logic [  NUM_VCS-1:0][  ROW_W-1:0]             link_owner_q;
-  logic [  NUM_VCS-1:0]                          tx_on_vc;
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0]             body_ready;
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0]             body_wait_over;
-  logic [TILE_ROWS-1:0][NUM_VCS-1:0][WAIT_W-1:0] body_wait_q;
+  logic    [     NUM_VCS-1:0]                               spend_s12;
+  logic    [     NUM_VCS-1:0]                               spend_s13_q;
+  logic    [     NUM_VCS-1:0]                               credit_pulse_q;
+  logic    [     NUM_VCS-1:0][  HOLD_W-1:0]                 held_q;
+  logic    [     NUM_VCS-1:0][  HOLD_W-1:0]                 owed_q;
+  logic    [     NUM_VCS-1:0][   SUM_W-1:0]                 credit_total;
+  logic    [     NUM_VCS-1:0]                               link_open_q;
+  logic    [     NUM_VCS-1:0][   ROW_W-1:0]                 link_owner_q;
+  logic    [     NUM_VCS-1:0]                               tx_on_vc;
+  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 body_ready;
+  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 body_wait_over;
+  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0][    WAIT_W-1:0] body_wait_q;
 
-  logic                                          link_up;
+  logic                                                     link_up;
 
-  assign counter_select = '0;
+  logic                                                     alloc_link_up;
+  sclass_t [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 front_class;
+  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0][CBUF_CNT_W-1:0] front_occupancy;
+  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0][REQCOUNT_W-1:0] row_reqcount;
+  logic    [NUM_SCLASSES-1:0][WEIGHT_W-1:0]                 class_weight;
+
   assign link_up = LINK_TOGGLE ? link_request : 1'b1;
 
   // Column buffer fronts
@@ -115,13 +118,33 @@ module klv_formal_output
     end
   end
 
+  // One service class and one requester per row. Class weights let a class
+  // pass over a body flit of another class more than once, which is not the
+  // bound proved here.
+  for (genvar k = 0; k < TILE_ROWS; k++) begin : g_row_class
+    for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc_class
+      assign front_class[k][w] = '0;
+      assign front_occupancy[k][w] = CBUF_CNT_W'(front_valid_q[k][w]);
+      assign row_reqcount[k][w] = REQCOUNT_W'(1);
+    end
+  end
+
+  for (genvar c = 0; c < NUM_SCLASSES; c++) begin : g_weight
+    assign class_weight[c] = WEIGHT_W'(CLASS_WEIGHT_RESET[c]);
+  end
+
   klv_output_alloc u_alloc (
       .clk                         (clk),
       .rst_n                       (rst_n),
-      .link_up                     (link_up),
+      .link_up                     (alloc_link_up),
       .buffer_alloc_front_valid    (front_valid_q),
       .buffer_alloc_front_head     (front_head),
       .buffer_alloc_front_tail     (front_tail_q),
+      .buffer_alloc_front_class    (front_class),
+      .buffer_alloc_occupancy      (front_occupancy),
+      .colch_alloc_reqcount        (row_reqcount),
+      .cfg_class_weight            (class_weight),
+      .cfg_age_threshold           (AGE_W'(AGE_THRESHOLD_RESET)),
       .port_alloc_credit_ok        (port_alloc_credit_ok),
       .alloc_buffer_read_valid     (alloc_buffer_read_valid),
       .alloc_buffer_read_vc        (alloc_buffer_read_vc),
@@ -136,6 +159,13 @@ module klv_formal_output
       .clk                         (clk),
       .rst_n                       (rst_n),
       .link_up                     (link_up),
+      .fault_drain                 (1'b0),
+      .alloc_port_waiting          ('0),
+      .buffer_port_busy            (1'b0),
+      .port_alloc_link_up          (alloc_link_up),
+      .port_fault_starved          (),
+      .port_fault_activity         (),
+      .port_fault_busy             (),
       .tx_credit                   (tx_credit),
       .alloc_port_grant_valid_s12  (alloc_port_grant_valid_s12),
       .alloc_port_grant_row_s12    (alloc_port_grant_row_s12),
@@ -146,8 +176,7 @@ module klv_formal_output
       .buffer_port_read_tail       (buffer_port_read_tail),
       .buffer_port_read_poison     ('0),
       .port_alloc_credit_ok        (port_alloc_credit_ok),
-      .counter_select              (counter_select),
-      .counter_value               (counter_value),
+      .port_event                  (),
       .tx_valid                    (tx_valid),
       .tx_head                     (tx_head),
       .tx_tail                     (tx_tail),

@@ -1,8 +1,6 @@
 +define+KLV_SMALL
 rtl/klv_pkg.sv
-rtl/klv_ram_1r1w.sv
-rtl/klv_rr_arbiter.sv
-rtl/klv_arbiter_checker.sv
+-f rtl/klv_prims.f
 rtl/klv_vc_buffer.sv
 rtl/klv_vc_buffer_checker.sv
 rtl/klv_output_alloc.sv
