@@ -93,18 +93,27 @@ synth:
 	scripts/synth.sh $(BUILD)/synth
 
 # Proofs run three at a time, so the slowest sets the wall time. The same
-# properties, as concurrent assertions, get a random run in Verilator
-formal: formal-sim
-	scripts/run_formal.sh $(BUILD)/formal 3
+# properties, as concurrent assertions, get a random run in Verilator. Every proof
+# task and the random run leave a result line in $(BUILD)/formal/results for the
+# tally, and make -k formal runs the proofs even when the random run fails.
+formal: formal-sim formal-prove
+
+formal-prove:
+	scripts/run_formal.sh $(BUILD)/formal 3 $(BUILD)/formal/results
 
 formal-sim:
-	mkdir -p $(BUILD)/formal/sim
+	mkdir -p $(BUILD)/formal/sim $(BUILD)/formal/results
+	echo "formal_sim random FAIL 0 s" > $(BUILD)/formal/results/formal_sim__random.result
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
 	  --x-initial unique --top-module klv_formal_sim -Mdir $(BUILD)/formal/sim \
 	  -f formal/klv_formal_sim.f > $(BUILD)/formal/sim/build.log 2>&1 || \
-	  { tail -30 $(BUILD)/formal/sim/build.log; exit 1; }
-	$(BUILD)/formal/sim/Vklv_formal_sim +verilator+rand+reset+2 | tee $(BUILD)/formal/sim/run.log
-	grep -q PASS $(BUILD)/formal/sim/run.log
+	  { tail -30 $(BUILD)/formal/sim/build.log; cp $(BUILD)/formal/sim/build.log \
+	    $(BUILD)/formal/results/formal_sim__random.log; exit 1; }
+	$(BUILD)/formal/sim/Vklv_formal_sim +verilator+rand+reset+2 > $(BUILD)/formal/sim/run.log 2>&1; \
+	  status=$$?; cat $(BUILD)/formal/sim/run.log; cp $(BUILD)/formal/sim/run.log \
+	  $(BUILD)/formal/results/formal_sim__random.log; \
+	  [[ $$status -eq 0 ]] && grep -q PASS $(BUILD)/formal/sim/run.log
+	echo "formal_sim random PASS 0 s" > $(BUILD)/formal/results/formal_sim__random.result
 
 # Lost cycles per arbitration point and cause in the uniform random test
 probe: tb

@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
 # Runs the prove and cover task of every SymbiYosys file under formal/
+# Usage: run_formal.sh OUT JOBS [TALLY_DIR]
 set -u
 out="$(realpath -m "${1:-build/formal}")"
 jobs="${2:-3}"
+tally="${3:-}"
 limit="${FORMAL_TIMEOUT:-600}"
 mkdir -p "$out"
 
@@ -17,7 +19,27 @@ run_task() {
 }
 export -f run_task
 
-command -v sby > /dev/null || { echo "formal: sby not found"; exit 1; }
+# Each task leaves a line for the closing tally; only a proved or fully covered task passes
+tally_line() {
+  local name="$1" task="$2" verdict="$3" elapsed="$4"
+  [[ -n "$tally" ]] || return 0
+  local status=FAIL
+  [[ "$verdict" == PASS ]] && status=PASS
+  echo "formal_$name $task $status ${elapsed%s} s $verdict" > "$tally/formal_${name}__$task.result"
+  [[ -f "$out/${name}_$task.log" ]] && cp "$out/${name}_$task.log" "$tally/formal_${name}__$task.log"
+  return 0
+}
+
+[[ -n "$tally" ]] && mkdir -p "$tally" && rm -f "$tally"/formal_klv_*
+if ! command -v sby > /dev/null; then
+  echo "formal: sby not found"
+  for sby in formal/*.sby; do
+    for task in prove cover; do
+      tally_line "$(basename "$sby" .sby)" "$task" NOTOOL 0
+    done
+  done
+  exit 1
+fi
 rm -f "$out"/*.result
 for sby in formal/*.sby; do
   for task in prove cover; do
@@ -31,10 +53,13 @@ for sby in formal/*.sby; do
     result="$out/$(basename "$sby" .sby)_$task.result"
     if [[ ! -f "$result" ]]; then
       echo "$(basename "$sby" .sby) $task NORESULT"
+      tally_line "$(basename "$sby" .sby)" "$task" NORESULT 0
       status=1
       continue
     fi
     cat "$result"
+    read -r _ _ verdict elapsed < "$result"
+    tally_line "$(basename "$sby" .sby)" "$task" "$verdict" "$elapsed"
     grep -q " PASS " "$result" || status=1
   done
 done
