@@ -17,15 +17,17 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS)
 TB_BIN       := $(BUILD)/tb/V$(TB_TOP)
 # UNOPTFLAT is off because the hierarchical tile hides its output registers, so the
-# row-bus and column-channel feedback between tiles looks combinational to Verilator.
-# The simulation loops are built with -O1. Construction and initial code runs once, so it
-# is built with -O0 to save compile time.
+# row-bus and column-channel feedback between tiles looks combinational to Verilator
 TB_FLAGS     := --main --exe --timing --assert --hierarchical --x-assign unique --x-initial unique \
-                -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT --top-module $(TB_TOP) \
-                -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" dv/tb/sim.vlt
+                -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT --top-module $(TB_TOP) dv/tb/sim.vlt
+# The generated makefiles default to -Os, which takes several times longer to compile
+# than -O1. Construction code runs once, so it is built at -O0.
+TB_OPT       := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+TB_OBJCACHE  ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 
 .PHONY: all lint lint-full lint-small elab elab-full elab-small test tb unit mutants mutants-top \
-        regress probe synth formal formal-sim clean
+        regress probe synth formal formal-prove formal-sim clean
 
 all: lint elab test
 
@@ -61,13 +63,14 @@ tb: $(TB_BIN)
 
 # Verilation runs first and alone: the generated hierarchical makefile names the
 # tile's outputs in one plain rule, so a parallel make would verilate the tile twice
-# into the same folder at once
+# into the same folder at once. The top's own makefile then builds the tile library
+# and the top's objects under one job server, so neither waits for the other.
 $(TB_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh)
 	mkdir -p $(BUILD)/tb
 	$(VERILATOR) $(TB_FLAGS) -Mdir $(BUILD)/tb -f $(RTL_F) -f $(TB_F) > $(BUILD)/tb/build.log 2>&1 || \
 	  { tail -50 $(BUILD)/tb/build.log; exit 1; }
-	$(MAKE) -C $(BUILD)/tb -f V$(TB_TOP)_hier.mk -j $(JOBS) hier_build >> $(BUILD)/tb/build.log 2>&1 || \
-	  { tail -50 $(BUILD)/tb/build.log; exit 1; }
+	$(MAKE) -C $(BUILD)/tb -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) \
+	  >> $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
 
 # Unit testbenches, then their mutant rows; results go beside the regression's for one tally
 unit:

@@ -117,7 +117,10 @@ module klv_tb_link_bfm
     end
     if (!any_waiting) return -1;
 
-    // A deficit never falls below -MAX_PKT_LEN, so this many refills always find a class
+    // A deficit never falls below -MAX_PKT_LEN, so this many refills always find a class.
+    // The loop stays rolled because unrolled it gave every one of the 64 instances
+    // megabytes of C++.
+    /* verilator unroll_disable */
     for (int refill = 0; refill <= MAX_PKT_LEN + 1; refill++) begin
       for (int k = 0; k < NUM_SCLASSES; k++) begin
         sclass = (class_pointer[vc] + k) % NUM_SCLASSES;
