@@ -84,7 +84,7 @@ make lint elab test
 | `make regress` | runs every line of `dv/tests/cases/regression.list` on the built testbench and prints the tally of all results |
 | `make test` | `tb`, `unit`, `mutants`, then `regress` |
 | `make probe` | runs `uniform_random` with the lost-cycle probes and prints, per arbitration point, the cycles lost by cause; outside CI |
-| `make formal` | runs the harness checkers in Verilator (`make formal-sim`), then the prove and cover task of every `formal/*.sby` on the reduced build, three at a time with a 10-minute limit each; outside CI, about 3 minutes |
+| `make formal` | runs the harness checkers in Verilator (`make formal-sim`), then the prove and cover task of every `formal/*.sby` on the reduced build (`make formal-prove`), three at a time with a 10-minute limit each, and leaves a tally line per task in `build/formal/results` |
 | `make mutants-top` | runs the mutant rows caught by top-level tests, one full testbench build each; outside CI |
 | `make synth` | synthesis and pre-placement timing on ASAP7 (see below); outside CI |
 
@@ -98,21 +98,30 @@ selected with `+define+KLV_SMALL`.
 ### Continuous integration
 
 CI runs `bash .ci/run`. It installs its Debian packages (one `apt-get
-update`, then `apt-get install`), checks that Verilator, slang and Yosys are on
-the path, and runs the steps of `make lint elab test`. The full-size
-testbench build takes most of the time, so it runs in the background while
-lint, elaboration, the unit testbenches and their mutants run beside it.
-The regression then runs on the one binary, and the last line is the tally
-over unit tests, mutant rows and regression tests, `N passed, N failed`.
-A test listed in `dv/tests/cases/known_failures.list` is run and reported
-but does not fail CI; each listed test has its row in the known issues below.
+update`, then `apt-get install`), checks that Verilator, slang, Yosys and
+SymbiYosys are on the path, and runs the steps of `make lint elab test
+formal`. The full-size testbench build is the longest step, so it starts
+first, and `make formal`, lint, elaboration, the unit testbenches and their
+mutants run beside it at a lower priority (`nice`). The regression then runs
+on the one binary, and the last line is the tally over unit tests, mutant
+rows, proof tasks and regression tests, `N passed, N failed`. A proof that
+fails or is left undecided at its time limit counts as a failure. A test
+listed in `dv/tests/cases/known_failures.list` is run and reported but does
+not fail CI; each listed test has its row in the known issues below.
+`CI_JOBS` caps the parallel jobs of `.ci/run` on a shared machine.
 
 The unit testbenches run for a few seconds each but took minutes to compile
 at `-O1`, so they are built at `-O0` through ccache. The mutant builds differ
 from the clean ones in one line, so most of their objects come from the
-cache. The 64-port testbench keeps `-O1` for the simulation code, where the
-regression spends its time, and builds the run-once construction code at
-`-O0`.
+cache. The 64-port testbench is built in three parts: Verilator writes the
+tile once (`hier_block` in `dv/tb/sim.vlt`), then the top, and one make then
+compiles the tile library and the top side by side. The generated makefiles
+would compile the simulation code at `-Os`, which takes several times as long
+as `-O1` on this code, so `make tb` passes `-O1` for the simulation code and
+`-O0` for the run-once construction code. Its objects also go through ccache.
+The link partner's class refill loop is kept rolled (`unroll_disable`),
+because Verilator unrolled it inside each of the 64 instances, which gave
+about 60% of the generated C++.
 
 The last run of `.ci/run` from a clean clone of this tree, on the 8-core
 development machine with no other work running, passed lint and
