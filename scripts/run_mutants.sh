@@ -119,7 +119,7 @@ run_row() {
         fi
       done
     else
-      if ! make -s -C "$copy" tb JOBS=2 > "$copy/build.log" 2>&1; then
+      if ! make -s -C "$copy" tb JOBS="$MUTANT_BUILD_JOBS" > "$copy/build.log" 2>&1; then
         verdict=build-error
       else
         echo "$test mutant_$id" > "$copy/list"
@@ -139,11 +139,17 @@ run_row() {
 }
 export -f run_row
 
+# A full-size build takes several GB, so top rows build one at a time with every job;
+# all but the changed objects come from the cache of the clean build
+rows_at_once=$jobs
+[[ "$scope" == top ]] && rows_at_once=1
+export MUTANT_BUILD_JOBS=$jobs
+
 rm -f "$work"/M*.verdict
 rows | while IFS=$'\t' read -r id file line old new test text; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" \
     "$text" "$work" "$out"
-done | xargs -0 -n 9 -P "$jobs" bash -c 'run_row "$@"' _
+done | xargs -0 -n 9 -P "$rows_at_once" bash -c 'run_row "$@"' _
 
 # Verdicts: killed passes; a survivor passes only when shown equivalent or waived in the
 # waiver table; a row whose line is gone or that does not build has left the table
