@@ -937,8 +937,7 @@ of the last macro are tied off, and the unused rows are never addressed.
        one-hot, requested, and present whenever any request is.
    * - ``klv_formal_output``
      - ``klv_output_alloc`` and ``klv_output_port``, 2 rows, 2 link VCs,
-       4 downstream credits per VC, link up, every queue in service class 0
-       with one requester, age threshold at its reset value, no drain
+       4 downstream credits per VC, link up
      - On the link, a head comes only on a closed VC and a body flit only on
        an open one, and every flit of an open packet comes from the row of its
        head. A flit leaves on the VC its queue asked for. No flit is picked
@@ -952,7 +951,7 @@ of the last macro are tied off, and the unused rows are never addressed.
        The partner clears its open packets when the link drops.
 
 ``make formal`` gave these results (wall time with three proofs at once on
-a shared 8-core machine running about 20 other jobs):
+a shared 8-core machine):
 
 .. list-table::
    :header-rows: 1
@@ -961,28 +960,17 @@ a shared 8-core machine running about 20 other jobs):
      - prove task
      - cover task
    * - ``klv_formal_vc_buffer``
-     - proved, 414 s
+     - proved, 159 s
      - every cover reached
    * - ``klv_formal_rr_arbiter``
-     - proved, 0 s
+     - proved, 1 s
      - every cover reached
    * - ``klv_formal_output``
-     - undecided at the 600 s limit
+     - proved, 21 s
      - every cover reached
    * - ``klv_formal_output_link``
-     - proved, 19 s
+     - proved, 10 s
      - every cover reached
-
-The output proof is undecided because its bounded body wait no longer holds
-once a head escalates. The allocator gives an escalated head and the owner
-it waits on the top standing, so a body flit of the other VC can lose more
-than one pick. A random run of the harness (``make formal-sim``) with the
-threshold set to 2 fails ``body_wait_bounded`` after 615 cycles. At the reset threshold a
-counterexample needs over 32,768 cycles, which the proof cannot reach or
-rule out. The property has to be restated for escalation before the proof
-can close. The harness also keeps every queue in one service class, because
-with mixed classes the class deficit lets one VC pass over a body flit of
-another more than once (the random run fails after 27 cycles).
 
 The tracked-flit method works like this. The harness picks a flit at its
 write and records its data, metadata and the number of flits ahead of it in

@@ -325,7 +325,6 @@ packets starts no discard.
 | Full `make synth` from a clean clone | the target's scripts were run one step at a time; one complete run of the target was started and cancelled, so its printed table has not been seen |
 | CI time | the aim is ten minutes; the measured runs are in the CI section above. The 100,000-cycle hotspot tests and the two `framing_errors` seeds set the wall time |
 | Coverage and `make pnr` | not built |
-| `klv_formal_output` prove task undecided | the bounded body wait (`body_wait_bounded`) was written before head escalation and class deficits joined the output allocator. An escalated head lifts the owner it waits on, and mixed classes follow their weights, so a body flit can lose more than one pick. The harness holds every queue in one class at the reset age threshold, where a counterexample needs over 32,768 cycles, and the proof reaches its 600 s limit without a verdict, which fails `make formal` and CI. The property has to be restated for escalation (see the microarchitecture's "Formal proofs" section) |
 | Formal coverage | the input port, the input buffer and the switch slice have no proof, so ownership on the column channel and drop accounting rest on simulation; the output proofs check credits only with the link up, and reset is proved only at the start (see the microarchitecture's "Formal proofs" section) |
 | Mutant rows caught by top-level tests | M06, M09, M16 and M20 are not run in CI because each needs its own full-size testbench build; `make mutants-top` runs them and has not been run |
 | Full-size lint and elaboration | Verilator `-Wall` and Yosys run on one full-size tile and on the whole router in the reduced build, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB, so CI does not run them |
