@@ -116,9 +116,10 @@ from the clean ones in one line, so most of their objects come from the
 cache. The 64-port testbench is built in three parts: Verilator writes the
 tile once (`hier_block` in `dv/tb/sim.vlt`), then the top, and one make then
 compiles the tile library and the top side by side. The generated makefiles
-would compile the simulation code at `-Os`, which takes several times as long
-as `-O1` on this code, so `make tb` passes `-O1` for the simulation code and
-`-O0` for the run-once construction code. Its objects also go through ccache.
+would compile the simulation code at `-Os`, which took 1.3 to 8 times as
+long per file as `-O1` on six sampled files of the 64-port build, so `make tb`
+passes `-O1` for the simulation code and `-O0` for the run-once construction
+code. Its objects also go through ccache.
 The link partner's class refill loop is kept rolled (`unroll_disable`),
 because Verilator unrolled it inside each of the 64 instances, which gave
 about 60% of the generated C++.
