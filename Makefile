@@ -17,15 +17,17 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS)
 TB_BIN       := $(BUILD)/tb/V$(TB_TOP)
 # UNOPTFLAT is off because the hierarchical tile hides its output registers, so the
-# row-bus and column-channel feedback between tiles looks combinational to Verilator.
-# The simulation loops are built with -O1. Construction and initial code runs once, so it
-# is built with -O0 to save compile time.
+# row-bus and column-channel feedback between tiles looks combinational to Verilator
 TB_FLAGS     := --main --exe --timing --assert --hierarchical --x-assign unique --x-initial unique \
-                -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT --top-module $(TB_TOP) \
-                -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" dv/tb/sim.vlt
+                -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT --top-module $(TB_TOP) dv/tb/sim.vlt
+# The generated makefiles default to -Os, which compiles this code 1.3 to 8 times
+# slower than -O1. Construction code runs once, so it is built at -O0.
+TB_OPT       := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+TB_OBJCACHE  ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 
 .PHONY: all lint lint-full lint-small elab elab-full elab-small test tb unit mutants mutants-top \
-        regress probe synth formal formal-sim coverage coverage-tb clean
+        regress probe synth formal formal-prove formal-sim coverage coverage-tb clean
 
 all: lint elab test
 
@@ -61,13 +63,14 @@ tb: $(TB_BIN)
 
 # Verilation runs first and alone: the generated hierarchical makefile names the
 # tile's outputs in one plain rule, so a parallel make would verilate the tile twice
-# into the same folder at once
+# into the same folder at once. The top's own makefile then builds the tile library
+# and the top's objects under one job server, so neither waits for the other.
 $(TB_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh)
 	mkdir -p $(BUILD)/tb
 	$(VERILATOR) $(TB_FLAGS) -Mdir $(BUILD)/tb -f $(RTL_F) -f $(TB_F) > $(BUILD)/tb/build.log 2>&1 || \
 	  { tail -50 $(BUILD)/tb/build.log; exit 1; }
-	$(MAKE) -C $(BUILD)/tb -f V$(TB_TOP)_hier.mk -j $(JOBS) hier_build >> $(BUILD)/tb/build.log 2>&1 || \
-	  { tail -50 $(BUILD)/tb/build.log; exit 1; }
+	$(MAKE) -C $(BUILD)/tb -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) \
+	  >> $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
 
 # Unit testbenches, then their mutant rows; results go beside the regression's for one tally
 unit:
@@ -93,18 +96,27 @@ synth:
 	scripts/synth.sh $(BUILD)/synth
 
 # Proofs run three at a time, so the slowest sets the wall time. The same
-# properties, as concurrent assertions, get a random run in Verilator
-formal: formal-sim
-	scripts/run_formal.sh $(BUILD)/formal 3
+# properties, as concurrent assertions, get a random run in Verilator. Every proof
+# task and the random run leave a result line in $(BUILD)/formal/results for the
+# tally, and make -k formal runs the proofs even when the random run fails.
+formal: formal-sim formal-prove
+
+formal-prove:
+	scripts/run_formal.sh $(BUILD)/formal 3 $(BUILD)/formal/results
 
 formal-sim:
-	mkdir -p $(BUILD)/formal/sim
+	mkdir -p $(BUILD)/formal/sim $(BUILD)/formal/results
+	echo "formal_sim random FAIL 0 s" > $(BUILD)/formal/results/formal_sim__random.result
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
 	  --x-initial unique --top-module klv_formal_sim -Mdir $(BUILD)/formal/sim \
 	  -f formal/klv_formal_sim.f > $(BUILD)/formal/sim/build.log 2>&1 || \
-	  { tail -30 $(BUILD)/formal/sim/build.log; exit 1; }
-	$(BUILD)/formal/sim/Vklv_formal_sim +verilator+rand+reset+2 | tee $(BUILD)/formal/sim/run.log
-	grep -q PASS $(BUILD)/formal/sim/run.log
+	  { tail -30 $(BUILD)/formal/sim/build.log; cp $(BUILD)/formal/sim/build.log \
+	    $(BUILD)/formal/results/formal_sim__random.log; exit 1; }
+	$(BUILD)/formal/sim/Vklv_formal_sim +verilator+rand+reset+2 > $(BUILD)/formal/sim/run.log 2>&1; \
+	  status=$$?; cat $(BUILD)/formal/sim/run.log; cp $(BUILD)/formal/sim/run.log \
+	  $(BUILD)/formal/results/formal_sim__random.log; \
+	  [[ $$status -eq 0 ]] && grep -q PASS $(BUILD)/formal/sim/run.log
+	echo "formal_sim random PASS 0 s" > $(BUILD)/formal/results/formal_sim__random.result
 
 # Coverage: the 64-port testbench built once more with line, branch and cover-property
 # points in a folder of its own, then the regression list run on it and merged. Outside
