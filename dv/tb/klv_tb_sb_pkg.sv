@@ -556,6 +556,24 @@ package klv_tb_sb_pkg;
     queued[port]--;
   endfunction
 
+  // Take back every packet of a port that its partner has not started, as if never queued
+  function automatic void sb_withdraw_queued(int port);
+    int id;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      for (int c = 0; c < NUM_SCLASSES; c++) begin
+        while (queue_wr[port][v][c] != queue_rd[port][v][c]) begin
+          queue_wr[port][v][c]--;
+          id = queue_id[port][v][c][queue_wr[port][v][c] % QUEUE_DEPTH];
+          count_expected(id, -1);
+          pkt_state[id] = PKT_CREATED;
+          queue_count[port][v]--;
+          queued[port]--;
+          outstanding--;
+        end
+      end
+    end
+  endfunction
+
   function automatic void packet_finished(int id);
     if (pkt_done[id]) return;
     pkt_done[id] = 1'b1;
