@@ -477,10 +477,33 @@ task automatic framing_run_case(input string name, input string kind, input int 
   $display("FRAMING %s done:%s", name, watch_model[framing_vc].counts_text());
 endtask
 
+// The cases sit in several files of dv/tests/cases/, one packet B under test per line, always
+// followed by a good 3-flit packet on the same VC. A regression line runs one file through
+// +FRAMING_CASES, and without it the test runs them all. The columns are:
+//
+// name, kind
+// length   header length field of B
+// flits    flits B sends (0: position - 1, B then has no tail)
+// position flit number of B where the fault strikes (timeout: the pause comes before it)
+// mode     burst: B as fast as credits allow
+//          gone:  one flit per 24 cycles, so every earlier flit has left the input
+//          slow:  output drains one flit per 13 cycles, fault once B's head is on tx
+//          held:  B queued in the input behind fillers to a stopped output
+//          fast:  two-credit allotment, the fault flit follows two others back to back
+localparam string FramingCaseFiles[5] = '{
+    "dv/tests/cases/framing_no_credit.txt",
+    "dv/tests/cases/framing_head_in_packet.txt",
+    "dv/tests/cases/framing_length.txt",
+    "dv/tests/cases/framing_header.txt",
+    "dv/tests/cases/framing_timeout.txt"
+};
+
 task automatic test_framing_errors();
   logic [HEADER_W-1:0] header;
+  string paths[$];
   string path;
   string only;
+  string word;
   string line;
   string name;
   string kind;
@@ -494,7 +517,8 @@ task automatic test_framing_errors();
   int taken[$];
   int id;
 
-  if (!$value$plusargs("FRAMING_CASES=%s", path)) path = "dv/tests/cases/framing_cases.txt";
+  if ($value$plusargs("FRAMING_CASES=%s", path)) paths.push_back(path);
+  else foreach (FramingCaseFiles[i]) paths.push_back(FramingCaseFiles[i]);
   if (!$value$plusargs("FRAMING_ONLY=%s", only)) only = "";
   framing_failures = 0;
 
@@ -538,21 +562,29 @@ task automatic test_framing_errors();
   watch_start(framing_in);
   read_in_counters(framing_in, framing_counters);
 
-  // Cases from the table
-  file = $fopen(path, "r");
-  if (file == 0) begin
-    tb_fail($sformatf("cannot open %s", path));
-    return;
-  end
+  // Cases from the files; a line that is neither blank, a comment nor a whole case fails
   cases = 0;
-  while ($fgets(line, file) != 0) begin
-    fields = $sscanf(line, "%s %s %d %d %d %s", name, kind, length, flits, position, mode);
-    if (fields < 6 || name.len() == 0 || name[0] == "#") continue;
-    if (only != "" && only != name) continue;
-    framing_run_case(name, kind, length, flits, position, mode);
-    cases++;
+  foreach (paths[p]) begin
+    file = $fopen(paths[p], "r");
+    if (file == 0) begin
+      tb_fail($sformatf("cannot open %s", paths[p]));
+      return;
+    end
+    $display("framing: cases of %s", paths[p]);
+    while ($fgets(line, file) != 0) begin
+      word = "";
+      if ($sscanf(line, "%s", word) < 1 || word[0] == "#") continue;
+      fields = $sscanf(line, "%s %s %d %d %d %s", name, kind, length, flits, position, mode);
+      if (fields != 6) begin
+        tb_fail($sformatf("%s: cannot read case line '%s'", paths[p], line));
+        return;
+      end
+      if (only != "" && only != name) continue;
+      framing_run_case(name, kind, length, flits, position, mode);
+      cases++;
+    end
+    $fclose(file);
   end
-  $fclose(file);
   if (cases == 0) tb_fail("no framing case ran");
 
   // The end checks compare every counter of the input with the model
