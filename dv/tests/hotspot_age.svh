@@ -9,7 +9,9 @@ localparam int HotspotAgeWindow = 50_000;
 task automatic hs_age_test(input string name, input int threshold, input bit all_classes);
   int weight[NUM_SCLASSES];
   int lengths[2];
+  int only;
 
+  only = 0;
   cfg_terminal_fabric();
   weight = '{8, 4, 2, 1};
   hs_class_weights(weight);
@@ -22,9 +24,17 @@ task automatic hs_age_test(input string name, input int threshold, input bit all
   $display("%s: %0d inputs to output %0d, %s, threshold %0d", name, hs_senders(), hs_output,
            all_classes ? string'("classes 0 to 3") : string'("class 0"), threshold);
 
+  // +HOTSPOT_FLITS=8 or =33 runs one phase alone, so the two can run side by side
   lengths = '{8, MAX_PKT_LEN};
+  if ($value$plusargs("HOTSPOT_FLITS=%d", only)) begin
+    if (only != lengths[0] && only != lengths[1]) begin
+      tb_fail($sformatf("%s: no phase of %0d-flit packets", name, only));
+      return;
+    end
+  end
   foreach (lengths[k]) begin
     string phase;
+    if (only != 0 && only != lengths[k]) continue;
     phase = $sformatf("%s_%0dflit", name, lengths[k]);
     hs_length = '{lengths[k], lengths[k]};
     hs_run(phase, HotspotAgeWindow);

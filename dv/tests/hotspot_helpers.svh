@@ -184,6 +184,10 @@ task automatic hs_run(input string name, input int window = HotspotWindow);
   tb_wait(window);
   hs_measure = 1'b0;
   hs_stop = 1'b1;
+
+  // The packets the partners have not started are taken back. They would take many
+  // thousand cycles to leave through the one output and are not part of the figures.
+  for (int p = 0; p < NUM_PORTS; p++) sb_withdraw_queued(p);
   $display("%s: output %0d moved %0d flits in %0d cycles (%0.4f per cycle) from %0d inputs",
            name, hs_output, hs_flits_total, window, real'(hs_flits_total) / real'(window),
            hs_senders());
