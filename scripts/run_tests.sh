@@ -50,13 +50,22 @@ run_one() {
 }
 export -f run_one
 
-# A list line is: test seed [wall-clock limit in s] [plusargs]
+# A list line is: test seed [wall-clock limit in s] [~expected run time in s] [plusargs].
+# The longest runs start first, so the last to finish is not a long one started late.
+# A line without a run time counts as a minute.
 grep -v '^\s*#' "$list" |
   awk 'NF >= 2 {
-    limit = 900; extra = ""
-    for (i = 3; i <= NF; i++) if ($i ~ /^\+/) extra = extra " " $i; else limit = $i
-    print $1, $2, limit extra
-  }' |
+    limit = 900; expected = 60; extra = ""
+    for (i = 3; i <= NF; i++) {
+      if ($i ~ /^\+/) extra = extra " " $i
+      else if ($i ~ /^~[0-9]+$/) expected = substr($i, 2)
+      else if ($i ~ /^[0-9]+$/) limit = $i
+      else { print "run_tests: cannot read list line: " $0 > "/dev/stderr"; bad = 1 }
+    }
+    print expected, NR, $1, $2, limit extra
+  }
+  END { exit bad }' > "$out/order.txt" || { echo "0 passed, 1 failed"; exit 1; }
+sort -k1,1nr -k2,2n "$out/order.txt" | cut -d' ' -f3- |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"' "$bin" "$out"
 
 passed=0
