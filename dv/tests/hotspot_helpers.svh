@@ -5,6 +5,7 @@
 localparam int HotspotWindow = 100_000;
 localparam int HotspotWarmUp = 3_000;
 localparam int HotspotQueued = 2;
+localparam int HotspotProgress = 10_000;
 localparam real HotspotTolerance = 0.05;
 
 // Traffic set-up
@@ -181,7 +182,14 @@ task automatic hs_run(input string name, input int window = HotspotWindow);
   join_none
   tb_wait(HotspotWarmUp);
   hs_measure = 1'b1;
-  tb_wait(window);
+
+  // A line every 10,000 cycles shows the pace of a long run in its log
+  for (int done = 0; done < window; done += HotspotProgress) begin
+    tb_wait((window - done < HotspotProgress) ? window - done : HotspotProgress);
+    $display("%s: window cycle %0d of %0d, %0d flits out", name,
+             (window - done < HotspotProgress) ? window : done + HotspotProgress, window,
+             hs_flits_total);
+  end
   hs_measure = 1'b0;
   hs_stop = 1'b1;
 
