@@ -81,7 +81,7 @@ make lint elab test
 | `make tb` | builds the 64-port testbench once, in `build/tb` |
 | `make unit` | builds and runs every unit testbench, each with a cycle watchdog bound in |
 | `make mutants` | runs the mutant rows whose catching test is a unit testbench (see below) |
-| `make regress` | runs every line of `dv/tests/cases/regression.list` on the built testbench and prints the tally of all results |
+| `make regress` | runs every line of `dv/tests/cases/regression.list` on the built testbench, longest first, and prints the tally of all results |
 | `make test` | `tb`, `unit`, `mutants`, then `regress` |
 | `make probe` | runs `uniform_random` with the lost-cycle probes and prints, per arbitration point, the cycles lost by cause; outside CI |
 | `make formal` | runs the harness checkers in Verilator (`make formal-sim`), then the prove and cover task of every `formal/*.sby` on the reduced build, three at a time with a 10-minute limit each; outside CI, about 3 minutes |
@@ -114,16 +114,56 @@ cache. The 64-port testbench keeps `-O1` for the simulation code, where the
 regression spends its time, and builds the run-once construction code at
 `-O0`.
 
-The last run of `.ci/run` from a clean clone of this tree, on the 8-core
-development machine with no other work running, passed lint and
-elaboration, ran the unit testbenches and their mutant rows, and built the
-64-port testbench beside them in 818 s. The regression then ran 63 lines
-eight at a time. Most runs take 35 to 125 s, and the six 100,000-cycle
-hotspot runs reach their wall-clock limit of 1,200 s each. The whole run
-took 46 minutes and closed with `89 passed, 0 failed`, besides the listed
-known failures. The ten-minute aim is therefore missed; splitting the hotspot windows and
-the 59 cases of `framing_errors` over several runs is the next step and has
-not been done.
+Every line of `dv/tests/cases/regression.list` names a test and a seed, and
+may add a wall-clock limit in seconds, an expected run time (`~N` seconds)
+and plusargs. `scripts/run_tests.sh` starts the lines longest first by their
+expected run time, so that no long run starts late and the wall time of
+`make regress` comes close to the longest single run, or to the summed run
+time over the parallel runs where that is larger. A line without a run time
+counts as one minute. The run times in the list are rounded from the
+measurement below and only set the order.
+
+The long tests are split over several lines, each a run of its own from
+reset. `framing_errors` takes its cases from five files in
+`dv/tests/cases/` (`framing_no_credit.txt`, `framing_head_in_packet.txt`,
+`framing_length.txt`, `framing_header.txt`, `framing_timeout.txt`), one
+line per file through `+FRAMING_CASES`, so each of the three seeds runs all
+59 cases in five runs. Without the plusarg the test runs every file in
+turn. The two age tests run their 8-flit and 33-flit phases as separate
+lines through `+HOTSPOT_FLITS=8` and `+HOTSPOT_FLITS=33`, and each phase
+still measures 50,000 cycles. The share tests keep their one window of
+100,000 cycles.
+
+The link partners used to be the largest part of the testbench build. The
+64 partner instances were each compiled as their own copy of the partner's
+always block, with the class-weight refill loop unrolled 280 times per
+instance, which gave 67 C++ files of 2.7 MB. The partner step now runs as
+one class method for all ports (`klv_tb_link_pkg`), the partner state is
+kept per port in that package, and a VC with nothing queued skips the class
+pick. After the change the testbench compiled in 13 minutes of wall time on
+a loaded machine (16 minutes of CPU). `perf record` on a running
+`hotspot_fair` at full size then showed 74 % of the samples in the tile's
+own code, 14 % in copying the tile ports in and out of the hierarchical
+block, 3 % in the top's wiring between tiles, and under 2 % in the link
+partners and scoreboard. The simulation time of a backlogged hotspot is
+therefore set by the RTL, not by the testbench.
+
+After the window the hotspot tests take back every packet that a partner
+has not started (`sb_withdraw_queued`), so the drain only empties the router.
+With 33-flit packets and four classes the partner queues held about 16,000
+flits, which would otherwise have left through the one output after the
+window. The window itself, its warm-up and every check are unchanged.
+
+The regression has not been run to the end on this change. Four hotspot
+runs were started together on the shared machine under a load average of
+about 30, took 11 GB between them and drove the machine out of memory, so
+three were stopped. The remaining `hotspot_fair` run reached cycle 20,000
+of its window and then its 1,200 s wall-clock limit, having had about a
+quarter of a core for most of that time, so this gives no pace for a quiet
+machine.
+The run times per test and the regression wall time on a quiet machine are
+still to be measured with `make tb` and then `make regress`, and the run
+times in the regression list are estimates until then.
 
 ## Measured results
 
@@ -311,10 +351,10 @@ packets starts no discard.
 | issue | reason |
 |---|---|
 | `link_dead_three_waiting`, `link_cut_ordered` and `port_reset_local` fail on one counter | In each, the flits-sent counter (`OUT_COUNTER` select 0) of the port that died or was reset differs from the scoreboard by one or two flits: port 40 reads 159 against 160 in `link_dead_three_waiting`, port 42 reads 2,776 against 2,778 in `link_cut_ordered`, port 26 reads 1,148 against 1,147 in `port_reset_local`. Every other check of these tests passes (death timing, error tail, drain completion, ordered-dead drops, ready timing, credit balance). The likely cause is whether an error tail sent on the wire at a death or link-down counts as a sent flit, which the interface specification does not state; it has not been settled |
-| The six `hotspot_*` tests | each runs 100,000 cycles of a 63-to-1 hotspot, and in the last CI run (eight simulations at once) every one reached its 1,200 s wall-clock limit before its end, so none counts as a pass. The 33-flit phases of the two age tests were not reached. `hotspot_rows` also misses its target: inputs 0.714 to 9.719 of an equal share against 0.95 to 1.05, because an input alone on its VC in its row is still favoured (DR-4 not met). The fair-share and class-share figures above meet their targets |
+| The six `hotspot_*` tests | each runs 100,000 cycles of a 63-to-1 hotspot (the age tests 50,000 per phase, each phase now a line of its own), and in the CI run before the link partner rework (eight simulations at once) every one reached its 1,200 s wall-clock limit before its end, so none counts as a pass. They stay listed until a full `make regress` shows them inside the limit. `hotspot_rows` also misses its target: inputs 0.714 to 9.719 of an equal share against 0.95 to 1.05, because an input alone on its VC in its row is still favoured (DR-4 not met). The fair-share and class-share figures above meet their targets |
 | Timing at 450 MHz (`make synth`) | missed. The tile run, made on the RTL before adaptive routing, arbitration and fault handling were merged, gave -1186 ps: column-buffer blocked bits from other tiles feed subswitch VC and switch allocation and the row-buffer read with no register at the receiving tile, and row-buffer blocked bits feed the row-bus arbiter and the input buffer's free list the same way (-847 ps); inside the input port a written flit goes through the bypass, the arbiter and the free-list update in one cycle (-280 ps flop to flop). The fixes (register the crossing credit and blocked bits at the receiving tile with one more slot of credit, split VC from switch allocation, register the arbiter's pop) change the credit loops and were not attempted. The configuration paths of the input front and route unit were fixed (one attempt, unit runs above); the route unit still misses by 92.9 ps on the least loaded pick from `cong_estimate`. The table-write and configuration broadcast to 64 tiles needs a buffer tree or a pipelined distribution. The tile has not been synthesized again on the merged RTL. |
 | Full `make synth` from a clean clone | the target's scripts were run one step at a time; one complete run of the target was started and cancelled, so its printed table has not been seen |
-| CI time | the aim is ten minutes; the measured runs are in the CI section above. The 100,000-cycle hotspot tests and the two `framing_errors` seeds set the wall time |
+| CI time | the aim is ten minutes; the measured runs are in the CI section above. The simulation time of the hotspot tests is set by the RTL (see the profile there), and the whole regression has not been timed since the link partner rework and the split of `framing_errors` |
 | Coverage and `make pnr` | not built |
 | Formal coverage | the input port, the input buffer and the switch slice have no proof, so ownership on the column channel and drop accounting rest on simulation; the output proofs check credits only with the link up, and reset is proved only at the start (see the microarchitecture's "Formal proofs" section) |
 | Mutant rows caught by top-level tests | M06, M09, M16 and M20 are not run in CI because each needs its own full-size testbench build; `make mutants-top` runs them and has not been run |
