@@ -5,6 +5,7 @@
 localparam int HotspotWindow = 100_000;
 localparam int HotspotWarmUp = 3_000;
 localparam int HotspotQueued = 2;
+localparam int HotspotProgress = 10_000;
 localparam real HotspotTolerance = 0.05;
 
 // Traffic set-up
@@ -181,9 +182,20 @@ task automatic hs_run(input string name, input int window = HotspotWindow);
   join_none
   tb_wait(HotspotWarmUp);
   hs_measure = 1'b1;
-  tb_wait(window);
+
+  // A line every 10,000 cycles shows the pace of a long run in its log
+  for (int done = 0; done < window; done += HotspotProgress) begin
+    tb_wait((window - done < HotspotProgress) ? window - done : HotspotProgress);
+    $display("%s: window cycle %0d of %0d, %0d flits out", name,
+             (window - done < HotspotProgress) ? window : done + HotspotProgress, window,
+             hs_flits_total);
+  end
   hs_measure = 1'b0;
   hs_stop = 1'b1;
+
+  // The packets the partners have not started are taken back. They would take many
+  // thousand cycles to leave through the one output and are not part of the figures.
+  for (int p = 0; p < NUM_PORTS; p++) sb_withdraw_queued(p);
   $display("%s: output %0d moved %0d flits in %0d cycles (%0.4f per cycle) from %0d inputs",
            name, hs_output, hs_flits_total, window, real'(hs_flits_total) / real'(window),
            hs_senders());
