@@ -220,6 +220,7 @@ localparam int ReasonPortResetFlush = NUM_REASONS - 1;
 
 int flush_port = -1;
 int flush_taken[int];
+bit flush_truncated[int];
 int flush_flits[NUM_VCS];
 int flush_packets = 0;
 
@@ -229,9 +230,13 @@ function automatic void flush_mark(input int port);
   pins_id = rx_valid[port] ? flit_id(rx_data[port]) : 0;
   flush_port = port;
   flush_taken.delete();
+  flush_truncated.delete();
   for (int id = traffic_first_id; id < next_id; id++) begin
     if (pkt_src[id] != port || pkt_state[id] < PKT_SENDING) continue;
     flush_taken[id] = pkt_flits_sent[id] - ((id == pins_id) ? 1 : 0);
+    // A packet still open at the link when ready fell is truncated with an
+    // error tail, counted as link down, and written behind its flits
+    flush_truncated[id] = (pkt_state[id] == PKT_SENDING) && !pkt_done[id];
     if (flush_taken[id] <= pkt_flits_out[id]) flush_taken.delete(id);
   end
 endfunction
@@ -255,8 +260,16 @@ function automatic void flush_book();
       sb_error($sformatf("port reset flush: %0d flits of %s left, %0d taken", pkt_flits_out[id],
                          pkt_text(id), flush_taken[id]));
     end else if (left > 0) begin
-      flush_flits[pkt_in_vc[id]] += left;
-      flush_packets++;
+      // The interface specification, port reset step 3: every flit in the
+      // buffer is an input discard, the error tail of a truncated packet too,
+      // and only a packet whose clean tail is in the buffer counts as a
+      // port reset flush, since a truncated one was counted as link down
+      if (flush_truncated[id]) begin
+        flush_flits[pkt_in_vc[id]] += left + 1;
+      end else begin
+        flush_flits[pkt_in_vc[id]] += left;
+        flush_packets++;
+      end
     end
   end
   exp_in_count[flush_port][ReasonPortResetFlush] += flush_packets;
