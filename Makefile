@@ -24,7 +24,7 @@ TB_FLAGS     := --main --exe --timing --assert --hierarchical --x-assign unique 
 # slower than -O1. Construction code runs once, so it is built at -O0.
 TB_OPT       := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 TB_OBJCACHE  ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
-export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 .PHONY: all lint lint-full lint-small elab elab-full elab-small test tb unit mutants mutants-top \
         regress probe synth formal formal-prove formal-sim coverage coverage-tb clean
