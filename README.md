@@ -86,7 +86,7 @@ make lint elab test
 | `make regress` | runs every line of `dv/tests/cases/regression.list` on the built testbench, longest first, and prints the tally of all results |
 | `make test` | `tb`, `unit`, `mutants`, then `regress` |
 | `make probe` | runs `uniform_random` with the lost-cycle probes and prints, per arbitration point, the cycles lost by cause; outside CI |
-| `make formal` | runs the harness checkers in Verilator (`make formal-sim`), then the prove and cover task of every `formal/*.sby` on the reduced build (`make formal-prove`), three at a time with a 10-minute limit each, and leaves a tally line per task in `build/formal/results` |
+| `make formal` | runs the harness checkers in Verilator (`make formal-sim`), then the prove and cover task of every `formal/*.sby` on the reduced build (`make formal-prove`), three at a time with a 10-minute limit each (25 minutes in CI, `FORMAL_TIMEOUT`), and leaves a tally line per task in `build/formal/results` |
 | `make mutants-top` | runs the mutant rows caught by top-level tests, one full testbench build each; outside CI |
 | `make synth` | synthesis and pre-placement timing on ASAP7 (see below); outside CI |
 | `make coverage` | builds the 64-port testbench with coverage in `build/coverage/tb`, runs the regression list on it without the hotspot tests, and prints line and branch coverage per `rtl/` file and every cover point's hits (see below); outside CI |
@@ -123,9 +123,6 @@ would compile the simulation code at `-Os`, which took 1.3 to 8 times as
 long per file as `-O1` on six sampled files of the 64-port build, so `make tb`
 passes `-O1` for the simulation code and `-O0` for the run-once construction
 code. Its objects also go through ccache.
-The link partner's class refill loop is kept rolled (`unroll_disable`),
-because Verilator unrolled it inside each of the 64 instances, which gave
-about 60% of the generated C++.
 
 Every line of `dv/tests/cases/regression.list` names a test and a seed, and
 may add a wall-clock limit in seconds, an expected run time (`~N` seconds)
@@ -153,8 +150,10 @@ always block, with the class-weight refill loop unrolled 280 times per
 instance, which gave 67 C++ files of 2.7 MB. The partner step now runs as
 one class method for all ports (`klv_tb_link_pkg`), the partner state is
 kept per port in that package, and a VC with nothing queued skips the class
-pick. After the change the testbench compiled in 13 minutes of wall time on
-a loaded machine (16 minutes of CPU). `perf record` on a running
+pick. With both changes `make tb JOBS=6` built this tree in 2 min 48 s of
+wall time (9 min 26 s of CPU, empty ccache) on the 8-core machine with one
+simulation running beside it; the build before them compiled 278 MB of C++
+and took over 20 minutes. `perf record` on a running
 `hotspot_fair` at full size then showed 74 % of the samples in the tile's
 own code, 14 % in copying the tile ports in and out of the hierarchical
 block, 3 % in the top's wiring between tiles, and under 2 % in the link
