@@ -41,13 +41,13 @@ covers each finding `doc/design_review.rst`.
 | UGAL adaptive and progressive non-minimal routing, pre-drawn intermediate group, least loaded parallel link | built, see known issues for the top-level tests |
 | Congestion estimate per output (credits in use plus column-buffer occupancy, low-pass filter, 6 bits) and its broadcast to all inputs in 8 cycles | built |
 | Row buses, row buffers, subswitch VC and switch allocation, column channels, column buffers, output allocator | built |
-| Service-class deficit weights, requester-count fair shares and wait escalation at the row bus, subswitch and output | built, see known issues for the hotspot tests |
-| Dead-link watchdog, drain mode with error tail and discard counts, drain completion, ordered-dead rule, re-enable | built, see known issues |
+| Service-class deficit weights, requester-count fair shares and wait escalation at the row bus, subswitch and output | built; DR-4 and the age bound at the minimum threshold with 33-flit packets are missed, see known issues |
+| Dead-link watchdog, drain mode with error tail and discard counts, drain completion, ordered-dead rule, re-enable | built |
 | Port reset with minimum ready-low time, input flush with error tails in row buffers, link-facing state reset | built |
 | APB4 register block, C register header (`sw/klv_regs.h`), interrupt with link-dead, drain-done and reset-done causes | built |
-| Per-port and per-VC flit, packet, stall, drop and non-minimal counters in a RAM bank per tile, clear and read-clear, port-reset flush counted in one step | built |
+| Per-port and per-VC flit, packet, stall, drop and non-minimal counters in a RAM bank per tile, clear and read-clear, port-reset flush counted in one step | built; the per-VC discards of a flush read one flit short, see known issues |
 | Configuration, table writes and counter accesses distributed through row and tile registers (`klv_regs_fanout`) | built |
-| Formal proofs of the VC buffer, the round-robin arbiter and the output port (`make formal`) | built; the input port and switch slice have no proof |
+| Formal proofs of the VC buffer, the round-robin arbiter and the output port (`make formal`, in CI) | built; the input port and switch slice have no proof |
 | Synthesis and pre-placement timing (`make synth`) | built; 450 MHz missed, see known issues |
 | Code coverage and cover points (`make coverage`) | built; the full-size run has not completed, see known issues |
 | Layout (`make pnr`) | not built |
@@ -166,16 +166,16 @@ With 33-flit packets and four classes the partner queues held about 16,000
 flits, which would otherwise have left through the one output after the
 window. The window itself, its warm-up and every check are unchanged.
 
-The regression has not been run to the end on this change. Four hotspot
-runs were started together on the shared machine under a load average of
-about 30, took 11 GB between them and drove the machine out of memory, so
-three were stopped. The remaining `hotspot_fair` run reached cycle 20,000
-of its window and then its 1,200 s wall-clock limit, having had about a
-quarter of a core for most of that time, so this gives no pace for a quiet
-machine.
-The run times per test and the regression wall time on a quiet machine are
-still to be measured with `make tb` and then `make regress`, and the run
-times in the regression list are estimates until then.
+The last `bash .ci/run` from a clean clone of this tree, on the 8-core
+development machine with nothing else running, took 27 min 43 s and closed
+with `121 passed, 0 failed` besides the listed known failures. Lint,
+elaboration, the unit testbenches with their mutant rows, `make formal` and
+the testbench build had all finished after 456 s. The regression of 83 lines
+then ran eight at a time for about 20 minutes: the four 100,000-cycle
+hotspot share runs took about 750 s each and the four age phases about
+480 s, and they started first, so the other lines (17 to 133 s each, most
+35 to 80 s) ran after them. The run-time hints in the regression list are
+rounded from this run.
 
 ## Measured results
 
@@ -188,8 +188,8 @@ lines starting with `FIGURE`.
 |---|---|---|---|
 | zero-load head latency, worst port pair | at most 16 cycles | 13 cycles | `latency`, `dr13_latency` (`make test`) |
 | zero-load head latency with adaptive routing on, pairs where a UGAL decision is taken | at most 16 cycles | 13 cycles | `adaptive_latency` (`make test`) |
-| uniform random 8-flit traffic, accepted flits per port per cycle | at least 0.87 | 0.872 (0.872 with adaptive routing on) | `uniform_random` (`make test`); lost cycles by cause in `make probe` |
-| 16 terminals to one remote group, minimal link at quarter-rate credits, adaptive on over off | at least 4 times | 39.1 times (0.220 and 8.607 flits per cycle) | `adaptive_target` (`make test`) |
+| uniform random 8-flit traffic, accepted flits per port per cycle | at least 0.87 | 0.872 (0.873 with adaptive routing on) | `uniform_random` (`make test`); lost cycles by cause in `make probe` |
+| 16 terminals to one remote group, minimal link at quarter-rate credits, adaptive on over off | at least 4 times | 39.4 times (0.233 and 9.189 flits per cycle) | `adaptive_target` (`make test`) |
 | progressive switch to non-minimal at the first local hop | every eligible packet | 1.000 of them | `adaptive_progressive` (`make test`) |
 | intra-group packets sent non-minimally under a terminal hotspot (DR-3) | 0 | 0 | `dr3_terminal_hotspot` (`make test`) |
 | ordered flows moved with adaptive routing on (DR-6) | 0 | 0 | `dr6_adaptive` (`make test`) |
@@ -200,16 +200,21 @@ lines starting with `FIGURE`.
 | port reset: `ready` fall after the write, rise after the release | at most 4 cycles | 1 cycle each | `port_reset_terminal`, `port_reset_global`, `port_reset_rowbuf` (`make test`) |
 | link declared dead after the last activity, `WATCHDOG` = 200 | at most 208 cycles | 204 cycles | `link_dead_three_waiting` (`make test`) |
 | other ports' rate while a link dies | at least 0.95 | 0.997 | `link_dead_three_waiting` (`make test`) |
+| flits and packets sent by a port that dies or is reset, error tails counted as flits, against the scoreboard | equal | equal | `link_dead_three_waiting`, `link_cut_ordered`, `link_death_counts`, `link_reset_counts` (`make test`) |
+| packets dropped by a port-reset flush (`IN_COUNTER` select 15) and its interrupt cause, against the scoreboard | equal | equal with the default seeds | `port_reset_terminal`, `port_reset_local`, `port_reset_global`, `port_reset_rowbuf` (`make test`); see known issues for the per-VC discards |
 | input's new packet after its port reset, with its old flits in row buffers | 33 flits in at most 32 cycles after the head | 32 cycles | `port_reset_rowbuf` (`make test`) |
 
-The 63-to-1 hotspot tests printed these figures before each reached the
-1,200 s wall-clock limit of its run, so all six are listed as known
-failures: input shares 0.998 to 1.003 of an equal share (`hotspot_fair`,
-target 0.95 to 1.05), class shares 0.991 to 1.019 of their weights with the
-four classes on every input (`hotspot_classes`) and 0.997 to 1.001 with one
-class per input (`hotspot_classes_split`), and a longest 8-flit head wait of
-7,149 cycles against 32,832 at the reset threshold (`hotspot_age_default`)
-and 505 against 2,240 at the minimum threshold (`hotspot_age_min`).
+The 63-to-1 hotspot tests, each over 100,000 cycles (the age tests 50,000
+per packet length):
+
+| figure | target | measured | test |
+|---|---|---|---|
+| each input's accepted share, one VC | 0.95 to 1.05 of an equal share | 0.998 to 1.003 | `hotspot_fair` (`make test`) |
+| each class's share with the four classes on every input, weights 8:4:2:1 | 0.95 to 1.05 of its weight | 0.991 to 1.019 | `hotspot_classes` (`make test`) |
+| the same with one class per input | 0.95 to 1.05 of its weight | 0.997 to 1.001 | `hotspot_classes_split` (`make test`) |
+| each input's share with inputs alone on their VC in their row (DR-4) | 0.95 to 1.05 of an equal share | 0.714 to 9.719, missed | `hotspot_rows` (`make test`, known failure) |
+| longest head wait at the reset threshold 32,768, 8-flit and 33-flit packets | at most 32,832 cycles | 6,149 and 21,759 | `hotspot_age_default` (`make test`) |
+| longest head wait at the minimum threshold 2,176, 8-flit and 33-flit packets | at most 2,240 cycles | 497, and 2,344 missed | `hotspot_age_min` (`make test`, the 33-flit line a known failure) |
 
 The unit testbenches report their own rates. `tb_klv_dwrr` gives the four
 classes 0.533, 0.267, 0.133 and 0.067 of the flits under weights 8:4:2:1
@@ -441,8 +446,8 @@ unit rows and is part of `make test` and CI. The results of the last CI run:
 | not run | M06 (`routing`), M09, M16 (`allotment_sum`) |
 
 The three rows with a top-level catching test are not run. Each needs its own
-full-size testbench build with the mutant in it (13 to 18 minutes measured)
-and then its test, so they stay outside CI in `make mutants-top`, which has
+full-size testbench build with the mutant in it (13 to 18 minutes measured
+before the testbench build was made faster, not measured since) and then its test, so they stay outside CI in `make mutants-top`, which has
 not been run. M04 survived the first run and was killed after
 `tb_klv_input_front` gained a check that a body flit without credit between
 packets starts no discard.
@@ -451,18 +456,18 @@ packets starts no discard.
 
 | issue | reason |
 |---|---|
-| `port_reset_local`, `port_reset_terminal`, `port_reset_global` and `port_reset_rowbuf` fail on `INT_STATUS` | A port-reset flush is now counted as the interface specification states (reason 15, port reset flush, and `VC_COUNTER` kind 0), and the scoreboard does not expect it yet, so the end check reads `INT_STATUS` with bit 15 set against an expected value without it (for example 0x69101 against 0x61101 in `port_reset_local`). The test stops at that check, so the counter reads after it were not reached in these runs. The sent-flit rule that settled the old counter mismatch (error tails and the link-register flit at link down) let `link_dead_three_waiting` and `link_cut_ordered` pass |
-| The six `hotspot_*` tests | each runs 100,000 cycles of a 63-to-1 hotspot (the age tests 50,000 per phase, each phase now a line of its own), and in the CI run before the link partner rework (eight simulations at once) every one reached its 1,200 s wall-clock limit before its end, so none counts as a pass. They stay listed until a full `make regress` shows them inside the limit. `hotspot_rows` also misses its target: inputs 0.714 to 9.719 of an equal share against 0.95 to 1.05, because an input alone on its VC in its row is still favoured (DR-4 not met). The fair-share and class-share figures above meet their targets |
-| Timing at 450 MHz (`make synth`) | missed. The tile run, made on the RTL before adaptive routing, arbitration and fault handling were merged, gave -1186 ps: column-buffer blocked bits from other tiles feed subswitch VC and switch allocation and the row-buffer read with no register at the receiving tile, and row-buffer blocked bits feed the row-bus arbiter and the input buffer's free list the same way (-847 ps); inside the input port a written flit goes through the bypass, the arbiter and the free-list update in one cycle (-280 ps flop to flop). The fixes (register the crossing credit and blocked bits at the receiving tile with one more slot of credit, split VC from switch allocation, register the arbiter's pop) change the credit loops and were not attempted. The configuration paths of the input front and route unit were fixed (one attempt, unit runs above); the route unit still misses by 92.9 ps on the least loaded pick from `cong_estimate`. The table-write and configuration broadcast to 64 tiles is now registered per row and per tile, and the top has not been synthesized again. The tile has not been synthesized again on the merged RTL. |
-| Full `make synth` from a clean clone | the target's scripts were run one step at a time; one complete run of the target was started and cancelled, so its printed table has not been seen |
-| CI time | the aim is ten minutes; the measured runs are in the CI section above. The simulation time of the hotspot tests is set by the RTL (see the profile there), and the whole regression has not been timed since the link partner rework and the split of `framing_errors` |
+| Per-VC input discards of a port-reset flush | The lines `preset_terminal_flush_a`, `preset_local_flush_a`, `preset_global_flush_a` and `preset_rowbuf_flush_a` run the four port-reset tests with `+FLUSH_DISCARDS` and fail: `VC_COUNTER` kind 0 of the reset port reads one flit short per packet held at the flush (for example 32 against 33 on VC 0 of port 1 in `port_reset_terminal`), and in `preset_global_flush_a` the port-reset-flush count (`IN_COUNTER` select 15) reads 1 against 2. The testbench takes a flit as flushed when the input took it before `ready` fell and it never leaves on any `tx`; whether the RTL misses one flit per packet (for example one in the buffer's read stage at the flush) or the testbench counts one too many has not been found. The same four tests without the plusarg check the flush count under reason 15 and its interrupt cause and pass |
+| `hotspot_age_min` with 33-flit packets, and `hotspot_rows` | At the minimum age threshold (2,176) with 33-flit packets the longest head wait is 2,344 cycles against the threshold plus 64, 2,240 (line `hotspot_age_min_33flit_a`); with 8-flit packets it is 497, and at the reset threshold 6,149 and 21,759 against 32,832. Escalation is counted and applied per arbitration point (see "Escalation scope"), so a head escalated at one point can still wait behind a packet at the next; no fix has been tried yet. `hotspot_rows` fails DR-4, see the next row |
+| DR-4, an input alone on its VC in its row | `hotspot_rows` missed its target in the last complete run: inputs 0.714 to 9.719 of an equal share against 0.95 to 1.05. A second attempt, not merged, gave each link VC a flit deficit refilled by the requester counts summed over all rows, let a row that holds a VC take refills without holding them back, and capped each column VC's shared column-buffer slots by its share of the requesters. A unit test of input shares at one output then gave 0.995 to 1.011, and `hotspot_rows` 0.992 to 1.054 on an 8,000-cycle window, but `uniform_random` fell to 0.864. Without the slot cap `uniform_random` gave 0.875 but `hotspot_rows` 0.903 to 5.078 over its full 100,000 cycles, so the cap is what makes the shares even and what costs the throughput. That version also moves the start of a timing check in `tb_tile_output`, which would need a review before it could be merged |
+| Timing at 450 MHz (`make synth`) | missed. The last tile run, made on the RTL before adaptive routing, arbitration and fault handling were merged, gave -1186 ps from column-buffer blocked bits that cross the array into subswitch allocation, -847 ps from row-buffer blocked bits into the row-bus arbiter and the input buffer, and -280 ps flop to flop inside the input port. Registering the crossing bits at the receiving tile was tried on both sides and not merged: on the switch side (crossing bits and the switch grant registered, zero-load latency 14 cycles) `uniform_random` fell to 0.866 (0.867 with adaptive routing), and with the input side as well (crossing bits registered in the row-bus arbiter, the pick taken off the input buffer's list update) to 0.864, with the DR-2 follower at 1.030 cycles per flit against 1.0. Unit runs of those versions: the subswitch allocator still misses by itself, -696.4 ps from the row-buffer fronts and -269.3 ps flop to flop; the row-bus arbiter -222.5 ps; the route unit +21.0 ps once it registers the congestion estimates. The allocator needs its VC allocation split from switch allocation, and the longer credit loops need more buffer slots to keep the throughput target. The configuration and table-write broadcast is now registered per row and per tile (`klv_regs_fanout`); `klv_regs` gives +582.9 ps and the fan-out +606.9 ps in unit runs. Neither the tile nor the top has been synthesized again on the present RTL |
+| Full `make synth` from a clean clone | not run to its end: the last attempt was stopped after 50 minutes in ABC on the subswitch allocator, on a machine loaded by other builds, so the target's printed table has not been seen |
+| CI time | the aim is ten minutes, and half an hour once coverage, formal and mutants are in CI; the clean-clone run in the CI section took 27 min 43 s. Lint, elaboration, unit testbenches, mutants, formal and the testbench build take 456 s together; the rest is the regression, whose wall time is set by the four 100,000-cycle hotspot runs (about 750 s each with eight simulations at once) and the lines that start after them |
 | `make pnr` | not built |
 | Coverage figures | `make coverage` has been checked end to end on the reduced build only. Its full-size build was stopped after 47 minutes with the testbench top a fifth compiled, so no line, branch or cover-point figure of the 64-port testbench has been measured and the 90% target is not shown to be met (see "Coverage") |
-| Formal coverage | the input port, the input buffer and the switch slice have no proof, so ownership on the column channel and drop accounting rest on simulation; the output proofs check credits only with the link up, and reset is proved only at the start (see the microarchitecture's "Formal proofs" section) |
-| Mutant rows caught by top-level tests | M06, M09 and M16 are not run in CI because each needs its own full-size testbench build; `make mutants-top` runs them and has not been run |
+| Formal coverage | the input port, the input buffer and the switch slice have no proof, so ownership on the column channel and drop accounting rest on simulation; the output proofs check credits only with the link up, reset is proved only at the start, and a body flit's wait at the output is bounded (24 picks) only with 4 credits per VC, where the credit loop paces the other VC. With 12 credits a bounded check found a body passed over 31 times at depth 36, because flits sent by escalation charge their class; no bound is proved there (see the microarchitecture's "Formal proofs" section) |
+| Mutant rows caught by top-level tests | M06, M09 and M16 are not run in CI because each needs its own full-size testbench build; `make mutants-top` runs them and has not been run. M20's line has gone with the counter read-back moving out of `klv_regs` |
 | Full-size lint and elaboration | Verilator `-Wall` and Yosys run on one full-size tile and on the whole router in the reduced build, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB, so CI does not run them |
 | An owner that starts after a waiting packet of the same input | `tb_switch_waiting_first` fails: a waiting 8-flit packet fills its row buffer while nothing of its input streams there, and a packet of the same input that then takes a free column VC streams 33 flits in 46 cycles instead of at most 37 until the waiting head gets its VC. This is the price of letting whole waiting packets leave the input queue, which the throughput target needs (see the architecture document, "Throughput under uniform traffic") |
-| Flits discarded by a port-reset flush | `port_reset_terminal`, `port_reset_local`, `port_reset_global` and `port_reset_rowbuf` now expect them counted: one event of reason 15 (port reset flush) per packet that had a flit in the input buffer at the flush, and each such flit as an input discard (`VC_COUNTER` kind 0) on its arrival VC. The testbench cannot see the buffer, so it takes these flits from the pins: a flit the input took before `ready` fell that never leaves on any `tx` was in the buffer at the flush, which holds because these runs send nothing from the reset port to itself. The tests fail on these counts until the RTL counts the flush, so they are listed as known failures |
 | Escalation scope | a head's wait is counted and escalated per arbitration point, not from the input queue front to the pins, and an escalated head does not displace a next owner already chosen; the whole-path bound of the age threshold plus 64 cycles rests on the hotspot age tests |
 | Drain completion and adaptive re-routing | a head that the adaptive unit sends to another port appears in that port's busy bit only once it is on the row bus, so a drain can report done just before such a packet arrives; the output in drain mode still discards it |
 | Stage names in the output slice | signal suffixes such as `_s10` and `_s12` are one cycle off the latency table since the row-buffer write-cycle pick moved every stage one edge earlier |
