@@ -259,59 +259,39 @@ module tb_klv_dwrr;
   // Bodies of a class 0 and a class 3 packet request every cycle with no head
   // waiting anywhere, as two VCs' packets under way at an output do. Class 3
   // must get its weight's share, one flit in every round of 8 + 1, and so is
-  // never passed over for more than a round and one flit.
-  task automatic bodies();
+  // never passed over for more than a round and one flit. With alone_cycles
+  // set, class 3 first runs alone that long: it must still get its share from
+  // the first round of the contest, not pay back the flits it sent while
+  // nobody else wanted the point.
+  task automatic body_contest(string label, int alone_cycles, int contest_cycles);
     real share;
     weight = {8'd1, 8'd2, 8'd4, 8'd8};
     threshold = '1;
     reset_point();
     bodies_mode = 1'b1;
+    if (alone_cycles > 0) begin
+      body_req = 4'b1000;
+      repeat (alone_cycles) @(posedge clk);
+      #1;
+      flits[0] = 0;
+      flits[3] = 0;
+      longest_gap[3] = 0;
+    end
     body_req = 4'b1001;
-    repeat (9000) @(posedge clk);
+    repeat (contest_cycles) @(posedge clk);
     #1;
     bodies_mode = 1'b0;
     body_req = '0;
     if (cycle - last_grant[3] > longest_gap[3]) longest_gap[3] = cycle - last_grant[3];
     share = real'(flits[3]) / real'(flits[0] + flits[3]);
-    $display("bodies: class 3 share %0.4f, weight share %0.4f, longest gap %0d cycles", share,
+    $display("%s: class 3 share %0.4f, weight share %0.4f, longest gap %0d cycles", label, share,
              1.0 / 9.0, longest_gap[3]);
     if (share < 0.95 / 9.0 || share > 1.05 / 9.0) begin
-      error($sformatf("bodies: class 3 share %0.4f outside 5%% of %0.4f", share, 1.0 / 9.0));
+      error($sformatf("%s: class 3 share %0.4f outside 5%% of %0.4f", label, share, 1.0 / 9.0));
     end
-    if (longest_gap[3] > 10)
-      error($sformatf("class 3 body passed over for %0d cycles", longest_gap[3]));
-  endtask
-
-  // Class 3 runs alone for a long time, then class 0 joins with bodies on
-  // another VC: class 3 must still get its share from the first round, not
-  // pay back the flits it sent while nobody else wanted the point
-  task automatic alone_then_contest();
-    real share;
-    weight = {8'd1, 8'd2, 8'd4, 8'd8};
-    threshold = '1;
-    reset_point();
-    bodies_mode = 1'b1;
-    body_req = 4'b1000;
-    repeat (3000) @(posedge clk);
-    #1;
-    flits[0] = 0;
-    flits[3] = 0;
-    longest_gap[3] = 0;
-    body_req = 4'b1001;
-    repeat (900) @(posedge clk);
-    #1;
-    bodies_mode = 1'b0;
-    body_req = '0;
-    if (cycle - last_grant[3] > longest_gap[3]) longest_gap[3] = cycle - last_grant[3];
-    share = real'(flits[3]) / real'(flits[0] + flits[3]);
-    $display("alone then contest: class 3 share %0.4f, weight share %0.4f, longest gap %0d", share,
-             1.0 / 9.0, longest_gap[3]);
-    if (share < 0.95 / 9.0 || share > 1.05 / 9.0) begin
-      error($sformatf(
-            "alone then contest: class 3 share %0.4f outside 5%% of %0.4f", share, 1.0 / 9.0));
+    if (longest_gap[3] > 10) begin
+      error($sformatf("%s: class 3 body passed over for %0d cycles", label, longest_gap[3]));
     end
-    if (longest_gap[3] > 10)
-      error($sformatf("class 3 passed over for %0d cycles after running alone", longest_gap[3]));
   endtask
 
   initial begin
@@ -332,8 +312,8 @@ module tb_klv_dwrr;
     shares("0:3:0:12, 8-flit", 0, 3, 0, 12, 0);
     no_saving();
     escalation();
-    bodies();
-    alone_then_contest();
+    body_contest("bodies", 0, 9000);
+    body_contest("alone then contest", 3000, 900);
 
     if (errors == 0) begin
       $display("PASS tb_klv_dwrr");
