@@ -63,12 +63,14 @@ tb: $(TB_BIN)
 
 # Verilation runs first and alone: the generated hierarchical makefile names the
 # tile's outputs in one plain rule, so a parallel make would verilate the tile twice
-# into the same folder at once. The top's own makefile then builds the tile library
-# and the top's objects under one job server, so neither waits for the other.
+# into the same folder at once. scripts/verilate_tb.sh verilates the tile without the
+# testbench packages and has its wrapper evaluate it on clock and reset events only.
+# The top's own makefile then builds the tile library and the top's objects under one
+# job server, so neither waits for the other.
 $(TB_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh)
 	mkdir -p $(BUILD)/tb
-	$(VERILATOR) $(TB_FLAGS) -Mdir $(BUILD)/tb -f $(RTL_F) -f $(TB_F) > $(BUILD)/tb/build.log 2>&1 || \
-	  { tail -50 $(BUILD)/tb/build.log; exit 1; }
+	VERILATOR=$(VERILATOR) scripts/verilate_tb.sh $(BUILD)/tb $(TB_TOP) $(TB_FLAGS) -f $(RTL_F) -f $(TB_F) \
+	  > $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
 	$(MAKE) -C $(BUILD)/tb -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) \
 	  >> $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
 
@@ -129,7 +131,7 @@ coverage-tb: $(COV_BIN)
 
 $(COV_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh)
 	mkdir -p $(COV_BUILD)/tb
-	$(VERILATOR) $(TB_FLAGS) $(COV_FLAGS) -Mdir $(COV_BUILD)/tb -f $(RTL_F) -f $(TB_F) \
+	VERILATOR=$(VERILATOR) scripts/verilate_tb.sh $(COV_BUILD)/tb $(TB_TOP) $(TB_FLAGS) $(COV_FLAGS) -f $(RTL_F) -f $(TB_F) \
 	  > $(COV_BUILD)/tb/build.log 2>&1 || { tail -50 $(COV_BUILD)/tb/build.log; exit 1; }
 	$(MAKE) -C $(COV_BUILD)/tb -f V$(TB_TOP)_hier.mk -j $(JOBS) hier_build \
 	  >> $(COV_BUILD)/tb/build.log 2>&1 || { tail -50 $(COV_BUILD)/tb/build.log; exit 1; }

@@ -125,12 +125,17 @@ run_row() {
         echo "$test mutant_$id" > "$copy/list"
         (cd "$copy" && scripts/run_tests.sh build/tb/Vklv_tb_top list /dev/null build/tests 1) \
           > "$copy/test.log" 2>&1
+        # A failing check or the cycle watchdog kills; a crash or a run cut by the wall
+        # clock gives no verdict
         if grep -q " PASS$" "$copy"/build/tests/*.result; then
           verdict=survived
         elif grep -q "wall-clock time-out" "$copy"/build/tests/*.log; then
           verdict=time-out
-        else
+        elif grep -qE "^TEST $test SEED mutant_$id FAIL|Assertion failed" \
+            "$copy"/build/tests/*.log; then
           verdict=killed
+        else
+          verdict=no-verdict
         fi
       fi
     fi
