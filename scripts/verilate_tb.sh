@@ -21,6 +21,16 @@ while IFS= read -r line; do
   fi
   printf '%s\n' "$line"
 done < "$args" > "$args.new"
+
+# The testbench top sets the time precision of the whole model, and the tile keeps it
+top_file=$(grep -m1 "/${top}\.sv$" "$args" || true)
+if [[ -n "$top_file" ]]; then
+  unit=$(grep -m1 -oP '^\s*timeunit\s+\K[0-9]+[munpf]?s' "$top_file" || true)
+  precision=$(grep -m1 -oP '^\s*timeprecision\s+\K[0-9]+[munpf]?s' "$top_file" || true)
+  if [[ -n "$unit" && -n "$precision" ]]; then
+    echo "--timescale $unit/$precision" >> "$args.new"
+  fi
+fi
 mv "$args.new" "$args"
 make -C "$mdir" -f "V${top}_hier.mk" Vklv_tile/klv_tile.sv
 
