@@ -119,7 +119,8 @@ run_row() {
         fi
       done
     else
-      if ! make -s -C "$copy" tb JOBS="$MUTANT_BUILD_JOBS" > "$copy/build.log" 2>&1; then
+      # BUILD is named so that a BUILD given to the calling make does not reach the copy
+      if ! make -s -C "$copy" tb BUILD=build JOBS="$MUTANT_BUILD_JOBS" > "$copy/build.log" 2>&1; then
         verdict=build-error
       else
         echo "$test mutant_$id" > "$copy/list"

@@ -26,9 +26,10 @@ if [[ "$tally" != only ]]; then
 
   mkdir -p "$out"
 
-  # A 64-port simulation takes about 2 GB, so the parallel runs are capped by free memory
+  # A 64-port simulation peaks at about 70 MB; the parallel runs are still capped by free
+  # memory, at 256 MB a run
   available_kb=$(awk '/MemAvailable/ {print $2}' /proc/meminfo)
-  memory_jobs=$(( available_kb / (2600 * 1024) ))
+  memory_jobs=$(( available_kb / (256 * 1024) ))
   (( memory_jobs < 1 )) && memory_jobs=1
   (( jobs > memory_jobs )) && jobs=$memory_jobs
 

@@ -91,9 +91,10 @@ make lint elab test
 | `make synth` | synthesis and pre-placement timing on ASAP7 (see below); outside CI |
 | `make coverage` | builds the 64-port testbench with coverage in `build/coverage/tb`, runs the regression list on it without the hotspot tests, and prints line and branch coverage per `rtl/` file and every cover point's hits (see below); outside CI |
 
-`JOBS` sets the parallel builds and runs (default `nproc`). Full-size
-simulations run in parallel up to the free memory at about 2.6 GB each, and
-`KLV_SIM_JOBS` caps them further on a shared machine.
+`JOBS` sets the parallel builds and runs (default `nproc`). A full-size
+simulation peaks at about 70 MB, and `make regress` runs them in parallel up
+to the free memory at 256 MB each. `KLV_SIM_JOBS` caps them further on a
+shared machine.
 
 The reduced build (2 x 2 tiles, 2 VCs, 4-flit buffers, 128-bit flits) is
 selected with `+define+KLV_SMALL`.
@@ -103,11 +104,16 @@ selected with `+define+KLV_SMALL`.
 CI runs `bash .ci/run`. It installs its Debian packages (one `apt-get
 update`, then `apt-get install`), checks that Verilator, slang, Yosys and
 SymbiYosys are on the path, and runs the steps of `make lint elab test
-formal`. The full-size testbench build is the longest step, so it starts
-first, and `make formal`, lint, elaboration, the unit testbenches and their
-mutants run beside it at a lower priority (`nice`). The regression then runs
-on the one binary, and the last line is the tally over unit tests, mutant
-rows, proof tasks and regression tests, `N passed, N failed`. A proof that
+formal`. The full-size testbench build and `make formal` take longest, so
+they start first, and lint, elaboration, the unit testbenches and their
+mutants run beside them at a lower priority (`nice`). The regression starts
+on the one binary as soon as it is built and those steps are done, without
+waiting for the proofs. The longest proof (`klv_formal_vc_buffer`, about 400
+s) used to hold the regression back by minutes while most cores were idle.
+The last line is the tally over unit tests, mutant rows, proof tasks and
+regression tests, `N passed, N failed`, printed once every proof has
+finished (`RUN_TESTS_TALLY` in `scripts/run_tests.sh` splits the runs from
+the tally). A proof that
 fails or is left undecided at its time limit counts as a failure. A test
 listed in `dv/tests/cases/known_failures.list` is run and reported but does
 not fail CI; each listed test has its row in the known issues below.
@@ -116,9 +122,10 @@ not fail CI; each listed test has its row in the known issues below.
 The unit testbenches run for a few seconds each but took minutes to compile
 at `-O1`, so they are built at `-O0` through ccache. The mutant builds differ
 from the clean ones in one line, so most of their objects come from the
-cache. The 64-port testbench is built in three parts: Verilator writes the
-tile once (`hier_block` in `dv/tb/sim.vlt`), then the top, and one make then
-compiles the tile library and the top side by side. The generated makefiles
+cache. The 64-port testbench is built in three parts by
+`scripts/verilate_tb.sh`: Verilator writes the tile once (`hier_block` in
+`dv/tb/sim.vlt`), then the top, and one make then compiles the tile library
+and the top side by side. The generated makefiles
 would compile the simulation code at `-Os`, which took 1.3 to 8 times as
 long per file as `-O1` on six sampled files of the 64-port build, so `make tb`
 passes `-O1` for the simulation code and `-O0` for the run-once construction
@@ -153,12 +160,56 @@ kept per port in that package, and a VC with nothing queued skips the class
 pick. With both changes `make tb JOBS=6` built this tree in 2 min 48 s of
 wall time (9 min 26 s of CPU, empty ccache) on the 8-core machine with one
 simulation running beside it; the build before them compiled 278 MB of C++
-and took over 20 minutes. `perf record` on a running
-`hotspot_fair` at full size then showed 74 % of the samples in the tile's
-own code, 14 % in copying the tile ports in and out of the hierarchical
-block, 3 % in the top's wiring between tiles, and under 2 % in the link
-partners and scoreboard. The simulation time of a backlogged hotspot is
-therefore set by the RTL, not by the testbench.
+and took over 20 minutes.
+
+`perf record` on a running `hotspot_fair` at full size then put 54 % of the
+samples in the tile's clocked logic and 6 % in its logic after the clock.
+About 28 % went to evaluating the tile between clock edges: the calls into
+the tile library with their port copies (11 %), the tile's input-change
+triggers and logic (8 %), the sampling for its assertions (7 %) and the
+top's loop triggers (3 %). The link partners, the scoreboard and the
+reference model took under 1 %, so the testbench code was not worth moving
+from every cycle to events.
+
+The extra evaluations came from the wrapper that Verilator writes around
+the tile library. It evaluates the tile again whenever any tile input
+changes, and tile outputs reach other tiles' inputs through the top, so
+Verilator treated the tile array as a combinational loop and evaluated every
+tile eight times per clock cycle, copying all its ports each time. Every
+tile output but `rx_credit` comes from a flop, and `rx_credit` (a flop gated
+by the `partner_ready` input) is read only by the link partner on the rising
+edge. `scripts/verilate_tb.sh` therefore rewrites the wrapper before the top
+is verilated: the tile gets its inputs at each edge of `clk` and `rst_n`,
+just before that edge is evaluated, so it is evaluated twice per cycle, and
+the falling edge refreshes `rx_credit` before the next rising edge. The
+script fails the build if the tile's input-change code drives any other
+output or if the wrapper does not have the expected form. It also verilates
+the tile without the testbench packages. Each of the 64 tile instances is a
+model of its own and held its own copy of the scoreboard's packet tables,
+so a run took 2.7 GB and spent seconds clearing them at start.
+
+Measured on the full-size build with both changes, against the build before
+them (same RTL, `-O1`, on the shared 8-core machine at a load of 11 to 18,
+so the CPU times vary by tens of percent between runs):
+
+| measurement | before | after | how |
+|---|---|---|---|
+| memory of one simulation | 2,725 MB | 63 MB | Verilator's closing report, every run |
+| samples in the tile's clocked logic, `hotspot_fair` | 54 % | 70 % | `perf record`, the same code in both builds, so about 1.29 times the cycles per CPU second |
+| cycles per CPU second, `hotspot_fair` window cycles 10,000 to 20,000 | 186 | not measured | `perf record` sample times; the run after the change did not reach the window at its share of the loaded machine |
+| CPU time of `partner_ready`, `reset_from_time_zero`, `dr10_partner_stops`, `latency` (one line each) | 173 s | 103 s | Verilator's closing report, summed |
+| testbench build, empty cache, `JOBS=3` | 619 s CPU, Verilator 2.4 GB | 562 s CPU, Verilator 1.3 GB | `/usr/bin/time make tb` |
+
+The four lines printed the same figures and, apart from the order of
+messages within one cycle, the same log lines before and after (`latency`
+names a different port pair among the equal worst ones). `-O2` for the
+simulation code was also tried: the testbench build took 1,171 s of CPU
+against 619 s at `-O1`, and the hotspot rate showed no gain within the noise
+of the loaded machine, so `make tb` stays at `-O1`. Threads were not tried,
+because the regression keeps every core busy with one simulation each, and
+neither were the `--x-assign` and `--x-initial` settings, which the random
+initial state needs. The hotspot warm-up of 3,000 cycles is 3 % of the
+window and was left as it is.
 
 After the window the hotspot tests take back every packet that a partner
 has not started (`sb_withdraw_queued`), so the drain only empties the router.
@@ -166,16 +217,22 @@ With 33-flit packets and four classes the partner queues held about 16,000
 flits, which would otherwise have left through the one output after the
 window. The window itself, its warm-up and every check are unchanged.
 
-The last `bash .ci/run` from a clean clone of this tree, on the 8-core
-development machine with nothing else running, took 27 min 43 s and closed
-with `121 passed, 0 failed` besides the listed known failures. Lint,
+The last `bash .ci/run` from a clean clone, made before the wrapper change
+and the new step order above, on the 8-core development machine with
+nothing else running, took 27 min 43 s and closed with `121 passed, 0
+failed` besides the listed known failures. Lint,
 elaboration, the unit testbenches with their mutant rows, `make formal` and
 the testbench build had all finished after 456 s. The regression of 83 lines
 then ran eight at a time for about 20 minutes: the four 100,000-cycle
 hotspot share runs took about 750 s each and the four age phases about
 480 s, and they started first, so the other lines (17 to 133 s each, most
 35 to 80 s) ran after them. The run-time hints in the regression list are
-rounded from this run.
+rounded from this run. The regression was then bound by CPU time, about
+9,400 CPU seconds over eight cores, not by its longest line. With the
+measured gains (1.29 times on the hotspot lines, 1.7 times on the short
+ones) it comes to about 6,500 CPU seconds, or near 14 minutes at eight runs
+at once, but no clean-clone run and no whole regression have been made
+since the change, because the machine was shared.
 
 ## Measured results
 
@@ -461,7 +518,7 @@ packets starts no discard.
 | DR-4, an input alone on its VC in its row | `hotspot_rows` missed its target in the last complete run: inputs 0.714 to 9.719 of an equal share against 0.95 to 1.05. A second attempt, not merged, gave each link VC a flit deficit refilled by the requester counts summed over all rows, let a row that holds a VC take refills without holding them back, and capped each column VC's shared column-buffer slots by its share of the requesters. A unit test of input shares at one output then gave 0.995 to 1.011, and `hotspot_rows` 0.992 to 1.054 on an 8,000-cycle window, but `uniform_random` fell to 0.864. Without the slot cap `uniform_random` gave 0.875 but `hotspot_rows` 0.903 to 5.078 over its full 100,000 cycles, so the cap is what makes the shares even and what costs the throughput. That version also moves the start of a timing check in `tb_tile_output`, which would need a review before it could be merged |
 | Timing at 450 MHz (`make synth`) | missed. The last tile run, made on the RTL before adaptive routing, arbitration and fault handling were merged, gave -1186 ps from column-buffer blocked bits that cross the array into subswitch allocation, -847 ps from row-buffer blocked bits into the row-bus arbiter and the input buffer, and -280 ps flop to flop inside the input port. Registering the crossing bits at the receiving tile was tried on both sides and not merged: on the switch side (crossing bits and the switch grant registered, zero-load latency 14 cycles) `uniform_random` fell to 0.866 (0.867 with adaptive routing), and with the input side as well (crossing bits registered in the row-bus arbiter, the pick taken off the input buffer's list update) to 0.864, with the DR-2 follower at 1.030 cycles per flit against 1.0. Unit runs of those versions: the subswitch allocator still misses by itself, -696.4 ps from the row-buffer fronts and -269.3 ps flop to flop; the row-bus arbiter -222.5 ps; the route unit +21.0 ps once it registers the congestion estimates. The allocator needs its VC allocation split from switch allocation, and the longer credit loops need more buffer slots to keep the throughput target. The configuration and table-write broadcast is now registered per row and per tile (`klv_regs_fanout`); `klv_regs` gives +582.9 ps and the fan-out +606.9 ps in unit runs. Neither the tile nor the top has been synthesized again on the present RTL |
 | Full `make synth` from a clean clone | not run to its end: the last attempt was stopped after 50 minutes in ABC on the subswitch allocator, on a machine loaded by other builds, so the target's printed table has not been seen |
-| CI time | the aim is ten minutes, and half an hour once coverage, formal and mutants are in CI; the clean-clone run in the CI section took 27 min 43 s. Lint, elaboration, unit testbenches, mutants, formal and the testbench build take 456 s together; the rest is the regression, whose wall time is set by the four 100,000-cycle hotspot runs (about 750 s each with eight simulations at once) and the lines that start after them |
+| CI time | the aim is ten minutes, and half an hour once coverage, formal and mutants are in CI; the last clean-clone run (see "Continuous integration") took 27 min 43 s, before the tile wrapper change and the new step order. Lint, elaboration, unit testbenches, mutants, formal and the testbench build took 456 s together, and the regression, bound by its 9,400 CPU seconds over eight cores, the rest. The wrapper change and the smaller simulations are estimated to bring the regression near 14 minutes, and the regression no longer waits for the longest proof, but no clean-clone run has been made since, so the present CI time is not measured |
 | `make pnr` | not built |
 | Coverage figures | `make coverage` has been checked end to end on the reduced build only. Its full-size build was stopped after 47 minutes with the testbench top a fifth compiled, so no line, branch or cover-point figure of the 64-port testbench has been measured and the 90% target is not shown to be met (see "Coverage") |
 | Formal coverage | the input port, the input buffer and the switch slice have no proof, so ownership on the column channel and drop accounting rest on simulation; the output proofs check credits only with the link up, reset is proved only at the start, and a body flit's wait at the output is bounded (24 picks) only with 4 credits per VC, where the credit loop paces the other VC. With 12 credits a bounded check found a body passed over 31 times at depth 36, because flits sent by escalation charge their class; no bound is proved there (see the microarchitecture's "Formal proofs" section) |
