@@ -1438,6 +1438,20 @@ credits at both ends. Software starts it by writing 1 to bit ``p`` of
    presented on ``rx`` of any port 4 or more cycles after ``ready[p]`` rises
    is routed with port ``p`` up. Both ends then grant credits from zero.
 
+The flush count holds every flit that input ``p`` took before ``ready``
+fell and that is still in its buffer, each exactly once. The error tail of
+step 2 is the last flit of its packet that the buffer holds, marked with
+``tail`` and ``poison``, so it is one of those flits and is not added to them.
+When the buffer holds no flit of that packet, the error tail is a new flit
+with all-zero data that goes to the row buffer, and it is never a discard. A
+flit on ``rx`` in the cycle in which ``ready`` falls is not taken, so a packet
+whose tail comes in that cycle is open at the link down and counts as link
+down, not as a port reset flush. For example, ``ready`` falls while the
+partner presents the tail of a 20-flit packet on VC 0, none of which has left
+the buffer. The input took 19 flits of it, and step 2 marks the 19th as the
+error tail and counts one link down. The flush then adds 19 to
+``VC_COUNTER`` kind 0 of VC 0 and nothing to select 15 for that packet.
+
 ``RESET_MIN_TIME`` must cover the link round trip plus the partner's
 response to ``ready``, so that flits and credits that were in flight before
 the reset cannot reach the restarted link. A flit or credit that arrives

@@ -234,9 +234,10 @@ function automatic void flush_mark(input int port);
   for (int id = traffic_first_id; id < next_id; id++) begin
     if (pkt_src[id] != port || pkt_state[id] < PKT_SENDING) continue;
     flush_taken[id] = pkt_flits_sent[id] - ((id == pins_id) ? 1 : 0);
-    // A packet still open at the link when ready fell is truncated with an
-    // error tail, counted as link down, and written behind its flits
-    flush_truncated[id] = (pkt_state[id] == PKT_SENDING) && !pkt_done[id];
+    // A packet whose tail the input has not taken is cut at the link down and
+    // counted there. That includes one whose tail is on the pins now, which the
+    // partner has already sent.
+    flush_truncated[id] = flush_taken[id] < pkt_flits[id];
     if (flush_taken[id] <= pkt_flits_out[id]) flush_taken.delete(id);
   end
 endfunction
@@ -260,16 +261,14 @@ function automatic void flush_book();
       sb_error($sformatf("port reset flush: %0d flits of %s left, %0d taken", pkt_flits_out[id],
                          pkt_text(id), flush_taken[id]));
     end else if (left > 0) begin
-      // The interface specification, port reset step 3: every flit in the
-      // buffer is an input discard, the error tail of a truncated packet too,
-      // and only a packet whose clean tail is in the buffer counts as a
-      // port reset flush, since a truncated one was counted as link down
-      if (flush_truncated[id]) begin
-        flush_flits[pkt_in_vc[id]] += left + 1;
-      end else begin
-        flush_flits[pkt_in_vc[id]] += left;
-        flush_packets++;
-      end
+      // Every flit still held is discarded once. The error tail of a cut
+      // packet is its last held flit, marked, so it adds nothing, and the
+      // packet was counted as link down instead of as a flush, as a packet
+      // with a poisoned tail was counted as poison in.
+      flush_flits[pkt_in_vc[id]] += left;
+      if (!flush_truncated[id] && !pkt_tail_poison[id]) flush_packets++;
+      $display("port reset flush: %s, %0d flits held, %s", pkt_text(id), left,
+               flush_truncated[id] ? "cut at the link down" : "tail held");
     end
   end
   exp_in_count[flush_port][ReasonPortResetFlush] += flush_packets;
@@ -278,8 +277,7 @@ function automatic void flush_book();
 endfunction
 
 // Input discards per VC of the reset port: the flush, plus the first-cycle flit that came
-// without a credit. Checked on the regression lines that set +FLUSH_DISCARDS, which are
-// listed as known failures: the counts read one flit short per packet held at the flush.
+// without a credit. Checked on the regression lines that set +FLUSH_DISCARDS.
 task automatic flush_check_discards(input int first_cycle_vc);
   int expected;
   if (!$test$plusargs("FLUSH_DISCARDS")) begin

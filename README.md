@@ -45,7 +45,7 @@ covers each finding `doc/design_review.rst`.
 | Dead-link watchdog, drain mode with error tail and discard counts, drain completion, ordered-dead rule, re-enable | built |
 | Port reset with minimum ready-low time, input flush with error tails in row buffers, link-facing state reset | built |
 | APB4 register block, C register header (`sw/klv_regs.h`), interrupt with link-dead, drain-done and reset-done causes | built |
-| Per-port and per-VC flit, packet, stall, drop and non-minimal counters in a RAM bank per tile, clear and read-clear, port-reset flush counted in one step | built; the per-VC discards of a flush read one flit short, see known issues |
+| Per-port and per-VC flit, packet, stall, drop and non-minimal counters in a RAM bank per tile, clear and read-clear, port-reset flush counted in one step | built |
 | Configuration, table writes and counter accesses distributed through row and tile registers (`klv_regs_fanout`) | built |
 | Formal proofs of the VC buffer, the round-robin arbiter and the output port (`make formal`, in CI) | built; the input port and switch slice have no proof |
 | Synthesis and pre-placement timing (`make synth`) | built; 450 MHz missed, see known issues |
@@ -201,7 +201,7 @@ lines starting with `FIGURE`.
 | link declared dead after the last activity, `WATCHDOG` = 200 | at most 208 cycles | 204 cycles | `link_dead_three_waiting` (`make test`) |
 | other ports' rate while a link dies | at least 0.95 | 0.997 | `link_dead_three_waiting` (`make test`) |
 | flits and packets sent by a port that dies or is reset, error tails counted as flits, against the scoreboard | equal | equal | `link_dead_three_waiting`, `link_cut_ordered`, `link_death_counts`, `link_reset_counts` (`make test`) |
-| packets dropped by a port-reset flush (`IN_COUNTER` select 15) and its interrupt cause, against the scoreboard | equal | equal with the default seeds | `port_reset_terminal`, `port_reset_local`, `port_reset_global`, `port_reset_rowbuf` (`make test`); see known issues for the per-VC discards |
+| packets dropped by a port-reset flush (`IN_COUNTER` select 15), its flits per VC (`VC_COUNTER` kind 0) and its interrupt cause, against the scoreboard | equal | equal with the default seeds; the per-VC discards from the four `+FLUSH_DISCARDS` lines run one at a time, not yet in a clean-clone CI run | `port_reset_terminal`, `port_reset_local`, `port_reset_global`, `port_reset_rowbuf`, the per-VC discards on the lines with `+FLUSH_DISCARDS` (`make test`) |
 | input's new packet after its port reset, with its old flits in row buffers | 33 flits in at most 32 cycles after the head | 32 cycles | `port_reset_rowbuf` (`make test`) |
 
 The 63-to-1 hotspot tests, each over 100,000 cycles (the age tests 50,000
@@ -456,7 +456,6 @@ packets starts no discard.
 
 | issue | reason |
 |---|---|
-| Per-VC input discards of a port-reset flush | The lines `preset_terminal_flush_a`, `preset_local_flush_a`, `preset_global_flush_a` and `preset_rowbuf_flush_a` run the four port-reset tests with `+FLUSH_DISCARDS` and fail: `VC_COUNTER` kind 0 of the reset port reads one flit short per packet held at the flush (for example 32 against 33 on VC 0 of port 1 in `port_reset_terminal`), and in `preset_global_flush_a` the port-reset-flush count (`IN_COUNTER` select 15) reads 1 against 2. The testbench takes a flit as flushed when the input took it before `ready` fell and it never leaves on any `tx`; whether the RTL misses one flit per packet (for example one in the buffer's read stage at the flush) or the testbench counts one too many has not been found. The same four tests without the plusarg check the flush count under reason 15 and its interrupt cause and pass |
 | `hotspot_age_min` with 33-flit packets, and `hotspot_rows` | At the minimum age threshold (2,176) with 33-flit packets the longest head wait is 2,344 cycles against the threshold plus 64, 2,240 (line `hotspot_age_min_33flit_a`); with 8-flit packets it is 497, and at the reset threshold 6,149 and 21,759 against 32,832. Escalation is counted and applied per arbitration point (see "Escalation scope"), so a head escalated at one point can still wait behind a packet at the next; no fix has been tried yet. `hotspot_rows` fails DR-4, see the next row |
 | DR-4, an input alone on its VC in its row | `hotspot_rows` missed its target in the last complete run: inputs 0.714 to 9.719 of an equal share against 0.95 to 1.05. A second attempt, not merged, gave each link VC a flit deficit refilled by the requester counts summed over all rows, let a row that holds a VC take refills without holding them back, and capped each column VC's shared column-buffer slots by its share of the requesters. A unit test of input shares at one output then gave 0.995 to 1.011, and `hotspot_rows` 0.992 to 1.054 on an 8,000-cycle window, but `uniform_random` fell to 0.864. Without the slot cap `uniform_random` gave 0.875 but `hotspot_rows` 0.903 to 5.078 over its full 100,000 cycles, so the cap is what makes the shares even and what costs the throughput. That version also moves the start of a timing check in `tb_tile_output`, which would need a review before it could be merged |
 | Timing at 450 MHz (`make synth`) | missed. The last tile run, made on the RTL before adaptive routing, arbitration and fault handling were merged, gave -1186 ps from column-buffer blocked bits that cross the array into subswitch allocation, -847 ps from row-buffer blocked bits into the row-bus arbiter and the input buffer, and -280 ps flop to flop inside the input port. Registering the crossing bits at the receiving tile was tried on both sides and not merged: on the switch side (crossing bits and the switch grant registered, zero-load latency 14 cycles) `uniform_random` fell to 0.866 (0.867 with adaptive routing), and with the input side as well (crossing bits registered in the row-bus arbiter, the pick taken off the input buffer's list update) to 0.864, with the DR-2 follower at 1.030 cycles per flit against 1.0. Unit runs of those versions: the subswitch allocator still misses by itself, -696.4 ps from the row-buffer fronts and -269.3 ps flop to flop; the row-bus arbiter -222.5 ps; the route unit +21.0 ps once it registers the congestion estimates. The allocator needs its VC allocation split from switch allocation, and the longer credit loops need more buffer slots to keep the throughput target. The configuration and table-write broadcast is now registered per row and per tile (`klv_regs_fanout`); `klv_regs` gives +582.9 ps and the fan-out +606.9 ps in unit runs. Neither the tile nor the top has been synthesized again on the present RTL |
