@@ -872,8 +872,14 @@ from its head's buffer write until its tail leaves the output pipeline:
 * ``klv_input_busy`` counts heads per output from the buffer write to the
   row bus, then holds the packet as the open packet of its VC until the tail
   is on the row bus. The row bus register is checked directly. Heads are
-  counted by the port of their lookup. A head that the adaptive unit sends
-  non-minimally is seen under its new port only from the row bus register on.
+  counted by the port of their lookup, and a head that may take a UGAL
+  decision also by its non-minimal candidate, until it leaves the buffer. The
+  decision is taken at the queue front, possibly long after the lookup, and
+  may send the head to its candidate, so counting it there from the write on
+  keeps a drain of that port from completing under it. The candidate was live
+  at the lookup, so only heads looked up before the port went down are held
+  this way, and the drain still ends under traffic. Each queue front carries
+  the candidate, and the one popped is registered for the RAM read stage.
 * ``klv_tile_switch`` counts packets per row input and output row from the
   head entering the row buffer to the tail leaving it, and adds its column
   channel registers.

@@ -1350,6 +1350,12 @@ drain mode began. ``DRAIN_DONE[p]`` is then set. Because port ``p`` is down,
 no new packet is routed to it, so the drain ends even under full traffic on
 the other ports.
 
+A packet in an input buffer whose adaptive decision is still to come is a
+packet for ``p`` when ``p`` is its minimal port or its non-minimal candidate,
+since the decision can send it to either. The candidate is drawn only among
+live ports, so this holds only for heads looked up before ``p`` went down. No
+packet therefore reaches output ``p`` after ``DRAIN_DONE[p]`` is set.
+
 Outcome of a link death
 ~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -4,50 +4,84 @@
 // its head is on the row bus, and after that as the open packet of its VC
 // until its tail is on the row bus. The row bus register itself is checked
 // too, so a packet is seen here on every cycle until the tile has it. Heads
-// are counted by the port the route unit gave them, both at the write and
-// when they leave the buffer, because the adaptive decision may send a head
-// elsewhere on its way to the row bus. We also keep the flits of each VC and
-// the complete packets held in the buffer, so that a port-reset flush can be
+// are counted by the port the route unit gave them and, when they may take a
+// UGAL decision, by their non-minimal candidate as well, both at the write and
+// when they leave the buffer. We also keep the flits of each VC and the
+// complete packets held in the buffer, so that a port-reset flush can be
 // counted in one cycle.
 module klv_input_busy
   import klv_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         fault_input_flush,
-    input  logic                         front_buffer_valid,
-    input  logic                         buffer_read_valid,
-    input  logic                         arbiter_bypass,
-    /* verilator lint_off UNUSEDSIGNAL */  // head and route only
-    input  int_flit_t                    front_buffer_flit,
-    input  int_flit_t                    buffer_read_flit,
-    input  int_flit_t                    input_rowbus_flit,
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          fault_input_flush,
+    input  logic                          front_buffer_valid,
+    input  logic                          buffer_read_valid,
+    input  logic                          arbiter_bypass,
+    input  logic         [NUM_QUEUES-1:0] arbiter_pop,
+    /* verilator lint_off UNUSEDSIGNAL */  // head, route and candidates only
+    input  int_flit_t                     front_buffer_flit,
+    input  adapt_side_t                   front_buffer_side,
+    input  adapt_side_t  [NUM_QUEUES-1:0] buffer_front_side,
+    input  int_flit_t                     buffer_read_flit,
+    input  int_flit_t                     input_rowbus_flit,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                         input_rowbus_valid,
-    output logic         [NUM_PORTS-1:0] input_busy,
-    output logic                         input_quiet,
-    output flush_event_t                 input_flush
+    input  logic                          input_rowbus_valid,
+    output logic         [ NUM_PORTS-1:0] input_busy,
+    output logic                          input_quiet,
+    output flush_event_t                  input_flush
 );
 
   localparam int HEADS_W = IBUF_CNT_W + 1;
   localparam int FLUSH_SETTLE = 4;
   localparam int SETTLE_W = $clog2(FLUSH_SETTLE + 1);
 
-  logic  [NUM_PORTS-1:0][HEADS_W-1:0] heads_q;
-  logic  [  NUM_VCS-1:0]              open_q;
-  port_t [  NUM_VCS-1:0]              open_port_q;
+  logic        [NUM_PORTS-1:0][HEADS_W-1:0] heads_q;
+  logic        [  NUM_VCS-1:0]              open_q;
+  port_t       [  NUM_VCS-1:0]              open_port_q;
 
-  logic                               head_in;
-  logic                               head_out;
-  port_t                              head_out_port;
-  logic  [NUM_PORTS-1:0]              busy;
+  logic                                     head_in;
+  logic                                     head_in_adaptive;
+  logic                                     head_out;
+  port_t                                    head_out_port;
+  logic                                     head_out_adaptive;
+  port_t                                    head_out_nm_port;
+  adapt_side_t                              pop_side;
+  logic                                     read_adaptive_q;
+  port_t                                    read_nm_port_q;
+  logic        [NUM_PORTS-1:0]              busy;
+
+  // Candidates of the head in the RAM read stage, taken at its pop. The
+  // adaptive unit may send it to its non-minimal candidate, and the row bus
+  // shows the port it took only one edge later.
+  always_comb begin
+    pop_side = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (arbiter_pop[q]) begin
+        pop_side = pop_side | buffer_front_side[q];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_adaptive_q <= 1'b0;
+      read_nm_port_q  <= '0;
+    end else if (|arbiter_pop) begin
+      read_adaptive_q <= (pop_side.kind != ADAPT_NONE);
+      read_nm_port_q  <= pop_side.nm_port;
+    end
+  end
 
   // A head leaves the buffer from the RAM read stage or the bypass, and is
   // in the row bus register one edge later
   assign head_in = front_buffer_valid && front_buffer_flit.head;
+  assign head_in_adaptive = (front_buffer_side.kind != ADAPT_NONE);
   assign head_out = (buffer_read_valid && buffer_read_flit.head)
                     || (arbiter_bypass && front_buffer_flit.head);
   assign head_out_port = buffer_read_valid ? buffer_read_flit.out_port : front_buffer_flit.out_port;
+  assign head_out_adaptive = buffer_read_valid ? read_adaptive_q : head_in_adaptive;
+  assign head_out_nm_port = buffer_read_valid ? read_nm_port_q : front_buffer_side.nm_port;
 
   // Heads held per output. A head already on its way out when the buffer is
   // flushed still leaves, so the count stops at zero. A head that takes the
@@ -57,8 +91,11 @@ module klv_input_busy
     logic up;
     logic down;
 
-    assign up   = head_in && (front_buffer_flit.out_port == port_t'(p));
-    assign down = head_out && (head_out_port == port_t'(p)) && ((heads_q[p] != '0) || up);
+    assign up = head_in && ((front_buffer_flit.out_port == port_t'(p))
+        || (head_in_adaptive && (front_buffer_side.nm_port == port_t'(p))));
+    assign down = head_out && ((head_out_port == port_t'(p))
+        || (head_out_adaptive && (head_out_nm_port == port_t'(p))))
+        && ((heads_q[p] != '0) || up);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -468,6 +468,5 @@ packets starts no discard.
 | Full-size lint and elaboration | Verilator `-Wall` and Yosys run on one full-size tile and on the whole router in the reduced build, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB, so CI does not run them |
 | An owner that starts after a waiting packet of the same input | `tb_switch_waiting_first` fails: a waiting 8-flit packet fills its row buffer while nothing of its input streams there, and a packet of the same input that then takes a free column VC streams 33 flits in 46 cycles instead of at most 37 until the waiting head gets its VC. This is the price of letting whole waiting packets leave the input queue, which the throughput target needs (see the architecture document, "Throughput under uniform traffic") |
 | Escalation scope | a head's wait is counted and escalated per arbitration point, not from the input queue front to the pins, and an escalated head does not displace a next owner already chosen; the whole-path bound of the age threshold plus 64 cycles rests on the hotspot age tests |
-| Drain completion and adaptive re-routing | a head that the adaptive unit sends to another port appears in that port's busy bit only once it is on the row bus, so a drain can report done just before such a packet arrives; the output in drain mode still discards it |
 | Stage names in the output slice | signal suffixes such as `_s10` and `_s12` are one cycle off the latency table since the row-buffer write-cycle pick moved every stage one edge earlier |
 | Arrival order across service classes | packets of different service classes on one input VC may pass each other, as the interface specification states; `+ORDER_PER_VC` makes the scoreboard check the stricter order and shows it |
