@@ -1354,7 +1354,8 @@ A packet in an input buffer whose adaptive decision is still to come is a
 packet for ``p`` when ``p`` is its minimal port or its non-minimal candidate,
 since the decision can send it to either. The candidate is drawn only among
 live ports, so this holds only for heads looked up before ``p`` went down. No
-packet therefore reaches output ``p`` after ``DRAIN_DONE[p]`` is set.
+packet that was in the router when ``p`` went down therefore reaches output
+``p`` after ``DRAIN_DONE[p]`` is set.
 
 Outcome of a link death
 ~~~~~~~~~~~~~~~~~~~~~~~
