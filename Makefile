@@ -89,8 +89,8 @@ regress:
 test: tb mutants
 	$(MAKE) regress
 
-# Outside CI: mutant rows caught by top-level tests (one full testbench build each), and
-# synthesis with timing
+# Mutant rows caught by top-level tests, one full testbench build each (in CI beside the
+# regression), and synthesis with timing (outside CI)
 mutants-top:
 	JOBS=$(JOBS) MUTANT_WORK=$(BUILD)/mutants_top scripts/run_mutants.sh top $(BUILD)/mutants_top/results
 
