@@ -87,7 +87,7 @@ make lint elab test
 | `make test` | `tb`, `unit`, `mutants`, then `regress` |
 | `make probe` | runs `uniform_random` with the lost-cycle probes and prints, per arbitration point, the cycles lost by cause; outside CI |
 | `make formal` | runs the harness checkers in Verilator (`make formal-sim`), then the prove and cover task of every `formal/*.sby` on the reduced build (`make formal-prove`), three at a time with a 10-minute limit each (25 minutes in CI, `FORMAL_TIMEOUT`), and leaves a tally line per task in `build/formal/results` |
-| `make mutants-top` | runs the mutant rows caught by top-level tests, one full testbench build each; outside CI |
+| `make mutants-top` | runs the mutant rows caught by top-level tests, one full testbench build each; in CI beside the regression |
 | `make synth` | synthesis and pre-placement timing on ASAP7 (see below); outside CI |
 | `make coverage` | builds the 64-port testbench with coverage in `build/coverage/tb`, runs the regression list on it without the hotspot tests, and prints line and branch coverage per `rtl/` file and every cover point's hits (see below); outside CI |
 
@@ -104,19 +104,19 @@ selected with `+define+KLV_SMALL`.
 CI runs `bash .ci/run`. It installs its Debian packages (one `apt-get
 update`, then `apt-get install`), checks that Verilator, slang, Yosys and
 SymbiYosys are on the path, and runs the steps of `make lint elab test
-formal`. The full-size testbench build and `make formal` take longest, so
-they start first, and lint, elaboration, the unit testbenches and their
-mutants run beside them at a lower priority (`nice`). The regression starts
-on the one binary as soon as it is built and those steps are done, without
-waiting for the proofs. The longest proof (`klv_formal_vc_buffer`, about 400
-s) used to hold the regression back by minutes while most cores were idle.
-The last line is the tally over unit tests, mutant rows, proof tasks and
-regression tests, `N passed, N failed`, printed once every proof has
-finished (`RUN_TESTS_TALLY` in `scripts/run_tests.sh` splits the runs from
-the tally). A proof that
-fails or is left undecided at its time limit counts as a failure. A test
-listed in `dv/tests/cases/known_failures.list` is run and reported but does
-not fail CI; each listed test has its row in the known issues below.
+formal mutants-top`. The full-size testbench build and `make formal` take
+longest, so they start first, and lint, elaboration, the unit testbenches
+and their mutants run beside them at a lower priority (`nice`). The
+regression starts on the one binary as soon as it is built and those steps
+are done, without waiting for the proofs, and `make mutants-top` runs beside
+it. The longest proof (`klv_formal_vc_buffer`, about 400 s) used to hold the
+regression back while only the proofs ran. The last line is the tally over
+unit tests, mutant rows, proof tasks and regression tests, `N passed, N
+failed`, printed once every proof has finished (`RUN_TESTS_TALLY` in
+`scripts/run_tests.sh` splits the runs from the tally). A proof that fails
+or is left undecided at its time limit counts as a failure. A test listed in
+`dv/tests/cases/known_failures.list` is run and reported but does not fail
+CI; each listed test has its row in the known issues below.
 `CI_JOBS` caps the parallel jobs of `.ci/run` on a shared machine.
 
 The unit testbenches run for a few seconds each but took minutes to compile
@@ -491,21 +491,29 @@ watchdog. A build error or a wall-clock time-out is not a kill. A survivor
 gets a new test or is shown equivalent in `dv/mutants/waivers.tsv`, and at
 most two may be waived. Rows in a file with a unit testbench name that
 testbench, and the others name a top-level test. `make mutants` runs the
-unit rows and is part of `make test` and CI. The results of the last CI run:
+unit rows and is part of `make test` and CI, and `make mutants-top` runs the
+top-level rows. The results of the last CI run for the unit rows, and of the
+last `make mutants-top` for the others:
 
 | result | rows |
 |---|---|
-| killed | M01, M02, M03, M04, M05, M07, M08, M10, M11, M12, M13, M14, M15, M17, M22, M23, M25, M26, M27, M29 |
+| killed | M01, M02, M03, M04, M05, M07, M08, M10, M11, M12, M13, M14, M15, M17, M22, M23, M25, M26, M27, M29; M06 by `routing` (a packet the model drops left on port 16 at cycle 1,072), M09 by `allotment_sum` (an allotment write refused with `pslverr` at cycle 392), M16 by `allotment_sum` (an allotment write that must be refused was accepted at cycle 148) |
 | shown equivalent | M21, M24 (an extra loop pass or generate block that only writes an element past the end of an array) |
 | left, does not build | M18 (macro build of `klv_ram_1r1w`), M30 (the width check of `klv_lfsr` rejects the 32-bit LFSR of `tb_klv_misc`) |
 | left, line gone | M19 (the output allocator was rewritten), M28 (the macro choice moved from `klv_ram_1r1w` into `klv_pkg::macro_pick`), M20 (the counter reply mux moved from `klv_regs` into the row registers of `klv_regs_fanout`) |
 | waived | none |
-| not run | M06 (`routing`), M09, M16 (`allotment_sum`) |
 
-The three rows with a top-level catching test are not run. Each needs its own
-full-size testbench build with the mutant in it (13 to 18 minutes measured
-before the testbench build was made faster, not measured since) and then its test, so they stay outside CI in `make mutants-top`, which has
-not been run. M04 survived the first run and was killed after
+The three rows with a top-level catching test each build the 64-port
+testbench with the mutant in it and run their test at full size. A top-level
+row counts as killed only when the log holds the test's FAIL line or a
+failed assertion, so a crash gives no verdict. `make mutants-top` ran them
+one at a time on the shared machine at a load of about 20. M06 and M09 took
+1.6 minutes each from the copy to the verdict, with most of their objects in
+the cache from a first attempt, and M16, whose copy also held tile RTL
+changed since the cached build, took 9.2 minutes. Each test stopped within
+1,100 cycles. At that cost the rows run in CI beside the regression, where
+the clean build has just filled the cache, and their results join the
+closing tally. M04 survived the first run and was killed after
 `tb_klv_input_front` gained a check that a body flit without credit between
 packets starts no discard.
 
@@ -521,7 +529,7 @@ packets starts no discard.
 | `make pnr` | not built |
 | Coverage figures | `make coverage` has been checked end to end on the reduced build only. Its full-size build was stopped after 47 minutes with the testbench top a fifth compiled, so no line, branch or cover-point figure of the 64-port testbench has been measured and the 90% target is not shown to be met (see "Coverage") |
 | Formal coverage | the input port, the input buffer and the switch slice have no proof, so ownership on the column channel and drop accounting rest on simulation; the output proofs check credits only with the link up, reset is proved only at the start, and a body flit's wait at the output is bounded (24 picks) only with 4 credits per VC, where the credit loop paces the other VC. With 12 credits a bounded check found a body passed over 31 times at depth 36, because flits sent by escalation charge their class; no bound is proved there (see the microarchitecture's "Formal proofs" section) |
-| Mutant rows caught by top-level tests | M06, M09 and M16 are not run in CI because each needs its own full-size testbench build; `make mutants-top` runs them and has not been run. M20's line has gone with the counter read-back moving out of `klv_regs` |
+| Mutant rows caught by top-level tests | M06, M09 and M16 were run by `make mutants-top` and are now run in CI beside the regression, but no clean-clone CI run has been made with them. M20's line has gone with the counter read-back moving out of `klv_regs` |
 | Full-size lint and elaboration | Verilator `-Wall` and Yosys run on one full-size tile and on the whole router in the reduced build, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB, so CI does not run them |
 | An owner that starts after a waiting packet of the same input | `tb_switch_waiting_first` fails: a waiting 8-flit packet fills its row buffer while nothing of its input streams there, and a packet of the same input that then takes a free column VC streams 33 flits in 46 cycles instead of at most 37 until the waiting head gets its VC. This is the price of letting whole waiting packets leave the input queue, which the throughput target needs (see the architecture document, "Throughput under uniform traffic") |
 | Escalation scope | a head's wait is counted and escalated per arbitration point, not from the input queue front to the pins, and an escalated head does not displace a next owner already chosen; the whole-path bound of the age threshold plus 64 cycles rests on the hotspot age tests |
