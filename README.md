@@ -188,28 +188,33 @@ the tile without the testbench packages. Each of the 64 tile instances is a
 model of its own and held its own copy of the scoreboard's packet tables,
 so a run took 2.7 GB and spent seconds clearing them at start.
 
-Measured on the full-size build with both changes, against the build before
-them (same RTL, `-O1`, on the shared 8-core machine at a load of 11 to 18,
-so the CPU times vary by tens of percent between runs):
+Measured on the full-size build with both changes against the build before
+them, both at `-O1`, on the shared 8-core machine at loads of 6 to 21, so
+CPU times vary by tens of percent between runs. The short lines and the
+profile used the same RTL in both builds, and the hotspot rate after the
+change was taken on this tree, with the RTL changes merged since:
 
 | measurement | before | after | how |
 |---|---|---|---|
 | memory of one simulation | 2,725 MB | 63 MB | Verilator's closing report, every run |
-| samples in the tile's clocked logic, `hotspot_fair` | 54 % | 70 % | `perf record`, the same code in both builds, so about 1.29 times the cycles per CPU second |
-| cycles per CPU second, `hotspot_fair` window cycles 10,000 to 20,000 | 186 | not measured | `perf record` sample times; the run after the change did not reach the window at its share of the loaded machine |
+| samples in the tile's clocked logic, `hotspot_fair` | 54 % | 70 % | `perf record`; the same code in both builds, which would give 1.29 times the cycles per CPU second |
+| cycles per CPU second, `hotspot_fair`, each 10,000 cycles of the window | 186, then 162 as the load rose | 188, 192, 204, 192 | `perf record` sample times over the window's progress lines; load about 10 before, 14 to 21 after |
 | CPU time of `partner_ready`, `reset_from_time_zero`, `dr10_partner_stops`, `latency` (one line each) | 173 s | 103 s | Verilator's closing report, summed |
 | testbench build, empty cache, `JOBS=3` | 619 s CPU, Verilator 2.4 GB | 562 s CPU, Verilator 1.3 GB | `/usr/bin/time make tb` |
 
-The four lines printed the same figures and, apart from the order of
-messages within one cycle, the same log lines before and after (`latency`
-names a different port pair among the equal worst ones). `-O2` for the
-simulation code was also tried: the testbench build took 1,171 s of CPU
-against 619 s at `-O1`, and the hotspot rate showed no gain within the noise
-of the loaded machine, so `make tb` stays at `-O1`. Threads were not tried,
-because the regression keeps every core busy with one simulation each, and
-neither were the `--x-assign` and `--x-initial` settings, which the random
-initial state needs. The hotspot warm-up of 3,000 cycles is 3 % of the
-window and was left as it is.
+The tile is evaluated 4 times per cycle instead of 10, which roughly halves
+the time of lightly loaded lines. In the backlogged hotspot the tile's own
+clocked logic dominates, and the gain there could not be told apart from the
+change in machine load between the runs. The four lines printed the same
+figures and, apart from the order of messages within one cycle, the same log
+lines before and after (`latency` names a different port pair among the
+equal worst ones). `-O2` for the simulation code was also tried: the
+testbench build took 1,171 s of CPU against 619 s at `-O1`, and the hotspot
+rate showed no gain within the noise of the loaded machine, so `make tb`
+stays at `-O1`. Threads were not tried, because the regression keeps every
+core busy with one simulation each, and neither were the `--x-assign` and
+`--x-initial` settings, which the random initial state needs. The hotspot
+warm-up of 3,000 cycles is 3 % of the window and was left as it is.
 
 After the window the hotspot tests take back every packet that a partner
 has not started (`sb_withdraw_queued`), so the drain only empties the router.
@@ -229,10 +234,10 @@ hotspot share runs took about 750 s each and the four age phases about
 35 to 80 s) ran after them. The run-time hints in the regression list are
 rounded from this run. The regression was then bound by CPU time, about
 9,400 CPU seconds over eight cores, not by its longest line. With the
-measured gains (1.29 times on the hotspot lines, 1.7 times on the short
-ones) it comes to about 6,500 CPU seconds, or near 14 minutes at eight runs
-at once, but no clean-clone run and no whole regression have been made
-since the change, because the machine was shared.
+short lines 1.7 times faster and the hotspot lines between equal and 1.29
+times faster, it comes to 6,500 to 7,600 CPU seconds, or 14 to 16 minutes at
+eight runs at once. No clean-clone run and no whole regression have been
+made since the change, because the machine was shared.
 
 ## Measured results
 
@@ -525,7 +530,7 @@ packets starts no discard.
 | DR-4, an input alone on its VC in its row | `hotspot_rows` missed its target in the last complete run: inputs 0.714 to 9.719 of an equal share against 0.95 to 1.05. A second attempt, not merged, gave each link VC a flit deficit refilled by the requester counts summed over all rows, let a row that holds a VC take refills without holding them back, and capped each column VC's shared column-buffer slots by its share of the requesters. A unit test of input shares at one output then gave 0.995 to 1.011, and `hotspot_rows` 0.992 to 1.054 on an 8,000-cycle window, but `uniform_random` fell to 0.864. Without the slot cap `uniform_random` gave 0.875 but `hotspot_rows` 0.903 to 5.078 over its full 100,000 cycles, so the cap is what makes the shares even and what costs the throughput. That version also moves the start of a timing check in `tb_tile_output`, which would need a review before it could be merged |
 | Timing at 450 MHz (`make synth`) | missed. The last tile run, made on the RTL before adaptive routing, arbitration and fault handling were merged, gave -1186 ps from column-buffer blocked bits that cross the array into subswitch allocation, -847 ps from row-buffer blocked bits into the row-bus arbiter and the input buffer, and -280 ps flop to flop inside the input port. Registering the crossing bits at the receiving tile was tried on both sides and not merged: on the switch side (crossing bits and the switch grant registered, zero-load latency 14 cycles) `uniform_random` fell to 0.866 (0.867 with adaptive routing), and with the input side as well (crossing bits registered in the row-bus arbiter, the pick taken off the input buffer's list update) to 0.864, with the DR-2 follower at 1.030 cycles per flit against 1.0. Unit runs of those versions: the subswitch allocator still misses by itself, -696.4 ps from the row-buffer fronts and -269.3 ps flop to flop; the row-bus arbiter -222.5 ps; the route unit +21.0 ps once it registers the congestion estimates. The allocator needs its VC allocation split from switch allocation, and the longer credit loops need more buffer slots to keep the throughput target. The configuration and table-write broadcast is now registered per row and per tile (`klv_regs_fanout`); `klv_regs` gives +582.9 ps and the fan-out +606.9 ps in unit runs. Neither the tile nor the top has been synthesized again on the present RTL |
 | Full `make synth` from a clean clone | not run to its end: the last attempt was stopped after 50 minutes in ABC on the subswitch allocator, on a machine loaded by other builds, so the target's printed table has not been seen |
-| CI time | the aim is ten minutes, and half an hour once coverage, formal and mutants are in CI; the last clean-clone run (see "Continuous integration") took 27 min 43 s, before the tile wrapper change and the new step order. Lint, elaboration, unit testbenches, mutants, formal and the testbench build took 456 s together, and the regression, bound by its 9,400 CPU seconds over eight cores, the rest. The wrapper change and the smaller simulations are estimated to bring the regression near 14 minutes, and the regression no longer waits for the longest proof, but no clean-clone run has been made since, so the present CI time is not measured |
+| CI time | the aim is ten minutes, and half an hour once coverage, formal and mutants are in CI; the last clean-clone run (see "Continuous integration") took 27 min 43 s, before the tile wrapper change and the new step order. Lint, elaboration, unit testbenches, mutants, formal and the testbench build took 456 s together, and the regression, bound by its 9,400 CPU seconds over eight cores, the rest. The wrapper change and the smaller simulations are estimated to bring the regression to 14 to 16 minutes, and the regression no longer waits for the longest proof, but no clean-clone run has been made since, so the present CI time is not measured |
 | `make pnr` | not built |
 | Coverage figures | `make coverage` has been checked end to end on the reduced build only. Its full-size build was stopped after 47 minutes with the testbench top a fifth compiled, so no line, branch or cover-point figure of the 64-port testbench has been measured and the 90% target is not shown to be met (see "Coverage") |
 | Formal coverage | the input port, the input buffer and the switch slice have no proof, so ownership on the column channel and drop accounting rest on simulation; the output proofs check credits only with the link up, reset is proved only at the start, and a body flit's wait at the output is bounded (24 picks) only with 4 credits per VC, where the credit loop paces the other VC. With 12 credits a bounded check found a body passed over 31 times at depth 36, because flits sent by escalation charge their class; no bound is proved there (see the microarchitecture's "Formal proofs" section) |
