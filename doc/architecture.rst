@@ -69,8 +69,11 @@ Units and files
    * - ``klv_regs_status``
      - interrupt status and enable, port reset and re-enable, port status
    * - ``klv_regs_fanout``
-     - row and tile registers that carry the configuration, table writes and
-       counter accesses to the tiles, and the counter replies back
+     - eight ``klv_regs_row``, the row registers that carry the
+       configuration, table writes and counter accesses to the tiles, and the
+       counter replies back
+   * - ``klv_tile_config``
+     - the tile's receiving register of the configuration and table writes
    * - ``klv_counter_bank``
      - the counters of one tile in a RAM, with pending counts and a retire
        scan
@@ -326,8 +329,13 @@ in the sequence waits on a tile, so every latency is fixed.
 
 The global configuration and the table writes would otherwise be single
 nets from the block to all 64 tiles. ``klv_regs_fanout`` in the top
-registers them once per row and once per tile, so every tile sees a change
-in the same cycle, two cycles after the block. The block applies these
+registers them once per row, and ``klv_tile_config`` once more on entry to
+each tile, so every tile sees a change in the same cycle, two cycles after
+the block, and no unit of a tile reads a net that crossed the array. Each
+row register is a module of its own (``klv_regs_row``). Yosys merges
+registers with the same inputs inside one module, which would otherwise
+leave one register driving the whole array, and the top's synthesis keeps
+``klv_regs_row`` as a separate module for that reason. The block applies these
 writes in sum instead of commit to make up for the two registers, so the
 tiles see them in respond as before, which keeps the bank swap and routing
 register cycles of the specification. Their checks (strobe, read-only,

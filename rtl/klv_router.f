@@ -31,6 +31,7 @@ rtl/klv_tile_output_checker.sv
 rtl/klv_regs_status.sv
 rtl/klv_regs.sv
 rtl/klv_regs_checker.sv
+rtl/klv_regs_row.sv
 rtl/klv_regs_fanout.sv
 rtl/klv_counter_bank.sv
 rtl/klv_counter_bank_checker.sv
@@ -38,5 +39,6 @@ rtl/klv_congestion_relay.sv
 rtl/klv_congestion_relay_checker.sv
 rtl/klv_fault_ctrl.sv
 rtl/klv_fault_ctrl_checker.sv
+rtl/klv_tile_config.sv
 rtl/klv_tile.sv
 rtl/klv_router.sv

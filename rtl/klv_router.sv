@@ -53,8 +53,9 @@ module klv_router
   logic [NUM_PORTS-1:0][COUNTER_W-1:0]           counter_value;
 
   // Configuration, table writes and counter requests after distribution
-  cfg_global_t [NUM_PORTS-1:0]                   tile_cfg_global;
-  table_write_t [NUM_PORTS-1:0]                  tile_table_write;
+  cfg_global_t [R-1:0]                           row_cfg_global;
+  logic [R-1:0]                                  row_cfg_update;
+  table_write_t [R-1:0]                          row_table_write;
   counter_request_t [R-1:0]                      row_counter_request;
   logic [NUM_PORTS-1:0][NUM_REASONS-1:0]         reason_event;
   port_ctrl_t [NUM_PORTS-1:0]                    port_ctrl;
@@ -120,8 +121,9 @@ module klv_router
     .table_write         (table_write),
     .counter_request     (counter_request),
     .counter_row_value   (counter_row_value),
-    .tile_cfg_global     (tile_cfg_global),
-    .tile_table_write    (tile_table_write),
+    .row_cfg_global      (row_cfg_global),
+    .row_cfg_update      (row_cfg_update),
+    .row_table_write     (row_table_write),
     .row_counter_request (row_counter_request),
     .counter_value       (counter_value)
   );
@@ -245,9 +247,10 @@ module klv_router
         .port_dead             (port_down_q),
         .drain_busy            (drain_busy[row][col]),
         .drain_busy_all        (drain_busy_all_q),
-        .cfg_global            (tile_cfg_global[Port]),
+        .cfg_global            (row_cfg_global[row]),
+        .cfg_update            (row_cfg_update[row]),
         .cfg_port              (cfg_port[Port]),
-        .table_write           (tile_table_write[Port]),
+        .table_write           (row_table_write[row]),
         .counter_request       (row_counter_request[row]),
         .counter_value         (counter_value[Port]),
         .reason_event          (reason_event[Port]),

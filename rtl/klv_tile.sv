@@ -63,6 +63,7 @@ module klv_tile
 
   // Configuration and counters
   input  cfg_global_t                            cfg_global,
+  input  logic                                   cfg_update,
   input  cfg_port_t                              cfg_port,
   input  table_write_t                           table_write,
   input  counter_request_t                       counter_request,
@@ -77,6 +78,8 @@ module klv_tile
 );
 
   port_t                port_id;
+  cfg_global_t          cfg_global_q;
+  table_write_t         table_write_q;
   logic                 fault_ready;
   logic                 link_up;
 
@@ -100,6 +103,16 @@ module klv_tile
 
   assign port_id = port_t'({tile_row, tile_col});
 
+  klv_tile_config u_config (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .row_cfg_global  (cfg_global),
+    .row_cfg_update  (cfg_update),
+    .row_table_write (table_write),
+    .cfg_global      (cfg_global_q),
+    .table_write     (table_write_q)
+  );
+
   // Array-crossing fault signals are registered on entry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,8 +129,8 @@ module klv_tile
   klv_fault_ctrl u_fault_ctrl (
     .clk                   (clk),
     .rst_n                 (rst_n),
-    .watchdog_interval     (cfg_global.watchdog_interval),
-    .reset_min_time        (cfg_global.reset_min_time),
+    .watchdog_interval     (cfg_global_q.watchdog_interval),
+    .reset_min_time        (cfg_global_q.reset_min_time),
     .port_ctrl             (port_ctrl_q),
     .output_fault_starved  (output_fault_starved),
     .output_fault_activity (output_fault_activity),
@@ -182,9 +195,9 @@ module klv_tile
     .rx_vc                (rx_vc),
     .rx_data              (rx_data),
     .rx_credit            (rx_credit),
-    .cfg_global           (cfg_global),
+    .cfg_global           (cfg_global_q),
     .cfg_port             (cfg_port),
-    .table_write          (table_write),
+    .table_write          (table_write_q),
     .input_event          (input_event),
     .input_rowbus_valid   (input_rowbus_valid),
     .input_rowbus_flit    (input_rowbus_flit),
@@ -200,7 +213,7 @@ module klv_tile
     .rst_n          (rst_n),
     .tile_row       (tile_row),
     .tile_col       (tile_col),
-    .cfg_global     (cfg_global),
+    .cfg_global     (cfg_global_q),
     .rowbus_valid   (rowbus_valid),
     .rowbus_flit    (rowbus_flit),
     .rowbuf_credit  (rowbuf_credit),
@@ -221,7 +234,7 @@ module klv_tile
     .output_fault_starved  (output_fault_starved),
     .output_fault_activity (output_fault_activity),
     .output_fault_busy     (output_fault_busy),
-    .cfg_global     (cfg_global),
+    .cfg_global     (cfg_global_q),
     .cfg_port       (cfg_port),
     .output_event   (output_event),
     .colch_valid    (colbuf_colch_valid),

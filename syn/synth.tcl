@@ -43,6 +43,12 @@ if {$top eq "klv_tile"} {
   }
 }
 
+# The eight row registers of the distribution have the same inputs, and
+# merging them would leave one register driving all 64 tiles
+if {$top eq "klv_router"} {
+  setattr -mod -set keep_hierarchy 1 klv_regs_row*
+}
+
 synth -top $top -flatten -noabc -extra-map $platform_dir/../common/lcu_kogge_stone.v
 chformal -remove
 delete t:\$print

@@ -36,6 +36,9 @@ module tb_klv_regs;
   logic             [         P-1:0][           31:0] counter_value;
   logic                                               cfg_update;
   logic             [ TILE_ROWS-1:0][           31:0] counter_row_value;
+  cfg_global_t      [ TILE_ROWS-1:0]                  row_cfg_global;
+  logic             [ TILE_ROWS-1:0]                  row_cfg_update;
+  table_write_t     [ TILE_ROWS-1:0]                  row_table_write;
   cfg_global_t      [         P-1:0]                  tile_cfg_global;
   table_write_t     [         P-1:0]                  tile_table_write;
   counter_request_t [ TILE_ROWS-1:0]                  row_counter_request;
@@ -78,11 +81,25 @@ module tb_klv_regs;
       .table_write        (table_write),
       .counter_request    (counter_request),
       .counter_row_value  (counter_row_value),
-      .tile_cfg_global    (tile_cfg_global),
-      .tile_table_write   (tile_table_write),
+      .row_cfg_global     (row_cfg_global),
+      .row_cfg_update     (row_cfg_update),
+      .row_table_write    (row_table_write),
       .row_counter_request(row_counter_request),
       .counter_value      (counter_value)
   );
+
+  // The receiving register of each tile
+  for (genvar p = 0; p < P; p++) begin : g_tile_config
+    klv_tile_config u_config (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .row_cfg_global (row_cfg_global[p/TILE_COLS]),
+        .row_cfg_update (row_cfg_update[p/TILE_COLS]),
+        .row_table_write(row_table_write[p/TILE_COLS]),
+        .cfg_global     (tile_cfg_global[p]),
+        .table_write    (tile_table_write[p])
+    );
+  end
 
   for (genvar p = 0; p < P; p++) begin : g_bank
     klv_counter_bank u_bank (
