@@ -56,6 +56,14 @@ if {[llength $array_outputs] > 0} {
 # placement, once the reset tree is buffered
 set_false_path -from [get_ports rst_n]
 
+# Exception, synchronized reset: in the top the reset synchronizer drives the
+# asynchronous reset of every flop outside the tiles, unbuffered before
+# placement, so its recovery is timed after placement as well
+set reset_sync_cells [get_cells -quiet {u_reset_sync.sync_q*}]
+if {[llength $reset_sync_cells] > 0} {
+  set_false_path -from $reset_sync_cells
+}
+
 # Exception, static inputs: tile_row, tile_col and port_id are tied to
 # constants at each tile instance and never change
 set static_ports [get_ports -quiet {tile_row* tile_col* port_id*}]
