@@ -37,6 +37,9 @@
 `include "test_hotspot_rows.svh"
 `include "test_hotspot_age_default.svh"
 `include "test_hotspot_age_min.svh"
+`include "test_age_two_points.svh"
+`include "test_age_slow_owner.svh"
+`include "test_drain_adaptive.svh"
 
 // Each test runs from its own process, which keeps the generated code of one test apart
 // from the others and lets the C++ build run in parallel
@@ -92,3 +95,6 @@
 `KLV_TEST(hotspot_rows)
 `KLV_TEST(hotspot_age_default)
 `KLV_TEST(hotspot_age_min)
+`KLV_TEST(age_two_points)
+`KLV_TEST(age_slow_owner)
+`KLV_TEST(drain_adaptive)
