@@ -13,13 +13,9 @@ localparam int DrainAdFollowers = 6;
 localparam int DrainAdFollowerLength = 8;
 localparam int DrainAdQueued = 4;
 
-// VC 0 of each terminal holds a few rounds of packets, so followers wait long behind the
-// ordered packets on the quarter-rate minimal link
-localparam int DrainAdAllotment = 128;
-localparam int DrainAdOtherAllotment = 16;
-
-// The dying link is the non-minimal candidate of groups 0 and 15, one draw in eight
-localparam int DrainAdPort = 48;
+// Intermediate groups with an even number leave on the dying link, the others on the next
+// global port, so about half of the draws pick the dying link
+localparam int DrainAdPort = AdMinLink + 1;
 
 bit drain_ad_stop;
 bit drain_ad_undecided;
@@ -63,6 +59,12 @@ task automatic drain_ad_refill();
   end
 endtask
 
+task automatic drain_ad_tables();
+  for (int g = 0; g <= AdDest; g++) begin
+    cfg_group_entry(g, g != AdGroup, (g == AdDest) ? AdMinLink : DrainAdPort + g % 2, 1);
+  end
+endtask
+
 task automatic drain_ad_read(input int port, output int total, output int per_vc[NUM_VCS]);
   counter_read(16'(REG_OUT_COUNTER_BASE + 128 * port + 4 * SEL_OUT_DRAIN), total);
   for (int v = 0; v < NUM_VCS; v++) begin
@@ -91,6 +93,9 @@ task automatic test_drain_adaptive();
 
   port = DrainAdPort;
   ad_fabric();
+  drain_ad_tables();
+  cfg_swap();
+  drain_ad_tables();
   cfg_watchdog(DrainAdWatchdog);
   check_fault_counters = 1'b1;
 
@@ -98,11 +103,7 @@ task automatic test_drain_adaptive();
   for (int v = 0; v < NUM_VCS; v++) begin
     reg_write(16'(REG_DS_ALLOTMENT_BASE + 4 * (VC_STRIDE * port + v)), 32'h0);
   end
-  for (int p = 0; p < AdTerminals; p++) begin
-    for (int v = 1; v < NUM_VCS; v++) cfg_allotment(p, v, DrainAdOtherAllotment);
-    cfg_allotment(p, 0, DrainAdAllotment);
-    drain_ad_count[p] = 0;
-  end
+  for (int p = 0; p < AdTerminals; p++) drain_ad_count[p] = 0;
   cfg_adaptive(1'b1);
   bfm_return_mode[AdMinLink] = RETURN_QUARTER;
   $display("drain_adaptive: terminals 0 to %0d to group %0d, link %0d at quarter rate, %0d dies",
