@@ -216,6 +216,19 @@ per packet length):
 | longest head wait at the reset threshold 32,768, 8-flit and 33-flit packets | at most 32,832 cycles | 6,149 and 21,759 | `hotspot_age_default` (`make test`) |
 | longest head wait at the minimum threshold 2,176, 8-flit and 33-flit packets | at most 2,240 cycles | 497, and 2,344 missed | `hotspot_age_min` (`make test`, the 33-flit line a known failure) |
 
+The directed age and drain tests run a few thousand cycles each at the
+minimum age threshold or with one dead link. Their figures come from single
+runs of their regression lines on the 64-port build of this tree, not from
+the CI run above.
+
+| figure | target | measured | test |
+|---|---|---|---|
+| head held at its input by the arrival-VC lock of a class-3 packet slowed at another output, then at its own output by a class-3 owner from another row, weights 128:40:4:1 | at most 2,240 cycles | 2,785 in both rounds, missed | `age_two_points` (`make test`, known failure) |
+| head waiting for a link VC held by a class-3 packet that gets 1/129 of the link, owner in another row | at most 2,240 cycles | 2,205 | `age_slow_owner` (`make test`, known failure) |
+| the same with the owner a row-mate, so the head waits at the subswitch and then at the output | at most 2,240 cycles | 4,384, missed | `age_slow_owner` (`make test`, known failure) |
+| drain discards at a dead global port after `DRAIN_DONE` reads 1, with UGAL followers queued behind ordered packets | 0 | 48 flits (6 packets), missed | `drain_adaptive` (`make test`, known failure) |
+| drain discards counted at that port, total and per VC, against the flits that never left any `tx` | equal | equal (112 flits of 14 packets) | `drain_adaptive` (`make test`) |
+
 The unit testbenches report their own rates. `tb_klv_dwrr` gives the four
 classes 0.533, 0.267, 0.133 and 0.067 of the flits under weights 8:4:2:1
 with 8-flit, 33-flit and mixed packets, and an escalated head waits at most
@@ -468,7 +481,7 @@ packets starts no discard.
 | Mutant rows caught by top-level tests | M06, M09 and M16 are not run in CI because each needs its own full-size testbench build; `make mutants-top` runs them and has not been run. M20's line has gone with the counter read-back moving out of `klv_regs` |
 | Full-size lint and elaboration | Verilator `-Wall` and Yosys run on one full-size tile and on the whole router in the reduced build, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB, so CI does not run them |
 | An owner that starts after a waiting packet of the same input | `tb_switch_waiting_first` fails: a waiting 8-flit packet fills its row buffer while nothing of its input streams there, and a packet of the same input that then takes a free column VC streams 33 flits in 46 cycles instead of at most 37 until the waiting head gets its VC. This is the price of letting whole waiting packets leave the input queue, which the throughput target needs (see the architecture document, "Throughput under uniform traffic") |
-| Escalation scope | a head's wait is counted and escalated per arbitration point, not from the input queue front to the pins, and an escalated head does not displace a next owner already chosen; the whole-path bound of the age threshold plus 64 cycles rests on the hotspot age tests |
-| Drain completion and adaptive re-routing | a head that the adaptive unit sends to another port appears in that port's busy bit only once it is on the row bus, so a drain can report done just before such a packet arrives; the output in drain mode still discards it |
+| Escalation scope | a head's wait is counted and escalated per arbitration point, not from the input queue front to the pins, and an escalated head does not displace a next owner already chosen. `age_two_points` shows it: the head waits about 600 cycles at its input for the lock of a class-3 packet of its own input, then reaches the threshold at the output alone and leaves after 2,785 cycles. In `age_slow_owner` the head whose link VC a class-3 packet of another row holds leaves after 2,205 cycles, because the owner is lifted at the output, but when the owner is a row-mate the head waits at the subswitch for the column VC while the owner's flits sit in the full column buffer at their class share, and it leaves after 4,384 cycles. Lifting the owner at the subswitch alone cannot free the column VC there |
+| Drain completion and adaptive re-routing | a head that the adaptive unit sends to another port appears in that port's busy bit only once it is on the row bus, so a drain can report done just before such a packet arrives; the output in drain mode still discards it and counts it. `drain_adaptive` fails on it: port 48 dies while unordered packets looked up with port 48 as their UGAL candidate wait behind ordered packets in the terminals' input queues, and 48 flits are counted as drain discards after `DRAIN_DONE` reads 1. The test reads the interface specification's drain completion, which waits for every packet for the port, as covering a packet whose pending decision can still send it there, so no discard may follow `DRAIN_DONE`. The discard counts themselves match the flits that never left |
 | Stage names in the output slice | signal suffixes such as `_s10` and `_s12` are one cycle off the latency table since the row-buffer write-cycle pick moved every stage one edge earlier |
 | Arrival order across service classes | packets of different service classes on one input VC may pass each other, as the interface specification states; `+ORDER_PER_VC` makes the scoreboard check the stricter order and shows it |
