@@ -1350,6 +1350,13 @@ drain mode began. ``DRAIN_DONE[p]`` is then set. Because port ``p`` is down,
 no new packet is routed to it, so the drain ends even under full traffic on
 the other ports.
 
+A packet in an input buffer whose adaptive decision is still to come is a
+packet for ``p`` when ``p`` is its minimal port or its non-minimal candidate,
+since the decision can send it to either. The candidate is drawn only among
+live ports, so this holds only for heads looked up before ``p`` went down. No
+packet that was in the router when ``p`` went down therefore reaches output
+``p`` after ``DRAIN_DONE[p]`` is set.
+
 Outcome of a link death
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1437,6 +1444,20 @@ credits at both ends. Software starts it by writing 1 to bit ``p`` of
    of the two, and ``RESET_DONE[p]`` and ``DRAIN_DONE[p]`` clear. A head
    presented on ``rx`` of any port 4 or more cycles after ``ready[p]`` rises
    is routed with port ``p`` up. Both ends then grant credits from zero.
+
+The flush count holds every flit that input ``p`` took before ``ready``
+fell and that is still in its buffer, each exactly once. The error tail of
+step 2 is the last flit of its packet that the buffer holds, marked with
+``tail`` and ``poison``, so it is one of those flits and is not added to them.
+When the buffer holds no flit of that packet, the error tail is a new flit
+with all-zero data that goes to the row buffer, and it is never a discard. A
+flit on ``rx`` in the cycle in which ``ready`` falls is not taken, so a packet
+whose tail comes in that cycle is open at the link down and counts as link
+down, not as a port reset flush. For example, ``ready`` falls while the
+partner presents the tail of a 20-flit packet on VC 0, none of which has left
+the buffer. The input took 19 flits of it, and step 2 marks the 19th as the
+error tail and counts one link down. The flush then adds 19 to
+``VC_COUNTER`` kind 0 of VC 0 and nothing to select 15 for that packet.
 
 ``RESET_MIN_TIME`` must cover the link round trip plus the partner's
 response to ``ready``, so that flits and credits that were in flight before
