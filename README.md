@@ -216,17 +216,17 @@ per packet length):
 | longest head wait at the reset threshold 32,768, 8-flit and 33-flit packets | at most 32,832 cycles | 6,149 and 21,759 | `hotspot_age_default` (`make test`) |
 | longest head wait at the minimum threshold 2,176, 8-flit and 33-flit packets | at most 2,240 cycles | 497, and 2,344 missed | `hotspot_age_min` (`make test`, the 33-flit line a known failure) |
 
-The directed age and drain tests run a few thousand cycles each at the
-minimum age threshold or with one dead link. Their figures come from single
-runs of their regression lines on the 64-port build of this tree, not from
-the CI run above.
+The directed age and drain tests run 10,000 to 15,000 cycles each, at the
+minimum age threshold or with one dead link, and take about two minutes.
+Their figures come from single runs of their regression lines on the 64-port
+build of this tree, not from the CI run above.
 
 | figure | target | measured | test |
 |---|---|---|---|
 | head held at its input by the arrival-VC lock of a class-3 packet slowed at another output, then at its own output by a class-3 owner from another row, weights 128:40:4:1 | at most 2,240 cycles | 2,785 in both rounds, missed | `age_two_points` (`make test`, known failure) |
 | head waiting for a link VC held by a class-3 packet that gets 1/129 of the link, owner in another row | at most 2,240 cycles | 2,205 | `age_slow_owner` (`make test`, known failure) |
 | the same with the owner a row-mate, so the head waits at the subswitch and then at the output | at most 2,240 cycles | 4,384, missed | `age_slow_owner` (`make test`, known failure) |
-| drain discards at a dead global port after `DRAIN_DONE` reads 1, with UGAL followers queued behind ordered packets | 0 | 48 flits (6 packets), missed | `drain_adaptive` (`make test`, known failure) |
+| drain discards at a dead global port after `DRAIN_DONE` reads 1, with UGAL followers queued behind ordered packets | 0 | 0 (`DRAIN_DONE` read 1,898 cycles after `LINK_DEAD`); 48 flits of 6 packets before the drain rule for adaptive candidates | `drain_adaptive` (`make test`) |
 | drain discards counted at that port, total and per VC, against the flits that never left any `tx` | equal | equal (112 flits of 14 packets) | `drain_adaptive` (`make test`) |
 
 The unit testbenches report their own rates. `tb_klv_dwrr` gives the four
