@@ -138,8 +138,10 @@ otherwise.
        escalation lifts the owner too, and the minimum threshold is derived
        from the longest fair-share wait.
      - ``hotspot_age_min`` with 8-flit and with 33-flit packets, and
-       ``hotspot_age_default`` at the reset threshold; the escalation case of
-       ``tb_klv_dwrr``.
+       ``hotspot_age_default`` at the reset threshold; ``age_two_points`` (a
+       head that waits at its input and again at its output) and
+       ``age_slow_owner`` (a head behind an owner served at 1/129 of the
+       link); the escalation case of ``tb_klv_dwrr``.
    * - DR-13
      - The latency budget had two adds in one stage and shared the row-bus
        wire with the SRAM read-out.
