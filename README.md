@@ -214,7 +214,12 @@ rate showed no gain within the noise of the loaded machine, so `make tb`
 stays at `-O1`. Threads were not tried, because the regression keeps every
 core busy with one simulation each, and neither were the `--x-assign` and
 `--x-initial` settings, which the random initial state needs. The hotspot
-warm-up of 3,000 cycles is 3 % of the window and was left as it is.
+warm-up of 3,000 cycles is 3 % of the window and was left as it is. On the
+final build, one line each of `uniform_random`, `global_reset`,
+`link_dead_three_waiting`, `adaptive_staleness`, `dr2_owner_streams` and
+`port_reset_rowbuf` passed, one at a time, with the figures of "Measured
+results" (0.872, 3, 204 and 0.997, 8, 1.0, 32 cycles), and a simulation took
+63 MB.
 
 After the window the hotspot tests take back every packet that a partner
 has not started (`sb_withdraw_queued`), so the drain only empties the router.
