@@ -119,18 +119,24 @@ run_row() {
         fi
       done
     else
-      if ! make -s -C "$copy" tb JOBS="$MUTANT_BUILD_JOBS" > "$copy/build.log" 2>&1; then
+      # BUILD is named so that a BUILD given to the calling make does not reach the copy
+      if ! make -s -C "$copy" tb BUILD=build JOBS="$MUTANT_BUILD_JOBS" > "$copy/build.log" 2>&1; then
         verdict=build-error
       else
         echo "$test mutant_$id" > "$copy/list"
         (cd "$copy" && scripts/run_tests.sh build/tb/Vklv_tb_top list /dev/null build/tests 1) \
           > "$copy/test.log" 2>&1
+        # A failing check or the cycle watchdog kills; a crash or a run cut by the wall
+        # clock gives no verdict
         if grep -q " PASS$" "$copy"/build/tests/*.result; then
           verdict=survived
         elif grep -q "wall-clock time-out" "$copy"/build/tests/*.log; then
           verdict=time-out
-        else
+        elif grep -qE "^TEST $test SEED mutant_$id FAIL|Assertion failed" \
+            "$copy"/build/tests/*.log; then
           verdict=killed
+        else
+          verdict=no-verdict
         fi
       fi
     fi

@@ -87,13 +87,14 @@ make lint elab test
 | `make test` | `tb`, `unit`, `mutants`, then `regress` |
 | `make probe` | runs `uniform_random` with the lost-cycle probes and prints, per arbitration point, the cycles lost by cause; outside CI |
 | `make formal` | runs the harness checkers in Verilator (`make formal-sim`), then the prove and cover task of every `formal/*.sby` on the reduced build (`make formal-prove`), three at a time with a 10-minute limit each (25 minutes in CI, `FORMAL_TIMEOUT`), and leaves a tally line per task in `build/formal/results` |
-| `make mutants-top` | runs the mutant rows caught by top-level tests, one full testbench build each; outside CI |
+| `make mutants-top` | runs the mutant rows caught by top-level tests, one full testbench build each; in CI beside the regression |
 | `make synth` | synthesis and pre-placement timing on ASAP7 (see below); outside CI |
 | `make coverage` | builds the 64-port testbench with coverage in `build/coverage/tb`, runs the regression list on it without the hotspot tests, and prints line and branch coverage per `rtl/` file and every cover point's hits (see below); outside CI |
 
-`JOBS` sets the parallel builds and runs (default `nproc`). Full-size
-simulations run in parallel up to the free memory at about 2.6 GB each, and
-`KLV_SIM_JOBS` caps them further on a shared machine.
+`JOBS` sets the parallel builds and runs (default `nproc`). A full-size
+simulation peaks at about 70 MB, and `make regress` runs them in parallel up
+to the free memory at 256 MB each. `KLV_SIM_JOBS` caps them further on a
+shared machine.
 
 The reduced build (2 x 2 tiles, 2 VCs, 4-flit buffers, 128-bit flits) is
 selected with `+define+KLV_SMALL`.
@@ -103,22 +104,28 @@ selected with `+define+KLV_SMALL`.
 CI runs `bash .ci/run`. It installs its Debian packages (one `apt-get
 update`, then `apt-get install`), checks that Verilator, slang, Yosys and
 SymbiYosys are on the path, and runs the steps of `make lint elab test
-formal`. The full-size testbench build is the longest step, so it starts
-first, and `make formal`, lint, elaboration, the unit testbenches and their
-mutants run beside it at a lower priority (`nice`). The regression then runs
-on the one binary, and the last line is the tally over unit tests, mutant
-rows, proof tasks and regression tests, `N passed, N failed`. A proof that
-fails or is left undecided at its time limit counts as a failure. A test
-listed in `dv/tests/cases/known_failures.list` is run and reported but does
-not fail CI; each listed test has its row in the known issues below.
+formal mutants-top`. The full-size testbench build and `make formal` take
+longest, so they start first, and lint, elaboration, the unit testbenches
+and their mutants run beside them at a lower priority (`nice`). The
+regression starts on the one binary as soon as it is built and those steps
+are done, without waiting for the proofs, and `make mutants-top` runs beside
+it. The longest proof (`klv_formal_vc_buffer`, about 400 s) used to hold the
+regression back while only the proofs ran. The last line is the tally over
+unit tests, mutant rows, proof tasks and regression tests, `N passed, N
+failed`, printed once every proof has finished (`RUN_TESTS_TALLY` in
+`scripts/run_tests.sh` splits the runs from the tally). A proof that fails
+or is left undecided at its time limit counts as a failure. A test listed in
+`dv/tests/cases/known_failures.list` is run and reported but does not fail
+CI; each listed test has its row in the known issues below.
 `CI_JOBS` caps the parallel jobs of `.ci/run` on a shared machine.
 
 The unit testbenches run for a few seconds each but took minutes to compile
 at `-O1`, so they are built at `-O0` through ccache. The mutant builds differ
 from the clean ones in one line, so most of their objects come from the
-cache. The 64-port testbench is built in three parts: Verilator writes the
-tile once (`hier_block` in `dv/tb/sim.vlt`), then the top, and one make then
-compiles the tile library and the top side by side. The generated makefiles
+cache. The 64-port testbench is built in three parts by
+`scripts/verilate_tb.sh`: Verilator writes the tile once (`hier_block` in
+`dv/tb/sim.vlt`), then the top, and one make then compiles the tile library
+and the top side by side. The generated makefiles
 would compile the simulation code at `-Os`, which took 1.3 to 8 times as
 long per file as `-O1` on six sampled files of the 64-port build, so `make tb`
 passes `-O1` for the simulation code and `-O0` for the run-once construction
@@ -153,12 +160,66 @@ kept per port in that package, and a VC with nothing queued skips the class
 pick. With both changes `make tb JOBS=6` built this tree in 2 min 48 s of
 wall time (9 min 26 s of CPU, empty ccache) on the 8-core machine with one
 simulation running beside it; the build before them compiled 278 MB of C++
-and took over 20 minutes. `perf record` on a running
-`hotspot_fair` at full size then showed 74 % of the samples in the tile's
-own code, 14 % in copying the tile ports in and out of the hierarchical
-block, 3 % in the top's wiring between tiles, and under 2 % in the link
-partners and scoreboard. The simulation time of a backlogged hotspot is
-therefore set by the RTL, not by the testbench.
+and took over 20 minutes.
+
+`perf record` on a running `hotspot_fair` at full size then put 54 % of the
+samples in the tile's clocked logic and 6 % in its logic after the clock.
+About 28 % went to evaluating the tile between clock edges: the calls into
+the tile library with their port copies (11 %), the tile's input-change
+triggers and logic (8 %), the sampling for its assertions (7 %) and the
+top's loop triggers (3 %). The link partners, the scoreboard and the
+reference model took under 1 %, so the testbench code was not worth moving
+from every cycle to events.
+
+The extra evaluations came from the wrapper that Verilator writes around
+the tile library. It evaluates the tile again whenever any tile input
+changes, and tile outputs reach other tiles' inputs through the top, so
+Verilator treated the tile array as a combinational loop and evaluated every
+tile eight times per clock cycle, copying all its ports each time. Every
+tile output but `rx_credit` comes from a flop, and `rx_credit` (a flop gated
+by the `partner_ready` input) is read only by the link partner on the rising
+edge. `scripts/verilate_tb.sh` therefore rewrites the wrapper before the top
+is verilated: the tile gets its inputs at each edge of `clk` and `rst_n`,
+just before that edge is evaluated, so it is evaluated twice per cycle, and
+the falling edge refreshes `rx_credit` before the next rising edge. The
+script fails the build if the tile's input-change code drives any other
+output or if the wrapper does not have the expected form. It also verilates
+the tile without the testbench packages. Each of the 64 tile instances is a
+model of its own and held its own copy of the scoreboard's packet tables,
+so a run took 2.7 GB and spent seconds clearing them at start.
+
+Measured on the full-size build with both changes against the build before
+them, both at `-O1`, on the shared 8-core machine at loads of 6 to 21, so
+CPU times vary by tens of percent between runs. The short lines and the
+profile used the same RTL in both builds, and the hotspot rate after the
+change was taken on this tree, with the RTL changes merged since:
+
+| measurement | before | after | how |
+|---|---|---|---|
+| memory of one simulation | 2,725 MB | 63 MB | Verilator's closing report, every run |
+| samples in the tile's clocked logic, `hotspot_fair` | 54 % | 70 % | `perf record`; the same code in both builds, which would give 1.29 times the cycles per CPU second |
+| cycles per CPU second, `hotspot_fair`, each 10,000 cycles of the window | 186, then 162 as the load rose | 188, 192, 204, 192 | `perf record` sample times over the window's progress lines; load about 10 before, 14 to 21 after |
+| CPU time of `partner_ready`, `reset_from_time_zero`, `dr10_partner_stops`, `latency` (one line each) | 173 s | 103 s | Verilator's closing report, summed |
+| testbench build, empty cache, `JOBS=3` | 619 s CPU, Verilator 2.4 GB | 562 s CPU, Verilator 1.3 GB | `/usr/bin/time make tb` |
+
+The tile is evaluated 4 times per cycle instead of 10, which roughly halves
+the time of lightly loaded lines. In the backlogged hotspot the tile's own
+clocked logic dominates, and the gain there could not be told apart from the
+change in machine load between the runs. The four lines printed the same
+figures and, apart from the order of messages within one cycle, the same log
+lines before and after (`latency` names a different port pair among the
+equal worst ones). `-O2` for the simulation code was also tried: the
+testbench build took 1,171 s of CPU against 619 s at `-O1`, and the hotspot
+rate showed no gain within the noise of the loaded machine, so `make tb`
+stays at `-O1`. Threads were not tried, because the regression keeps every
+core busy with one simulation each, and neither were the `--x-assign` and
+`--x-initial` settings, which the random initial state needs. The hotspot
+warm-up of 3,000 cycles is 3 % of the window and was left as it is. On the
+final build, one line each of `uniform_random`, `global_reset`,
+`link_dead_three_waiting`, `adaptive_staleness`, `dr2_owner_streams` and
+`port_reset_rowbuf` passed, one at a time, with the figures of "Measured
+results" (0.872, 3, 204 and 0.997, 8, 1.0, 32 cycles), and a simulation took
+63 MB.
 
 After the window the hotspot tests take back every packet that a partner
 has not started (`sb_withdraw_queued`), so the drain only empties the router.
@@ -166,16 +227,22 @@ With 33-flit packets and four classes the partner queues held about 16,000
 flits, which would otherwise have left through the one output after the
 window. The window itself, its warm-up and every check are unchanged.
 
-The last `bash .ci/run` from a clean clone of this tree, on the 8-core
-development machine with nothing else running, took 27 min 43 s and closed
-with `121 passed, 0 failed` besides the listed known failures. Lint,
+The last `bash .ci/run` from a clean clone, made before the wrapper change
+and the new step order above, on the 8-core development machine with
+nothing else running, took 27 min 43 s and closed with `121 passed, 0
+failed` besides the listed known failures. Lint,
 elaboration, the unit testbenches with their mutant rows, `make formal` and
 the testbench build had all finished after 456 s. The regression of 83 lines
 then ran eight at a time for about 20 minutes: the four 100,000-cycle
 hotspot share runs took about 750 s each and the four age phases about
 480 s, and they started first, so the other lines (17 to 133 s each, most
 35 to 80 s) ran after them. The run-time hints in the regression list are
-rounded from this run.
+rounded from this run. The regression was then bound by CPU time, about
+9,400 CPU seconds over eight cores, not by its longest line. With the
+short lines 1.7 times faster and the hotspot lines between equal and 1.29
+times faster, it comes to 6,500 to 7,600 CPU seconds, or 14 to 16 minutes at
+eight runs at once. No clean-clone run and no whole regression have been
+made since the change, because the machine was shared.
 
 ## Measured results
 
@@ -447,21 +514,29 @@ watchdog. A build error or a wall-clock time-out is not a kill. A survivor
 gets a new test or is shown equivalent in `dv/mutants/waivers.tsv`, and at
 most two may be waived. Rows in a file with a unit testbench name that
 testbench, and the others name a top-level test. `make mutants` runs the
-unit rows and is part of `make test` and CI. The results of the last CI run:
+unit rows and is part of `make test` and CI, and `make mutants-top` runs the
+top-level rows. The results of the last CI run for the unit rows, and of the
+last `make mutants-top` for the others:
 
 | result | rows |
 |---|---|
-| killed | M01, M02, M03, M04, M05, M07, M08, M10, M11, M12, M13, M14, M15, M17, M22, M23, M25, M26, M27, M29 |
+| killed | M01, M02, M03, M04, M05, M07, M08, M10, M11, M12, M13, M14, M15, M17, M22, M23, M25, M26, M27, M29; M06 by `routing` (a packet the model drops left on port 16 at cycle 1,072), M09 by `allotment_sum` (an allotment write refused with `pslverr` at cycle 392), M16 by `allotment_sum` (an allotment write that must be refused was accepted at cycle 148) |
 | shown equivalent | M21, M24 (an extra loop pass or generate block that only writes an element past the end of an array) |
 | left, does not build | M18 (macro build of `klv_ram_1r1w`), M30 (the width check of `klv_lfsr` rejects the 32-bit LFSR of `tb_klv_misc`) |
 | left, line gone | M19 (the output allocator was rewritten), M28 (the macro choice moved from `klv_ram_1r1w` into `klv_pkg::macro_pick`), M20 (the counter reply mux moved from `klv_regs` into the row registers of `klv_regs_fanout`) |
 | waived | none |
-| not run | M06 (`routing`), M09, M16 (`allotment_sum`) |
 
-The three rows with a top-level catching test are not run. Each needs its own
-full-size testbench build with the mutant in it (13 to 18 minutes measured
-before the testbench build was made faster, not measured since) and then its test, so they stay outside CI in `make mutants-top`, which has
-not been run. M04 survived the first run and was killed after
+The three rows with a top-level catching test each build the 64-port
+testbench with the mutant in it and run their test at full size. A top-level
+row counts as killed only when the log holds the test's FAIL line or a
+failed assertion, so a crash gives no verdict. `make mutants-top` ran them
+one at a time on the shared machine at a load of about 20. M06 and M09 took
+1.6 minutes each from the copy to the verdict, with most of their objects in
+the cache from a first attempt, and M16, whose copy also held tile RTL
+changed since the cached build, took 9.2 minutes. Each test stopped within
+1,100 cycles. At that cost the rows run in CI beside the regression, where
+the clean build has just filled the cache, and their results join the
+closing tally. M04 survived the first run and was killed after
 `tb_klv_input_front` gained a check that a body flit without credit between
 packets starts no discard.
 
@@ -473,11 +548,11 @@ packets starts no discard.
 | DR-4, an input alone on its VC in its row | `hotspot_rows` missed its target in the last complete run: inputs 0.714 to 9.719 of an equal share against 0.95 to 1.05. A second attempt, not merged, gave each link VC a flit deficit refilled by the requester counts summed over all rows, let a row that holds a VC take refills without holding them back, and capped each column VC's shared column-buffer slots by its share of the requesters. A unit test of input shares at one output then gave 0.995 to 1.011, and `hotspot_rows` 0.992 to 1.054 on an 8,000-cycle window, but `uniform_random` fell to 0.864. Without the slot cap `uniform_random` gave 0.875 but `hotspot_rows` 0.903 to 5.078 over its full 100,000 cycles, so the cap is what makes the shares even and what costs the throughput. That version also moves the start of a timing check in `tb_tile_output`, which would need a review before it could be merged |
 | Timing at 450 MHz (`make synth`) | missed. The last tile run, made on the RTL before adaptive routing, arbitration and fault handling were merged, gave -1186 ps from column-buffer blocked bits that cross the array into subswitch allocation, -847 ps from row-buffer blocked bits into the row-bus arbiter and the input buffer, and -280 ps flop to flop inside the input port. Registering the crossing bits at the receiving tile was tried on both sides and not merged: on the switch side (crossing bits and the switch grant registered, zero-load latency 14 cycles) `uniform_random` fell to 0.866 (0.867 with adaptive routing), and with the input side as well (crossing bits registered in the row-bus arbiter, the pick taken off the input buffer's list update) to 0.864, with the DR-2 follower at 1.030 cycles per flit against 1.0. Unit runs of those versions: the subswitch allocator still misses by itself, -696.4 ps from the row-buffer fronts and -269.3 ps flop to flop; the row-bus arbiter -222.5 ps; the route unit +21.0 ps once it registers the congestion estimates. The allocator needs its VC allocation split from switch allocation, and the longer credit loops need more buffer slots to keep the throughput target. The configuration and table-write broadcast is now registered per row and per tile (`klv_regs_fanout`); `klv_regs` gives +582.9 ps and the fan-out +606.9 ps in unit runs. Neither the tile nor the top has been synthesized again on the present RTL |
 | Full `make synth` from a clean clone | not run to its end: the last attempt was stopped after 50 minutes in ABC on the subswitch allocator, on a machine loaded by other builds, so the target's printed table has not been seen |
-| CI time | the aim is ten minutes, and half an hour once coverage, formal and mutants are in CI; the clean-clone run in the CI section took 27 min 43 s. Lint, elaboration, unit testbenches, mutants, formal and the testbench build take 456 s together; the rest is the regression, whose wall time is set by the four 100,000-cycle hotspot runs (about 750 s each with eight simulations at once) and the lines that start after them |
+| CI time | the aim is ten minutes, and half an hour once coverage, formal and mutants are in CI; the last clean-clone run (see "Continuous integration") took 27 min 43 s, before the tile wrapper change and the new step order. Lint, elaboration, unit testbenches, mutants, formal and the testbench build took 456 s together, and the regression, bound by its 9,400 CPU seconds over eight cores, the rest. The wrapper change and the smaller simulations are estimated to bring the regression to 14 to 16 minutes, and the regression no longer waits for the longest proof, but no clean-clone run has been made since, so the present CI time is not measured |
 | `make pnr` | not built |
 | Coverage figures | `make coverage` has been checked end to end on the reduced build only. Its full-size build was stopped after 47 minutes with the testbench top a fifth compiled, so no line, branch or cover-point figure of the 64-port testbench has been measured and the 90% target is not shown to be met (see "Coverage") |
 | Formal coverage | the input port, the input buffer and the switch slice have no proof, so ownership on the column channel and drop accounting rest on simulation; the output proofs check credits only with the link up, reset is proved only at the start, and a body flit's wait at the output is bounded (24 picks) only with 4 credits per VC, where the credit loop paces the other VC. With 12 credits a bounded check found a body passed over 31 times at depth 36, because flits sent by escalation charge their class; no bound is proved there (see the microarchitecture's "Formal proofs" section) |
-| Mutant rows caught by top-level tests | M06, M09 and M16 are not run in CI because each needs its own full-size testbench build; `make mutants-top` runs them and has not been run. M20's line has gone with the counter read-back moving out of `klv_regs` |
+| Mutant rows caught by top-level tests | M06, M09 and M16 were run by `make mutants-top` and are now run in CI beside the regression, but no clean-clone CI run has been made with them. M20's line has gone with the counter read-back moving out of `klv_regs` |
 | Full-size lint and elaboration | Verilator `-Wall` and Yosys run on one full-size tile and on the whole router in the reduced build, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB, so CI does not run them |
 | An owner that starts after a waiting packet of the same input | `tb_switch_waiting_first` fails: a waiting 8-flit packet fills its row buffer while nothing of its input streams there, and a packet of the same input that then takes a free column VC streams 33 flits in 46 cycles instead of at most 37 until the waiting head gets its VC. This is the price of letting whole waiting packets leave the input queue, which the throughput target needs (see the architecture document, "Throughput under uniform traffic") |
 | Escalation scope | a head's wait is counted and escalated per arbitration point, not from the input queue front to the pins, and an escalated head does not displace a next owner already chosen. `age_two_points` shows it: the head waits about 600 cycles at its input for the lock of a class-3 packet of its own input, then reaches the threshold at the output alone and leaves after 2,785 cycles. In `age_slow_owner` the head whose link VC a class-3 packet of another row holds leaves after 2,205 cycles, because the owner is lifted at the output, but when the owner is a row-mate the head waits at the subswitch for the column VC while the owner's flits sit in the full column buffer at their class share, and it leaves after 4,384 cycles. Lifting the owner at the subswitch alone cannot free the column VC there |
