@@ -165,6 +165,8 @@ module klv_formal_output
 
   assign buffer_busy = |front_valid_q;
 
+  // Every stamp is one cycle younger than the cutoff, so heads escalate by
+  // their wait here alone, as before stamps
   klv_output_alloc u_alloc (
       .clk                         (clk),
       .rst_n                       (rst_n),
@@ -174,9 +176,12 @@ module klv_formal_output
       .buffer_alloc_front_tail     (front_tail_q),
       .buffer_alloc_front_class    (front_class_q),
       .buffer_alloc_occupancy      (occupancy),
+      .buffer_alloc_front_stamp    ({TILE_ROWS * NUM_VCS{stamp_t'(1)}}),
       .colch_alloc_reqcount        (reqcount),
+      .colch_alloc_lifted          ('0),
       .cfg_class_weight            (class_weight),
       .cfg_age_threshold           (AGE_W'(AGE_THRESHOLD)),
+      .age_cutoff                  ('0),
       .port_alloc_credit_ok        (port_alloc_credit_ok),
       .alloc_buffer_read_valid     (alloc_buffer_read_valid),
       .alloc_buffer_read_vc        (alloc_buffer_read_vc),

@@ -28,6 +28,7 @@ module klv_input_port
     input  cfg_port_t    cfg_port,
     input  table_write_t table_write,
     output in_event_t    input_event,
+    input  stamp_t       age_clock,
 
     // Adaptive routing
     input  logic [NUM_PORTS-1:0]             port_dead,
@@ -37,6 +38,7 @@ module klv_input_port
     // Row bus
     output logic                                   input_rowbus_valid,
     output int_flit_t                              input_rowbus_flit,
+    output stamp_t                                 input_rowbus_stamp,
     input  logic      [TILE_COLS-1:0][NUM_VCS-1:0] rowbuf_input_credit,
     input  logic      [TILE_COLS-1:0][NUM_VCS-1:0] rowbuf_input_blocked
 );
@@ -198,10 +200,12 @@ module klv_input_port
       .arbiter_buffer_bypass      (arbiter_buffer_bypass),
       .cfg_class_weight           (cfg_global.class_weight),
       .cfg_age_threshold          (cfg_global.age_threshold),
+      .age_clock                  (age_clock),
       .rowbuf_input_credit        (rowbuf_input_credit),
       .rowbuf_input_blocked       (rowbuf_input_blocked),
       .input_rowbus_valid         (input_rowbus_valid),
-      .input_rowbus_flit          (input_rowbus_flit)
+      .input_rowbus_flit          (input_rowbus_flit),
+      .input_rowbus_stamp         (input_rowbus_stamp)
   );
 
   klv_input_busy u_input_busy (

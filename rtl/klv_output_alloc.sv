@@ -23,9 +23,12 @@ module klv_output_alloc
     input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_front_tail,
     input  sclass_t [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_front_class,
     input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0][CBUF_CNT_W-1:0] buffer_alloc_occupancy,
+    input  stamp_t  [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_front_stamp,
     input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0][REQCOUNT_W-1:0] colch_alloc_reqcount,
+    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 colch_alloc_lifted,
     input  logic    [NUM_SCLASSES-1:0][WEIGHT_W-1:0]                 cfg_class_weight,
     input  logic    [       AGE_W-1:0]                               cfg_age_threshold,
+    input  stamp_t                                                   age_cutoff,
     input  logic    [     NUM_VCS-1:0]                               port_alloc_credit_ok,
     output logic    [   TILE_ROWS-1:0]                               alloc_buffer_read_valid,
     output vc_t                                                      alloc_buffer_read_vc,
@@ -77,6 +80,9 @@ module klv_output_alloc
   logic     [   TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] reqcount_q;
   logic     [   TILE_ROWS-1:0][NUM_VCS-1:0]                 head_waiting;
   logic     [   TILE_ROWS-1:0][NUM_VCS-1:0]                 escalated;
+  logic     [   TILE_ROWS-1:0][NUM_VCS-1:0]                 wait_escalated;
+  logic     [   TILE_ROWS-1:0][NUM_VCS-1:0]                 stamp_old;
+  logic     [   TILE_ROWS-1:0][NUM_VCS-1:0]                 column_lifted_q;
   logic     [     NUM_VCS-1:0]                              lifted;
   logic     [   TILE_ROWS-1:0]                              row_streaming;
   logic     [NUM_SCLASSES-1:0]                              class_waiting;
@@ -111,20 +117,25 @@ module klv_output_alloc
     assign discard_request[w] = (link_vc_q[w].state == VC_DISCARD) && owner_front_valid[w];
   end
 
-  // Requester counts from the subswitches, registered here
+  // Requester counts and lifted column VCs from the subswitches, registered
+  // here
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reqcount_q <= '0;
+      reqcount_q      <= '0;
+      column_lifted_q <= '0;
     end else begin
-      reqcount_q <= colch_alloc_reqcount;
+      reqcount_q      <= colch_alloc_reqcount;
+      column_lifted_q <= colch_alloc_lifted;
     end
   end
 
-  // Wait of every head at a column buffer front
+  // Wait of every head, from its stamp and at this column buffer front. A
+  // head whose column VC an escalated head waits for is escalated here too.
   for (genvar k = 0; k < TILE_ROWS; k++) begin : g_wait_row
     for (genvar w = 0; w < NUM_VCS; w++) begin : g_wait_vc
       assign head_waiting[k][w] = buffer_alloc_front_valid[k][w] && buffer_alloc_front_head[k][w];
 
+      /* verilator lint_off PINCONNECTEMPTY */  // the stamp came with the head
       klv_wait_counter #(
           .W(AGE_W)
       ) u_wait (
@@ -133,12 +144,19 @@ module klv_output_alloc
           .waiting  (head_waiting[k][w]),
           .clear    (!head_waiting[k][w]),
           .threshold(cfg_age_threshold),
-          .escalated(escalated[k][w])
+          .escalated(wait_escalated[k][w]),
+          .count    ()
       );
+      /* verilator lint_on PINCONNECTEMPTY */
+
+      assign stamp_old[k][w] = stamp_reached(age_cutoff, buffer_alloc_front_stamp[k][w]);
+      assign escalated[k][w] = wait_escalated[k][w]
+          || (head_waiting[k][w] && (column_lifted_q[k][w] || stamp_old[k][w]));
     end
   end
 
-  // An escalated head lifts the packet that holds its link VC
+  // An escalated head lifts the packet that holds its link VC, and so does a
+  // lifted column VC whose packet streams here
   for (genvar w = 0; w < NUM_VCS; w++) begin : g_lift
     logic [TILE_ROWS-1:0] escalated_vc;
 
@@ -146,7 +164,7 @@ module klv_output_alloc
       assign escalated_vc[k] = escalated[k][w];
     end
 
-    assign lifted[w] = |escalated_vc;
+    assign lifted[w] = (|escalated_vc) || (held[w] && column_lifted_q[owner[w]][w]);
   end
 
   // Class deficits, charged per flit sent. An owner with a flit to send
@@ -240,10 +258,12 @@ module klv_output_alloc
   for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
     logic     [TILE_ROWS-1:0]                 head_request;
     logic     [TILE_ROWS-1:0]                 owner_onehot;
+    logic     [TILE_ROWS-1:0]                 escalated_rows;
     logic     [TILE_ROWS-1:0][REQCOUNT_W-1:0] row_weight;
     logic     [TILE_ROWS-1:0]                 row_positive;
     logic     [TILE_ROWS-1:0][           2:0] standing;
     logic                                     pick_enable;
+    logic                                     displace;
     logic                                     pick_valid;
     row_t                                     pick_row;
     logic                                     granted_tail;
@@ -256,14 +276,19 @@ module klv_output_alloc
       logic is_next;
 
       assign owner_onehot[k] = (owner[w] == row_t'(k));
+      assign escalated_rows[k] = escalated[k][w];
       assign is_owner = held[w] && (owner[w] == row_t'(k));
       assign is_next = next_valid[w] && (next_owner[w] == row_t'(k));
       assign head_request[k] = buffer_alloc_front_valid[k][w] && buffer_alloc_front_head[k][w]
                                && !is_owner && !is_next;
     end
 
-    assign pick_enable = link_up
-                         && ((link_vc_q[w].state == VC_FREE) || (held[w] && !next_valid[w]));
+    // An escalated head takes the place of a next owner that is not
+    assign displace = held[w] && next_valid[w] && !escalated[next_owner[w]][w]
+                      && (|(head_request & escalated_rows));
+
+    assign pick_enable = link_up && ((link_vc_q[w].state == VC_FREE)
+                                     || (held[w] && !next_valid[w]) || displace);
 
     // Row deficits, refilled by the rows' requester counts and charged per
     // flit the row sends on this VC
@@ -333,14 +358,14 @@ module klv_output_alloc
             if (granted_tail) begin
               link_vc_next.state      = VC_OWNED;
               link_vc_next.next_valid = 1'b0;
-              if (next_valid[w]) begin
+              if (next_valid[w] && !displace) begin
                 link_vc_next.owner = next_owner[w];
               end else if (pick_valid) begin
                 link_vc_next.owner = pick_row;
               end
             end else if (link_vc_q[w].state == VC_OWNED && !owner_front_valid[w]) begin
               link_vc_next.next_valid = 1'b0;
-              if (next_valid[w]) begin
+              if (next_valid[w] && !displace) begin
                 link_vc_next.owner = next_owner[w];
               end else if (pick_valid) begin
                 link_vc_next.owner = pick_row;

@@ -101,6 +101,7 @@ package klv_pkg;
   localparam int BIAS_W = 8;
   localparam int WEIGHT_W = 8;
   localparam int AGE_W = 16;
+  localparam int STAMP_W = AGE_W + 1;
   localparam int WATCHDOG_W = 20;
   localparam int RESET_TIME_W = 16;
   localparam int GROUP_COUNT_W = GT_INDEX_W + 1;
@@ -112,6 +113,7 @@ package klv_pkg;
   typedef logic [SCLASS_W-1:0] sclass_t;
   typedef logic [LEVEL_W-1:0] level_t;
   typedef logic [ALLOT_W-1:0] allot_t;
+  typedef logic [STAMP_W-1:0] stamp_t;
 
   // Header in the low 128 bits of a head flit
   typedef struct packed {
@@ -349,6 +351,15 @@ package klv_pkg;
 
   function automatic logic vc_mclass(input vc_t vc);
     return (int'(vc) >= NUM_LEVELS);
+  endfunction
+
+  // A head stamped at or before the cutoff has waited the age threshold. The
+  // stamp clock is one bit wider than the threshold, so the sign of the
+  // difference decides for any head less than 2^AGE_W cycles past it.
+  function automatic logic stamp_reached(input stamp_t cutoff, input stamp_t stamp);
+    stamp_t difference;
+    difference = cutoff - stamp;
+    return !difference[STAMP_W-1];
   endfunction
 
   // Payload bits above the header are not part of it

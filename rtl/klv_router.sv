@@ -71,11 +71,14 @@ module klv_router
   // Tile-to-tile wiring, indexed [row][column] of the tile that drives it
   logic                                          input_rowbus_valid [R][C];
   int_flit_t                                     input_rowbus_flit [R][C];
+  stamp_t                                        input_rowbus_stamp [R][C];
   logic [C-1:0][NUM_VCS-1:0]                     rowbuf_credit [R][C];
   logic [C-1:0][NUM_VCS-1:0]                     rowbuf_blocked [R][C];
   logic [R-1:0]                                  subsw_colch_valid [R][C];
   int_flit_t [R-1:0]                             subsw_colch_flit [R][C];
+  stamp_t [R-1:0]                                subsw_colch_stamp [R][C];
   logic [R-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0]     subsw_colch_reqcount [R][C];
+  logic [R-1:0][NUM_VCS-1:0]                     subsw_colch_lifted [R][C];
   logic [R-1:0][NUM_VCS-1:0]                     colbuf_credit [R][C];
   logic [R-1:0][NUM_VCS-1:0]                     colbuf_blocked [R][C];
   logic [CONG_W-1:0]                             cong_estimate [R][C];
@@ -171,11 +174,14 @@ module klv_router
 
       logic [C-1:0]                              row_rowbus_valid;
       int_flit_t [C-1:0]                         row_rowbus_flit;
+      stamp_t [C-1:0]                            row_rowbus_stamp;
       logic [C-1:0][NUM_VCS-1:0]                 own_rowbuf_credit;
       logic [C-1:0][NUM_VCS-1:0]                 own_rowbuf_blocked;
       logic [R-1:0]                              col_colch_valid;
       int_flit_t [R-1:0]                         col_colch_flit;
+      stamp_t [R-1:0]                            col_colch_stamp;
       logic [R-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] col_colch_reqcount;
+      logic [R-1:0][NUM_VCS-1:0]                 col_colch_lifted;
       logic [R-1:0][NUM_VCS-1:0]                 own_colbuf_credit;
       logic [R-1:0][NUM_VCS-1:0]                 own_colbuf_blocked;
       logic [C-1:0][CONG_W-1:0]                  row_cong;
@@ -185,6 +191,7 @@ module klv_router
       for (genvar j = 0; j < C; j++) begin : g_row_links
         assign row_rowbus_valid[j]   = input_rowbus_valid[row][j];
         assign row_rowbus_flit[j]    = input_rowbus_flit[row][j];
+        assign row_rowbus_stamp[j]   = input_rowbus_stamp[row][j];
         assign own_rowbuf_credit[j]  = rowbuf_credit[row][j][col];
         assign own_rowbuf_blocked[j] = rowbuf_blocked[row][j][col];
         assign row_cong[j]           = cong_estimate[row][j];
@@ -194,7 +201,9 @@ module klv_router
       for (genvar k = 0; k < R; k++) begin : g_col_links
         assign col_colch_valid[k]    = subsw_colch_valid[k][col][row];
         assign col_colch_flit[k]     = subsw_colch_flit[k][col][row];
+        assign col_colch_stamp[k]    = subsw_colch_stamp[k][col][row];
         assign col_colch_reqcount[k] = subsw_colch_reqcount[k][col][row];
+        assign col_colch_lifted[k]   = subsw_colch_lifted[k][col][row];
         assign own_colbuf_credit[k]  = colbuf_credit[k][col][row];
         assign own_colbuf_blocked[k] = colbuf_blocked[k][col][row];
         assign column_cong[k]        = cong_row_out[k][col];
@@ -223,20 +232,26 @@ module klv_router
         .tx_credit             (tx_credit[Port]),
         .input_rowbus_valid    (input_rowbus_valid[row][col]),
         .input_rowbus_flit     (input_rowbus_flit[row][col]),
+        .input_rowbus_stamp    (input_rowbus_stamp[row][col]),
         .rowbuf_input_credit   (own_rowbuf_credit),
         .rowbuf_input_blocked  (own_rowbuf_blocked),
         .rowbus_valid          (row_rowbus_valid),
         .rowbus_flit           (row_rowbus_flit),
+        .rowbus_stamp          (row_rowbus_stamp),
         .rowbuf_credit         (rowbuf_credit[row][col]),
         .rowbuf_blocked        (rowbuf_blocked[row][col]),
         .subsw_colch_valid     (subsw_colch_valid[row][col]),
         .subsw_colch_flit      (subsw_colch_flit[row][col]),
+        .subsw_colch_stamp     (subsw_colch_stamp[row][col]),
         .subsw_colch_reqcount  (subsw_colch_reqcount[row][col]),
+        .subsw_colch_lifted    (subsw_colch_lifted[row][col]),
         .subsw_colbuf_credit   (own_colbuf_credit),
         .subsw_colbuf_blocked  (own_colbuf_blocked),
         .colbuf_colch_valid    (col_colch_valid),
         .colbuf_colch_flit     (col_colch_flit),
+        .colbuf_colch_stamp    (col_colch_stamp),
         .colbuf_colch_reqcount (col_colch_reqcount),
+        .colbuf_colch_lifted   (col_colch_lifted),
         .colbuf_credit         (colbuf_credit[row][col]),
         .colbuf_blocked        (colbuf_blocked[row][col]),
         .port_ctrl             (port_ctrl[Port]),

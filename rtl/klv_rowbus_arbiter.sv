@@ -28,8 +28,9 @@ module klv_rowbus_arbiter
     output logic                                  arbiter_buffer_bypass,
 
     // Arbitration configuration
-    input logic [NUM_SCLASSES-1:0][WEIGHT_W-1:0] cfg_class_weight,
-    input logic [       AGE_W-1:0]               cfg_age_threshold,
+    input logic   [NUM_SCLASSES-1:0][WEIGHT_W-1:0] cfg_class_weight,
+    input logic   [       AGE_W-1:0]               cfg_age_threshold,
+    input stamp_t                                  age_clock,
 
     // Row buffers of the tiles in this row
     input logic [TILE_COLS-1:0][NUM_VCS-1:0] rowbuf_input_credit,
@@ -37,7 +38,8 @@ module klv_rowbus_arbiter
 
     // Row bus
     output logic      input_rowbus_valid,
-    output int_flit_t input_rowbus_flit
+    output int_flit_t input_rowbus_flit,
+    output stamp_t    input_rowbus_stamp
 );
 
   localparam int SHARED_SLOTS = RBUF_DEPTH - NUM_VCS;
@@ -65,6 +67,7 @@ module klv_rowbus_arbiter
 
   logic                                      rowbus_valid_q;
   int_flit_t                                 rowbus_flit_q;
+  stamp_t                                    rowbus_stamp_q;
 
   logic      [ TILE_COLS-1:0][  NUM_VCS-1:0] credit_ok;
   logic      [   QUEUE_W-1:0]                bypass_queue;
@@ -107,10 +110,13 @@ module klv_rowbus_arbiter
   logic                                      rowbus_valid_next;
   logic                                      rowbus_load;
   int_flit_t                                 rowbus_next;
+  stamp_t                                    rowbus_stamp_next;
 
   // Escalation and class standing
   logic      [NUM_QUEUES-1:0]                head_waiting;
   logic      [NUM_QUEUES-1:0]                escalated;
+  logic      [NUM_QUEUES-1:0][    AGE_W-1:0] wait_count;
+  logic      [NUM_QUEUES-1:0]                head_left;
   logic      [   NUM_VCS-1:0]                lock_lifted;
   logic      [NUM_QUEUES-1:0]                urgent;
   sclass_t   [NUM_QUEUES-1:0]                request_class;
@@ -175,10 +181,13 @@ module klv_rowbus_arbiter
   end
 
   // Wait of every head at a queue front. An escalated head lifts the packet
-  // that holds its VC lock.
+  // that holds its VC lock. A count restarts after its front is read, so a
+  // head right behind a one-flit packet starts from zero; the read-out cycle
+  // still shows the old count, which the row-bus stamp takes.
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_wait
     assign head_waiting[q]  = buffer_arbiter_front_valid[q] && buffer_arbiter_front_head[q];
     assign request_class[q] = sclass_t'(q);
+    assign head_left[q]     = staged_valid_q && (staged_queue_q == QUEUE_W'(q));
 
     klv_wait_counter #(
         .W(AGE_W)
@@ -186,9 +195,10 @@ module klv_rowbus_arbiter
         .clk      (clk),
         .rst_n    (rst_n),
         .waiting  (head_waiting[q]),
-        .clear    (!head_waiting[q]),
+        .clear    (!head_waiting[q] || head_left[q]),
         .threshold(cfg_age_threshold),
-        .escalated(escalated[q])
+        .escalated(escalated[q]),
+        .count    (wait_count[q])
     );
   end
 
@@ -383,7 +393,7 @@ module klv_rowbus_arbiter
       staged_queue_q <= '0;
     end else begin
       staged_valid_q <= pick_ram || pick_error_tail;
-      if (pick_error_tail) begin
+      if (pick_ram || pick_error_tail) begin
         staged_queue_q <= grant_index;
       end
     end
@@ -430,7 +440,22 @@ module klv_rowbus_arbiter
     end
   end
 
+  // Stamp of the cycle the head reached its queue front. A RAM pick is read
+  // out one cycle after the grant, when its counter has counted that cycle
+  // too; a bypass head has not waited.
+  assign rowbus_stamp_next = buffer_arbiter_read_valid
+      ? age_clock - stamp_t'(wait_count[staged_queue_q]) : age_clock;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rowbus_stamp_q <= '0;
+    end else if (rowbus_load) begin
+      rowbus_stamp_q <= rowbus_stamp_next;
+    end
+  end
+
   assign input_rowbus_valid = rowbus_valid_q;
   assign input_rowbus_flit  = rowbus_flit_q;
+  assign input_rowbus_stamp = rowbus_stamp_q;
 
 endmodule

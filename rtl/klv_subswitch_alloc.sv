@@ -23,10 +23,12 @@ module klv_subswitch_alloc
     input vc_t     [TILE_COLS-1:0][NUM_VCS-1:0]                 front_out_vc,
     input sclass_t [TILE_COLS-1:0][NUM_VCS-1:0]                 front_class,
     input logic    [TILE_COLS-1:0][NUM_VCS-1:0][RBUF_CNT_W-1:0] front_count,
+    input stamp_t  [TILE_COLS-1:0][NUM_VCS-1:0]                 front_stamp,
 
     // Configuration
     input logic [NUM_SCLASSES-1:0][WEIGHT_W-1:0] cfg_class_weight,
     input logic [AGE_W-1:0] cfg_age_threshold,
+    input stamp_t age_cutoff,
 
     // Column buffer credits
     input logic [TILE_ROWS-1:0][NUM_VCS-1:0] colbuf_credit,
@@ -40,7 +42,8 @@ module klv_subswitch_alloc
 
     // Waiting state, registered by the caller
     output logic [TILE_COLS-1:0][NUM_VCS-1:0]                 queue_blocked,
-    output logic [TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] column_reqcount
+    output logic [TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] column_reqcount,
+    output logic [TILE_ROWS-1:0][NUM_VCS-1:0]                 column_lifted
 );
 
   localparam int SHARED_SLOTS = CBUF_DEPTH - NUM_VCS;
@@ -58,6 +61,7 @@ module klv_subswitch_alloc
   logic    [TILE_ROWS-1:0][     NUM_VCS-1:0]                 reserved_q;
   logic    [TILE_ROWS-1:0][     NUM_VCS-1:0][     COL_W-1:0] reserved_col_q;
   vc_t     [TILE_ROWS-1:0][     NUM_VCS-1:0]                 reserved_vc_q;
+  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0]                 reserved_escalated_q;
   logic    [TILE_ROWS-1:0][     NUM_VCS-1:0][CBUF_CNT_W-1:0] occupancy_q;
   logic    [TILE_ROWS-1:0][  CBUF_CNT_W-1:0]                 shared_q;
   logic    [TILE_ROWS-1:0][     NUM_VCS-1:0]                 credit_ok;
@@ -66,6 +70,7 @@ module klv_subswitch_alloc
   logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 target_busy;
   logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 target_reserved;
   logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 target_mine;
+  logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 target_displace;
   logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 target_credit;
   logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 switch_eligible;
   logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 vc_waiting;
@@ -101,6 +106,8 @@ module klv_subswitch_alloc
   // Escalation, class deficits and requester-count tokens
   logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 head_waiting;
   logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 escalated;
+  logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 wait_escalated;
+  logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 stamp_old;
   logic    [TILE_ROWS-1:0][     NUM_VCS-1:0]                 column_vc_lifted;
   logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 queue_lifted;
   logic    [TILE_ROWS-1:0][NUM_SCLASSES-1:0]                 class_positive;
@@ -148,8 +155,12 @@ module klv_subswitch_alloc
       assign switch_eligible[col][vc] = front_valid[col][vc] && target_credit[col][vc]
           && (!front_head[col][vc] || may_take);
 
+      // An escalated head takes the reservation from a next owner that is not
+      assign target_displace[col][vc] = target_reserved[col][vc] && !target_mine[col][vc]
+          && !reserved_escalated_q[row][out_vc] && escalated[col][vc];
+
       assign vc_waiting[col][vc] = front_valid[col][vc] && front_head[col][vc]
-          && target_busy[col][vc] && !target_reserved[col][vc];
+          && target_busy[col][vc] && (!target_reserved[col][vc] || target_displace[col][vc]);
 
       // A reserved next owner streams in, unless the owner is the same row
       // input, whose shared slots the owner needs
@@ -158,9 +169,10 @@ module klv_subswitch_alloc
                && (holder_col_q[row][out_vc] != COL_W'(col))
                && (int'(front_count[col][vc]) < NEXT_FILL));
 
-      // Wait of the head at this row buffer front
+      // Wait of the head, from its stamp and at this row buffer front
       assign head_waiting[col][vc] = front_valid[col][vc] && front_head[col][vc];
 
+      /* verilator lint_off PINCONNECTEMPTY */  // the stamp came with the head
       klv_wait_counter #(
           .W(AGE_W)
       ) u_wait (
@@ -169,8 +181,14 @@ module klv_subswitch_alloc
           .waiting  (head_waiting[col][vc]),
           .clear    (!head_waiting[col][vc]),
           .threshold(cfg_age_threshold),
-          .escalated(escalated[col][vc])
+          .escalated(wait_escalated[col][vc]),
+          .count    ()
       );
+      /* verilator lint_on PINCONNECTEMPTY */
+
+      assign stamp_old[col][vc] = stamp_reached(age_cutoff, front_stamp[col][vc]);
+      assign escalated[col][vc] = wait_escalated[col][vc]
+          || (head_waiting[col][vc] && stamp_old[col][vc]);
 
       assign queue_lifted[col][vc] = escalated[col][vc] || column_vc_lifted[row][out_vc];
     end
@@ -187,6 +205,8 @@ module klv_subswitch_alloc
       end
     end
   end
+
+  assign column_lifted = column_vc_lifted;
 
   // Requester counts, registered for the token loads
   always_ff @(posedge clk or negedge rst_n) begin
@@ -460,15 +480,18 @@ module klv_subswitch_alloc
       // it is idle, so the set and the clear never meet in one cycle.
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          reserved_q[row][vc]     <= 1'b0;
-          reserved_col_q[row][vc] <= '0;
-          reserved_vc_q[row][vc]  <= '0;
+          reserved_q[row][vc]           <= 1'b0;
+          reserved_col_q[row][vc]       <= '0;
+          reserved_vc_q[row][vc]        <= '0;
+          reserved_escalated_q[row][vc] <= 1'b0;
         end else if (vc_win[row][vc]) begin
-          reserved_q[row][vc]     <= 1'b1;
-          reserved_col_q[row][vc] <= vc_win_col[row][vc];
-          reserved_vc_q[row][vc]  <= vc_pick_vc[vc_win_col[row][vc]];
+          reserved_q[row][vc]           <= 1'b1;
+          reserved_col_q[row][vc]       <= vc_win_col[row][vc];
+          reserved_vc_q[row][vc]        <= vc_pick_vc[vc_win_col[row][vc]];
+          reserved_escalated_q[row][vc] <= vc_pick_escalated[vc_win_col[row][vc]];
         end else if (head_sent) begin
-          reserved_q[row][vc] <= 1'b0;
+          reserved_q[row][vc]           <= 1'b0;
+          reserved_escalated_q[row][vc] <= 1'b0;
         end
       end
     end

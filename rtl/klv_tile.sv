@@ -30,26 +30,32 @@ module klv_tile
   // Own row bus and its credits from the tiles of the row
   output logic                                   input_rowbus_valid,
   output int_flit_t                              input_rowbus_flit,
+  output stamp_t                                 input_rowbus_stamp,
   input  logic [TILE_COLS-1:0][NUM_VCS-1:0]      rowbuf_input_credit,
   input  logic [TILE_COLS-1:0][NUM_VCS-1:0]      rowbuf_input_blocked,
 
   // Row buses of the row and credits back to their inputs
   input  logic [TILE_COLS-1:0]                   rowbus_valid,
   input  int_flit_t [TILE_COLS-1:0]              rowbus_flit,
+  input  stamp_t [TILE_COLS-1:0]                 rowbus_stamp,
   output logic [TILE_COLS-1:0][NUM_VCS-1:0]      rowbuf_credit,
   output logic [TILE_COLS-1:0][NUM_VCS-1:0]      rowbuf_blocked,
 
   // Column channels from the subswitch, and their credits
   output logic [TILE_ROWS-1:0]                   subsw_colch_valid,
   output int_flit_t [TILE_ROWS-1:0]              subsw_colch_flit,
+  output stamp_t [TILE_ROWS-1:0]                 subsw_colch_stamp,
   output logic [TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] subsw_colch_reqcount,
+  output logic [TILE_ROWS-1:0][NUM_VCS-1:0]      subsw_colch_lifted,
   input  logic [TILE_ROWS-1:0][NUM_VCS-1:0]      subsw_colbuf_credit,
   input  logic [TILE_ROWS-1:0][NUM_VCS-1:0]      subsw_colbuf_blocked,
 
   // Column channels into the column buffers, and their credits
   input  logic [TILE_ROWS-1:0]                   colbuf_colch_valid,
   input  int_flit_t [TILE_ROWS-1:0]              colbuf_colch_flit,
+  input  stamp_t [TILE_ROWS-1:0]                 colbuf_colch_stamp,
   input  logic [TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] colbuf_colch_reqcount,
+  input  logic [TILE_ROWS-1:0][NUM_VCS-1:0]      colbuf_colch_lifted,
   output logic [TILE_ROWS-1:0][NUM_VCS-1:0]      colbuf_credit,
   output logic [TILE_ROWS-1:0][NUM_VCS-1:0]      colbuf_blocked,
 
@@ -97,6 +103,8 @@ module klv_tile
   in_event_t            input_event;
   logic                 input_nonminimal;
   out_event_t           output_event;
+  stamp_t               age_clock;
+  stamp_t               age_cutoff;
 
   assign port_id = port_t'({tile_row, tile_col});
 
@@ -165,6 +173,15 @@ module klv_tile
     .cong_estimate  (cong_all)
   );
 
+  // Head stamps and the age cutoff
+  klv_age_clock u_age_clock (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .threshold  (cfg_global.age_threshold),
+    .age_clock  (age_clock),
+    .age_cutoff (age_cutoff)
+  );
+
   klv_input_port u_input_port (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -186,8 +203,10 @@ module klv_tile
     .cfg_port             (cfg_port),
     .table_write          (table_write),
     .input_event          (input_event),
+    .age_clock            (age_clock),
     .input_rowbus_valid   (input_rowbus_valid),
     .input_rowbus_flit    (input_rowbus_flit),
+    .input_rowbus_stamp   (input_rowbus_stamp),
     .rowbuf_input_credit  (rowbuf_input_credit),
     .rowbuf_input_blocked (rowbuf_input_blocked),
     .port_dead            (port_dead_q),
@@ -203,11 +222,15 @@ module klv_tile
     .cfg_global     (cfg_global),
     .rowbus_valid   (rowbus_valid),
     .rowbus_flit    (rowbus_flit),
+    .rowbus_stamp   (rowbus_stamp),
+    .age_cutoff     (age_cutoff),
     .rowbuf_credit  (rowbuf_credit),
     .rowbuf_blocked (rowbuf_blocked),
     .colch_valid    (subsw_colch_valid),
     .colch_flit     (subsw_colch_flit),
+    .colch_stamp    (subsw_colch_stamp),
     .colch_reqcount (subsw_colch_reqcount),
+    .colch_lifted   (subsw_colch_lifted),
     .colbuf_credit  (subsw_colbuf_credit),
     .colbuf_blocked (subsw_colbuf_blocked),
     .switch_busy    (switch_busy)
@@ -226,7 +249,10 @@ module klv_tile
     .output_event   (output_event),
     .colch_valid    (colbuf_colch_valid),
     .colch_flit     (colbuf_colch_flit),
+    .colch_stamp    (colbuf_colch_stamp),
     .colch_reqcount (colbuf_colch_reqcount),
+    .colch_lifted   (colbuf_colch_lifted),
+    .age_cutoff     (age_cutoff),
     .colbuf_credit  (colbuf_credit),
     .colbuf_blocked (colbuf_blocked),
     .tx_valid       (tx_valid),

@@ -23,7 +23,10 @@ module klv_tile_output
     /* verilator lint_off UNUSEDSIGNAL */  // routing fields end at the column channel
     input  int_flit_t   [TILE_ROWS-1:0]                              colch_flit,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  stamp_t      [TILE_ROWS-1:0]                              colch_stamp,
     input  logic        [TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] colch_reqcount,
+    input  logic        [TILE_ROWS-1:0][NUM_VCS-1:0]                 colch_lifted,
+    input  stamp_t                                                   age_cutoff,
     output logic        [TILE_ROWS-1:0][NUM_VCS-1:0]                 colbuf_credit,
     output logic        [TILE_ROWS-1:0][NUM_VCS-1:0]                 colbuf_blocked,
     output logic                                                     tx_valid,
@@ -37,6 +40,7 @@ module klv_tile_output
 );
 
   typedef struct packed {
+    stamp_t  stamp;
     logic    head;
     logic    tail;
     logic    poison;
@@ -51,6 +55,7 @@ module klv_tile_output
   logic         [TILE_ROWS-1:0]                              colch_tail_s10_q;
   logic         [TILE_ROWS-1:0]                              colch_poison_s10_q;
   sclass_t      [TILE_ROWS-1:0]                              colch_class_s10_q;
+  stamp_t       [TILE_ROWS-1:0]                              colch_stamp_s10_q;
   column_meta_t [TILE_ROWS-1:0]                              write_meta;
   logic         [TILE_ROWS-1:0][ FLIT_W-1:0]                 colch_data_s10_q;
 
@@ -59,6 +64,7 @@ module klv_tile_output
   logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_head;
   logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_tail;
   sclass_t      [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_class;
+  stamp_t       [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_stamp;
   logic         [TILE_ROWS-1:0][NUM_VCS-1:0][CBUF_CNT_W-1:0] occupancy;
   logic         [  NUM_VCS-1:0][ALLOT_W-1:0]                 port_estimator_credit;
 
@@ -96,12 +102,14 @@ module klv_tile_output
         colch_tail_s10_q[k]   <= 1'b0;
         colch_poison_s10_q[k] <= 1'b0;
         colch_class_s10_q[k]  <= '0;
+        colch_stamp_s10_q[k]  <= '0;
       end else if (colch_valid[k]) begin
         colch_vc_s10_q[k]     <= colch_flit[k].out_vc;
         colch_head_s10_q[k]   <= colch_flit[k].head;
         colch_tail_s10_q[k]   <= colch_flit[k].tail;
         colch_poison_s10_q[k] <= colch_flit[k].poison;
         colch_class_s10_q[k]  <= colch_flit[k].sclass;
+        colch_stamp_s10_q[k]  <= colch_stamp[k];
       end
     end
 
@@ -115,6 +123,7 @@ module klv_tile_output
   // Column buffers
   for (genvar k = 0; k < TILE_ROWS; k++) begin : g_buffer
     assign write_meta[k] = '{
+            stamp: colch_stamp_s10_q[k],
             head: colch_head_s10_q[k],
             tail: colch_tail_s10_q[k],
             poison: colch_poison_s10_q[k],
@@ -150,6 +159,7 @@ module klv_tile_output
       assign front_head[k][w]  = front_meta[k][w].head;
       assign front_tail[k][w]  = front_meta[k][w].tail;
       assign front_class[k][w] = front_meta[k][w].sclass;
+      assign front_stamp[k][w] = front_meta[k][w].stamp;
     end
   end
 
@@ -187,9 +197,12 @@ module klv_tile_output
       .buffer_alloc_front_tail     (front_tail),
       .buffer_alloc_front_class    (front_class),
       .buffer_alloc_occupancy      (occupancy),
+      .buffer_alloc_front_stamp    (front_stamp),
       .colch_alloc_reqcount        (colch_reqcount),
+      .colch_alloc_lifted          (colch_lifted),
       .cfg_class_weight            (cfg_global.class_weight),
       .cfg_age_threshold           (cfg_global.age_threshold),
+      .age_cutoff                  (age_cutoff),
       .port_alloc_credit_ok        (credit_ok),
       .alloc_buffer_read_valid     (read_valid),
       .alloc_buffer_read_vc        (read_vc),

@@ -22,13 +22,17 @@ module klv_tile_switch
     // Row buses of the row and credits back to their inputs
     input  logic      [TILE_COLS-1:0]              rowbus_valid,
     input  int_flit_t [TILE_COLS-1:0]              rowbus_flit,
+    input  stamp_t    [TILE_COLS-1:0]              rowbus_stamp,
+    input  stamp_t                                 age_cutoff,
     output logic      [TILE_COLS-1:0][NUM_VCS-1:0] rowbuf_credit,
     output logic      [TILE_COLS-1:0][NUM_VCS-1:0] rowbuf_blocked,
 
     // Column channels and their credits
     output logic      [TILE_ROWS-1:0]                              colch_valid,
     output int_flit_t [TILE_ROWS-1:0]                              colch_flit,
+    output stamp_t    [TILE_ROWS-1:0]                              colch_stamp,
     output logic      [TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] colch_reqcount,
+    output logic      [TILE_ROWS-1:0][NUM_VCS-1:0]                 colch_lifted,
     input  logic      [TILE_ROWS-1:0][NUM_VCS-1:0]                 colbuf_credit,
     input  logic      [TILE_ROWS-1:0][NUM_VCS-1:0]                 colbuf_blocked,
 
@@ -49,16 +53,21 @@ module klv_tile_switch
 
   localparam int META_W = $bits(flit_meta_t);
 
+  // The buffers keep each flit's stamp above its metadata
+  localparam int WORD_W = STAMP_W + META_W;
+
   // Entry registers
   logic       [TILE_COLS-1:0]                              entry_valid_s6_q;
   flit_meta_t [TILE_COLS-1:0]                              entry_meta_s6_q;
   logic       [TILE_COLS-1:0][ FLIT_W-1:0]                 entry_data_s6_q;
+  stamp_t     [TILE_COLS-1:0]                              entry_stamp_s6_q;
 
   // Row buffer fronts
   logic       [TILE_COLS-1:0][NUM_VCS-1:0]                 front_valid;
   /* verilator lint_off UNUSEDSIGNAL */  // allocation reads only the head, tail, class and target fields
   flit_meta_t [TILE_COLS-1:0][NUM_VCS-1:0]                 front_meta;
   /* verilator lint_on UNUSEDSIGNAL */
+  stamp_t     [TILE_COLS-1:0][NUM_VCS-1:0]                 front_stamp;
   logic       [TILE_COLS-1:0][NUM_VCS-1:0]                 front_head;
   logic       [TILE_COLS-1:0][NUM_VCS-1:0]                 front_tail;
   logic       [TILE_COLS-1:0][NUM_VCS-1:0][     ROW_W-1:0] front_row;
@@ -72,20 +81,24 @@ module klv_tile_switch
   logic       [TILE_ROWS-1:0]                              column_valid_s8;
   logic       [TILE_ROWS-1:0][  COL_W-1:0]                 column_source_s8;
   int_flit_t  [TILE_COLS-1:0]                              read_flit_s9;
+  stamp_t     [TILE_COLS-1:0]                              read_stamp_s9;
   logic       [TILE_COLS-1:0][NUM_VCS-1:0]                 queue_blocked;
   logic       [TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] column_reqcount;
+  logic       [TILE_ROWS-1:0][NUM_VCS-1:0]                 column_lifted;
 
   // Registered returns
   logic       [TILE_COLS-1:0][NUM_VCS-1:0]                 rowbuf_credit_q;
   logic       [TILE_COLS-1:0][NUM_VCS-1:0]                 rowbuf_blocked_q;
   logic       [TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] colch_reqcount_q;
+  logic       [TILE_ROWS-1:0][NUM_VCS-1:0]                 colch_lifted_q;
 
   for (genvar col = 0; col < TILE_COLS; col++) begin : g_row_input
     logic                                     entry_take;
     flit_meta_t                               rowbus_meta;
     logic       [NUM_VCS-1:0][RBUF_CNT_W-1:0] occupancy;
     logic       [ FLIT_W-1:0]                 read_data;
-    logic       [ META_W-1:0]                 read_meta;
+    logic       [ WORD_W-1:0]                 read_word;
+    logic       [NUM_VCS-1:0][    WORD_W-1:0] front_word;
 
     // Row bus register, own column only
     assign entry_take  = rowbus_valid[col] && (rowbus_flit[col].out_port[COL_W-1:0] == tile_col);
@@ -113,33 +126,44 @@ module klv_tile_switch
       end
     end
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_stamp_s6_q[col] <= '0;
+      end else if (entry_take) begin
+        entry_stamp_s6_q[col] <= rowbus_stamp[col];
+      end
+    end
+
     // Row buffer
     klv_vc_buffer #(
         .DEPTH      (RBUF_DEPTH),
         .NUM_QUEUES (NUM_VCS),
         .WIDTH      (FLIT_W),
-        .META_W     (META_W),
+        .META_W     (WORD_W),
         .READ_BYPASS(1'b1)
     ) u_row_buffer (
         .clk        (clk),
         .rst_n      (rst_n),
         .write_valid(entry_valid_s6_q[col]),
         .write_queue(entry_meta_s6_q[col].vc),
-        .write_meta (entry_meta_s6_q[col]),
+        .write_meta ({entry_stamp_s6_q[col], entry_meta_s6_q[col]}),
         .write_data (entry_data_s6_q[col]),
         .front_valid(front_valid[col]),
-        .front_meta (front_meta[col]),
+        .front_meta (front_word),
         .read_valid (read_valid_s8[col]),
         .read_queue (read_vc_s8[col]),
         .read_data  (read_data),
-        .read_meta  (read_meta),
+        .read_meta  (read_word),
         .occupancy  (occupancy)
     );
 
-    assign read_flit_s9[col] = int_flit_t'({read_meta, read_data});
+    assign read_flit_s9[col]  = int_flit_t'({read_word[META_W-1:0], read_data});
+    assign read_stamp_s9[col] = read_word[WORD_W-1:META_W];
 
     // Front fields for the allocator
     for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
+      assign front_meta[col][vc] = flit_meta_t'(front_word[vc][META_W-1:0]);
+      assign front_stamp[col][vc] = front_word[vc][WORD_W-1:META_W];
       assign front_head[col][vc] = front_meta[col][vc].head;
       assign front_tail[col][vc] = front_meta[col][vc].tail;
       assign front_row[col][vc] = front_meta[col][vc].out_port[PORT_W-1:COL_W];
@@ -160,8 +184,10 @@ module klv_tile_switch
       .front_out_vc     (front_out_vc),
       .front_class      (front_class),
       .front_count      (front_count),
+      .front_stamp      (front_stamp),
       .cfg_class_weight (cfg_global.class_weight),
       .cfg_age_threshold(cfg_global.age_threshold),
+      .age_cutoff       (age_cutoff),
       .colbuf_credit    (colbuf_credit),
       .colbuf_blocked   (colbuf_blocked),
       .read_valid       (read_valid_s8),
@@ -169,7 +195,8 @@ module klv_tile_switch
       .column_valid     (column_valid_s8),
       .column_source    (column_source_s8),
       .queue_blocked    (queue_blocked),
-      .column_reqcount  (column_reqcount)
+      .column_reqcount  (column_reqcount),
+      .column_lifted    (column_lifted)
   );
 
   // Crossbar
@@ -179,8 +206,10 @@ module klv_tile_switch
       .column_valid (column_valid_s8),
       .column_source(column_source_s8),
       .row_flit     (read_flit_s9),
+      .row_stamp    (read_stamp_s9),
       .colch_valid  (colch_valid),
-      .colch_flit   (colch_flit)
+      .colch_flit   (colch_flit),
+      .colch_stamp  (colch_stamp)
   );
 
   // Returns to the inputs and the column buffers
@@ -189,6 +218,7 @@ module klv_tile_switch
       rowbuf_credit_q  <= '0;
       rowbuf_blocked_q <= '0;
       colch_reqcount_q <= '0;
+      colch_lifted_q   <= '0;
     end else begin
       for (int col = 0; col < TILE_COLS; col++) begin
         for (int vc = 0; vc < NUM_VCS; vc++) begin
@@ -197,12 +227,14 @@ module klv_tile_switch
       end
       rowbuf_blocked_q <= queue_blocked;
       colch_reqcount_q <= column_reqcount;
+      colch_lifted_q   <= column_lifted;
     end
   end
 
   assign rowbuf_credit  = rowbuf_credit_q;
   assign rowbuf_blocked = rowbuf_blocked_q;
   assign colch_reqcount = colch_reqcount_q;
+  assign colch_lifted   = colch_lifted_q;
 
   // Packets per row input and output row, from the head entering the row
   // buffer to the tail leaving it. The column channel register covers the

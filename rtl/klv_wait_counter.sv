@@ -7,7 +7,8 @@ module klv_wait_counter #(
     input  logic         waiting,
     input  logic         clear,
     input  logic [W-1:0] threshold,
-    output logic         escalated
+    output logic         escalated,
+    output logic [W-1:0] count
 );
 
   logic [W-1:0] count_q;
@@ -26,5 +27,6 @@ module klv_wait_counter #(
   end
 
   assign escalated = waiting && (count_q >= threshold);
+  assign count     = count_q;
 
 endmodule

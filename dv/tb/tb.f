@@ -8,5 +8,6 @@ dv/tb/klv_tb_link_bfm.sv
 dv/tb/klv_tb_apb_bfm.sv
 dv/tb/klv_tb_watchdog.sv
 dv/tb/klv_tb_probe.sv
+dv/tb/klv_tb_age_probe.sv
 dv/tb/klv_tb_cover.sv
 dv/tb/klv_tb_top.sv

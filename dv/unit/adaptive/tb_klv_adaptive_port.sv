@@ -55,11 +55,13 @@ module tb_klv_adaptive_port;
       .cfg_port            (cfg_port),
       .table_write         (table_write),
       .input_event         (input_event),
+      .age_clock           ('0),
       .port_dead           (port_dead),
       .cong_estimate       (cong_estimate),
       .nonminimal_event    (nonminimal_event),
       .input_rowbus_valid  (rowbus_valid),
       .input_rowbus_flit   (rowbus_flit),
+      .input_rowbus_stamp  (),
       .rowbuf_input_credit (rowbuf_credit),
       .rowbuf_input_blocked('0)
   );

@@ -94,10 +94,12 @@ module tb_input_buffer;
       .arbiter_buffer_bypass      (arbiter_buffer_bypass),
       .cfg_class_weight           (class_weight),
       .cfg_age_threshold          (age_threshold),
+      .age_clock                  ('0),
       .rowbuf_input_credit        (rowbuf_input_credit),
       .rowbuf_input_blocked       (rowbuf_input_blocked),
       .input_rowbus_valid         (input_rowbus_valid),
-      .input_rowbus_flit          (input_rowbus_flit)
+      .input_rowbus_flit          (input_rowbus_flit),
+      .input_rowbus_stamp         ()
   );
 
   initial clk = 1'b0;

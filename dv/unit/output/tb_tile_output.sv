@@ -45,7 +45,10 @@ module tb_tile_output;
       .output_event  (output_event),
       .colch_valid   (colch_valid),
       .colch_flit    (colch_flit),
+      .colch_stamp   ({TILE_ROWS{stamp_clock}}),
       .colch_reqcount(colch_reqcount),
+      .colch_lifted  ('0),
+      .age_cutoff    (stamp_clock - stamp_t'(cfg_global.age_threshold)),
       .colbuf_credit (colbuf_credit),
       .colbuf_blocked(colbuf_blocked),
       .tx_valid      (tx_valid),
@@ -60,6 +63,11 @@ module tb_tile_output;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
+
+  // Heads enter with the stamp of their column-channel cycle
+  stamp_t stamp_clock = '0;
+
+  always @(posedge clk) stamp_clock <= stamp_clock + stamp_t'(1);
 
   // Traffic knobs
   int       inject_percent;

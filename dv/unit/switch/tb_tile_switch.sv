@@ -51,14 +51,23 @@ module tb_tile_switch #(
       .cfg_global    (cfg_global),
       .rowbus_valid  (rowbus_valid),
       .rowbus_flit   (rowbus_flit),
+      .rowbus_stamp  ({TILE_COLS{stamp_clock}}),
+      .age_cutoff    (stamp_clock - stamp_t'(cfg_global.age_threshold)),
       .rowbuf_credit (rowbuf_credit),
       .rowbuf_blocked(rowbuf_blocked),
       .colch_valid   (colch_valid),
       .colch_flit    (colch_flit),
+      .colch_stamp   (),
       .colch_reqcount(colch_reqcount),
+      .colch_lifted  (),
       .colbuf_credit (colbuf_credit),
       .colbuf_blocked(colbuf_blocked)
   );
+
+  // Heads enter with the stamp of their row-bus cycle
+  stamp_t stamp_clock = '0;
+
+  always @(posedge clk) stamp_clock <= stamp_clock + stamp_t'(1);
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
