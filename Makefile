@@ -27,7 +27,7 @@ TB_OBJCACHE  ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 .PHONY: all lint lint-full lint-small elab elab-full elab-small test tb unit mutants mutants-top \
-        regress probe synth formal formal-prove formal-sim coverage coverage-tb clean
+        regress probe age-probe synth formal formal-prove formal-sim coverage coverage-tb clean
 
 all: lint elab test
 
@@ -140,6 +140,12 @@ coverage: coverage-tb
 # Lost cycles per arbitration point and cause in the uniform random test
 probe: tb
 	scripts/run_probe.sh $(TB_BIN) $(BUILD)/probe
+
+# Where the longest head waits of the 33-flit minimum-threshold age test are spent
+AGE_TRACE    ?= 2100
+
+age-probe: tb
+	scripts/run_age_probe.sh $(TB_BIN) $(BUILD)/age_probe $(AGE_TRACE)
 
 clean:
 	rm -rf $(BUILD)

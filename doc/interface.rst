@@ -758,23 +758,27 @@ Wait and escalation
 A packet waits at up to three arbitration points on its way: in its input
 queue (input, arrival VC and service class), in its row-buffer queue (input,
 tile and arrival VC) and in its column-buffer queue (row, output and output
-VC). At each point its head's wait runs from the cycle it reaches the front
-of that queue until it is granted there, whatever it waits for: a buffer
-slot, a VC held by another packet, a downstream credit or a lost
-arbitration.
+VC). Its head's wait runs from the cycle it reaches the front of its input
+queue until it leaves on ``tx``, whatever it waits for: a buffer slot, a VC
+held by another packet, a downstream credit, a lost arbitration, or the
+packets ahead of it in a row or column buffer. The wait travels with the
+head, so a head that reached ``AGE_THRESHOLD`` cycles at one point is
+escalated at every later point from the cycle it reaches the front there.
+A head is also escalated at a point once it has waited ``AGE_THRESHOLD``
+cycles at that point alone.
 
-When the wait at a point reaches ``AGE_THRESHOLD`` cycles the head is
-escalated there. An escalated head goes before every request that is not
-escalated, whatever the class deficits and shares, and escalated heads among
-themselves are served round robin. The packet that holds the VC the
-escalated head waits for (the input's lock on its arrival VC, the column VC
-or the output VC) is lifted to the same standing at that point until its
-tail. Flits of escalated and lifted packets are charged to their class like
-any other.
+An escalated head goes before every request that is not escalated, whatever
+the class deficits and shares, and escalated heads among themselves are
+served round robin. Where the next owner of a VC has already been chosen
+and is not escalated, an escalated head that waits for that VC takes its
+place. The packet that holds the VC the escalated head waits for (the
+input's lock on its arrival VC, the column VC or the output VC) is lifted to
+the same standing at that point until its tail. A packet that holds a lifted
+column VC is escalated at the output as well, so that it gets the output VC
+next and frees the column VC. Flits of escalated and lifted packets are
+charged to their class like any other.
 
-The wait of a head as a whole runs from reaching the front of its input
-queue to leaving on ``tx``. With ``AGE_THRESHOLD`` at or above the longest
-wait of fair service, and the output's downstream returning credits without
+With ``AGE_THRESHOLD`` at or above the longest wait of fair service, and the output's downstream returning credits without
 stalling, no head waits more than ``AGE_THRESHOLD + 64`` cycles as a whole.
 Escalation cannot bound a wait that fair service already exceeds. With a
 lower threshold many heads would be escalated at once and would wait for
@@ -1218,6 +1222,9 @@ Where requests meet
    * - an ``AGE_THRESHOLD`` write under traffic
      - waits already counted are kept and compared with the new value from
        the next cycle, so a lower value can escalate waiting heads at once
+   * - a head whose whole wait passes ``AGE_THRESHOLD + 65,536`` cycles
+     - the wait is carried modulo 131,072 cycles, so from then on the head
+       is escalated only by its wait at the point where it stands
    * - ``INT_STATUS`` write-one-to-clear in the cycle a new event sets
        the same bit
      - the bit stays set

@@ -39,6 +39,8 @@ module klv_tb_age_probe
   int input_tail[NUM_PORTS][NUM_VCS][NUM_SCLASSES];
   int rowbuf_tail[NUM_PORTS][NUM_VCS];
   int colbuf_tail[NUM_PORTS][TILE_ROWS][NUM_VCS];
+  int pins_tail[NUM_PORTS][NUM_VCS][NUM_SCLASSES];
+  int pins_wait[int];
   int colch_heads[TILE_ROWS][TILE_COLS][TILE_ROWS];
   int tx_heads[NUM_PORTS];
   int rowbuf_tail_heads[NUM_PORTS][NUM_VCS];
@@ -54,6 +56,7 @@ module klv_tb_age_probe
     foreach (input_tail[p, v, c]) input_tail[p][v][c] = 0;
     foreach (rowbuf_tail[p, v]) rowbuf_tail[p][v] = 0;
     foreach (colbuf_tail[p, k, v]) colbuf_tail[p][k][v] = 0;
+    foreach (pins_tail[p, v, c]) pins_tail[p][v][c] = 0;
     foreach (colch_heads[r, c, k]) colch_heads[r][c][k] = 0;
     foreach (rowbuf_tail_heads[p, v]) rowbuf_tail_heads[p][v] = 0;
     foreach (colbuf_tail_heads[p, k, v]) colbuf_tail_heads[p][k][v] = 0;
@@ -61,8 +64,12 @@ module klv_tb_age_probe
     foreach (maxima[s]) maxima[s] = 0;
   end
 
+  function automatic bit valid(int id);
+    return id > 0 && id < PKT_MAX;
+  endfunction
+
   function automatic bit known(int id);
-    return id > 0 && id < PKT_MAX && at.exists(id);
+    return valid(id) && at.exists(id);
   endfunction
 
   function automatic int later(int a, int b);
@@ -83,7 +90,7 @@ module klv_tb_age_probe
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (rx_valid[p] && rx_head[p]) begin
           id = flit_id(rx_data[p]);
-          if (id > 0 && id < PKT_MAX) begin
+          if (valid(id)) begin
             at[id] = '{default: -1};
             at[id][0] = cycle;
           end
@@ -116,9 +123,9 @@ module klv_tb_age_probe
           for (int k = 0; k < TILE_ROWS; k++) begin
             if (!subsw_colch_valid[r][c][k]) continue;
             id = flit_id(subsw_colch_flit[r][c][k].data);
-            if (!known(id)) continue;
+            if (!valid(id)) continue;
             source = pkt_src[id];
-            if (subsw_colch_flit[r][c][k].head) begin
+            if (subsw_colch_flit[r][c][k].head && known(id)) begin
               front = rowbuf_tail[source][subsw_colch_flit[r][c][k].vc];
               at[id][2] = later(at[id][1], front);
               at[id][3] = cycle;
@@ -140,9 +147,11 @@ module klv_tb_age_probe
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (!tx_valid[p]) continue;
         id = flit_id(tx_data[p]);
-        if (!known(id)) continue;
+        if (!valid(id)) continue;
         row = pkt_src[id] / TILE_COLS;
-        if (tx_head[p]) begin
+        sclass = int'(pkt_header[id][48:47]);
+        if (tx_head[p] && known(id)) begin
+          pins_wait[id] = cycle - later(at[id][0], pins_tail[pkt_src[id]][pkt_in_vc[id]][sclass]);
           front = colbuf_tail[p][row][pkt_exp_vc[id]];
           at[id][4] = later(at[id][3], front);
           at[id][5] = cycle;
@@ -152,6 +161,7 @@ module klv_tb_age_probe
           report(id, p);
         end
         if (tx_tail[p]) begin
+          pins_tail[pkt_src[id]][pkt_in_vc[id]][sclass] = cycle;
           colbuf_tail[p][row][pkt_exp_vc[id]] = cycle;
           colbuf_tail_heads[p][row][pkt_exp_vc[id]] = tx_heads[p];
         end
@@ -178,8 +188,8 @@ module klv_tb_age_probe
       if (part[s] > maxima[s]) maxima[s] = part[s];
     end
     if (part[0] > limit) begin
-      $display("AGE_TRACE cycle %0d id %0d input %0d to %0d whole %0d: input %0d, to row-buffer front %0d, row-buffer front %0d (%0d column heads before), to column-buffer front %0d, column-buffer front %0d (%0d tx heads before)",
-               at[id][5], id, pkt_src[id], port, part[0], part[1], part[2], part[3],
+      $display("AGE_TRACE cycle %0d id %0d input %0d to %0d whole %0d pins %0d: input %0d, to row-buffer front %0d, row-buffer front %0d (%0d column heads before), to column-buffer front %0d, column-buffer front %0d (%0d tx heads before)",
+               at[id][5], id, pkt_src[id], port, part[0], pins_wait[id], part[1], part[2], part[3],
                served_colch[id], part[4], part[5], served_tx[id]);
     end
     at.delete(id);
@@ -187,6 +197,7 @@ module klv_tb_age_probe
     colch_tx_heads.delete(id);
     served_colch.delete(id);
     served_tx.delete(id);
+    pins_wait.delete(id);
   endfunction
 
 endmodule
