@@ -79,6 +79,8 @@ Units and files
    * - ``klv_input_busy``
      - outputs that one input still holds packets for, and the flits and
        complete packets in its buffer for the flush count
+   * - ``klv_age_clock``
+     - the tile's stamp clock and age cutoff for whole-path escalation
    * - primitives
      - ``klv_rr_arbiter``, ``klv_prio_arbiter``, ``klv_wrr_arbiter``,
        ``klv_deficit_counters``, ``klv_dwrr_arbiter``,
@@ -206,7 +208,8 @@ Input port to the row
 registered, one pulse per counted event), ``port_dead[NUM_PORTS-1:0]``,
 ``cong_estimate[NUM_PORTS-1:0][CONG_W-1:0]``, ``nonminimal_event``
 (registered, one pulse per packet that this input's decision sent
-non-minimally, counted by the tile), and:
+non-minimally, counted by the tile), ``age_clock`` (``stamp_t``, the tile's
+stamp clock), and:
 
 .. list-table::
    :header-rows: 1
@@ -220,6 +223,10 @@ non-minimally, counted by the tile), and:
    * - ``input_rowbus_flit``
      - out, registered
      - ``int_flit_t``; tile ``(r, c)`` takes it when ``out_port % C == c``
+   * - ``input_rowbus_stamp``
+     - out, registered
+     - ``stamp_t``, for a head the stamp clock of the cycle it reached its
+       input-queue front
    * - ``rowbuf_input_credit``
      - in, ``[C-1:0][V-1:0]``
      - from tile column ``t`` of the row: one flit of VC ``v`` left this
@@ -255,6 +262,12 @@ and:
    * - ``rowbus_flit``
      - in, ``[C-1:0]``
      - ``int_flit_t``
+   * - ``rowbus_stamp``
+     - in, ``[C-1:0]``
+     - ``stamp_t`` beside each row-bus flit
+   * - ``age_cutoff``
+     - in
+     - ``stamp_t``, a head stamped at or before it is escalated
    * - ``rowbuf_credit``
      - out, registered, ``[C-1:0][V-1:0]``
      - credit to input ``j`` per arrival VC
@@ -268,9 +281,15 @@ and:
    * - ``colch_flit``
      - out, registered, ``[R-1:0]``
      - ``int_flit_t``; from here on ``out_vc`` is the VC
+   * - ``colch_stamp``
+     - out, registered, ``[R-1:0]``
+     - ``stamp_t`` beside each column-channel flit
    * - ``colch_reqcount``
      - out, registered, ``[R-1:0][V-1:0][REQCOUNT_W-1:0]``
      - row inputs waiting for or owning column VC ``(ro, w)``
+   * - ``colch_lifted``
+     - out, registered, ``[R-1:0][V-1:0]``
+     - an escalated head waits for column VC ``(ro, w)``
    * - ``colbuf_credit``
      - in, ``[R-1:0][V-1:0]``
      - from column buffer ``tile_row`` of output ``(ro, tile_col)``: one
@@ -290,13 +309,14 @@ Output slice
 
 ``klv_tile_output`` ports: ``clk``, ``rst_n``, ``link_up``, ``cfg_global``,
 ``cfg_port``, ``output_event`` (``out_event_t``, registered),
-``colch_valid``, ``colch_flit``, ``colch_reqcount`` (inputs, ``[R-1:0]``,
+``colch_valid``, ``colch_flit``, ``colch_stamp``, ``colch_reqcount``,
+``colch_lifted`` (inputs, ``[R-1:0]``,
 from subswitch output ``tile_row`` of tile ``(k, tile_col)`` for ``k`` = 0
 to ``R - 1``, unregistered), ``colbuf_credit`` and ``colbuf_blocked``
 (outputs, registered, ``[R-1:0][V-1:0]``, to those subswitches), ``tx_valid``,
 ``tx_head``, ``tx_tail``, ``tx_poison``, ``tx_vc``, ``tx_data`` (registered),
-``tx_credit[V-1:0]`` and ``cong_estimate[CONG_W-1:0]`` (registered, this
-output's estimate).
+``tx_credit[V-1:0]``, ``age_cutoff`` (input) and
+``cong_estimate[CONG_W-1:0]`` (registered, this output's estimate).
 
 The tile adds ``port_dead[NUM_PORTS-1:0]`` (input, driven to zero by the top
 for now), ``cong_estimate`` (output), ``cong_row_in[C-1:0]`` (input, the
@@ -666,15 +686,68 @@ owner row's count in the same way as the subswitch.
 Escalation
 ~~~~~~~~~~
 
-Every queue front that can hold a head has a ``klv_wait_counter``: 32 per
-input, 64 row-buffer fronts per subswitch and 64 column-buffer fronts per
-output. A counter runs while its front is a head and clears when it is not.
-At ``AGE_THRESHOLD`` the head is escalated at that point and gets the top
-standing. It also lifts the packet that holds the VC it waits for: at the
-row bus the class queue that holds the VC lock, at the subswitch every row
-input that sends on the column VC, and at the output the owner of the link
-VC. The counters compare against the threshold register directly, so a write
-takes effect on the next cycle.
+A head's wait is counted from the cycle it reaches the front of its input
+queue, and the count travels with it. Every tile runs the same 17-bit stamp
+clock from the router reset (``klv_age_clock``) and forms the cutoff, the
+clock less ``AGE_THRESHOLD``, one cycle ahead in a flop. When the row-bus
+arbiter sends a head it stamps it with the clock less the head's wait at
+the queue front. The stamp rides beside the flit (``input_rowbus_stamp``,
+then ``colch_stamp``), is kept with the flit's metadata in the row and
+column buffers, and never enters the flit's own bits. At the row-buffer and
+column-buffer fronts a head is escalated when its stamp is at or before the
+cutoff, which is one 17-bit subtract per front. Each front also keeps its
+``klv_wait_counter``, so a head that waits ``AGE_THRESHOLD`` cycles at one
+point is escalated there whatever its stamp says. That covers a stamp that
+has wrapped, which needs a wait of more than ``AGE_THRESHOLD + 65,536``
+cycles. The input queue uses its counters alone: 32 per input, as before.
+
+An escalated head gets the top standing and lifts the packet that holds
+the VC it waits for: at the row bus the class queue that holds the VC lock,
+at the subswitch every row input that sends on the column VC, and at the
+output the owner of the link VC. The subswitch also sends, with each column
+channel, a lifted bit per column VC (``colch_lifted``), and the output
+escalates the head of that column-buffer queue and lifts a link-VC owner
+whose column VC is lifted. The packet that holds the column VC thus gets
+the link VC next and frees the column VC for the escalated head behind it.
+
+A next owner chosen before a head escalated would otherwise keep its place,
+and with 33-flit packets that alone costs one packet beyond the bound. An
+escalated head therefore takes the reservation of a column VC, or the next
+ownership of a link VC, from a head that is not escalated. The subswitch
+keeps one flop per column VC saying whether its reserved head was escalated
+when chosen, and the output compares the chosen row's escalation live. An
+escalated next owner is never displaced, so two escalated heads cannot take
+the place from each other in turn.
+
+At the output several rows can hold escalated heads for one link VC at
+once, and round robin among them would let a head that escalated late go
+before one that escalated early. Each link VC therefore keeps an age matrix
+of its rows (``before_q``, 64 flops), set when a row's head escalates, and
+offers only the earliest escalated row to the next-owner choice while any
+row is escalated.
+
+The counters and the cutoff compare against the threshold register
+directly, so a write takes effect on the next cycle.
+
+``make age-probe`` runs the 33-flit line of ``hotspot_age_min`` (seed
+``hotspot_age_min_33flit_a``) with ``klv_tb_age_probe`` bound into the
+router. The probe follows every head from its input-queue front through its
+row-buffer and column-buffer queues to ``tx`` and prints each head that
+waited more than 2,100 cycles with the cycles it spent at each point and
+the heads served ahead of it there. Run on the RTL before whole-path
+escalation, no head reached the threshold at any single point (at most 5
+cycles in an input queue, 2,146 at a row-buffer front and 430 at a
+column-buffer front), so the run shows fair service alone. Its longest whole
+wait was 2,359 cycles (2,344 at the pins), well past the 2,128 of the
+derivation in the interface specification. The 824 heads that waited more
+than 2,100 cycles spent on average 1 cycle in the input queue, 13 cycles in
+transit, 1,978 cycles at the row-buffer front, where they waited for exactly
+the seven other inputs of their row, and 243 cycles at the column-buffer
+front, behind 4 to 11 packets of other rows. The excess is therefore not
+one slow point. A head waits for eight gaps between its row's packets at the
+output, and the deficit rule lets such a gap run from 4 to 13 packets of
+other rows around its mean of 6.9, where the derivation allows one packet of
+lead in all.
 
 Adaptive routing
 ----------------
@@ -1049,6 +1122,12 @@ waited 31 picks at depth 36, because flits that escalation sends charge
 their class, which then waits a further round of the other classes' weights;
 the unbounded proof with 8 or 12 credits did not finish within 50 minutes,
 so no bound is claimed for allotments above 4.
+
+The output harness gives every head a stamp one cycle younger than the
+cutoff and no lifted column VC, so its heads escalate by their wait at the
+column-buffer front alone. Escalation by stamp, the lift from the subswitch
+and the displacement of a next owner are checked by ``tb_output_alloc_age``
+and ``tb_subswitch_age`` in simulation, not by a proof.
 
 The tracked-flit method works like this. The harness picks a flit at its
 write and records its data, metadata and the number of flits ahead of it in

@@ -134,12 +134,15 @@ otherwise.
      - A head waiting for a slowly draining VC owner never escalates, so
        waits reach 441 cycles.
      - high
-     - The wait counts from the front of the queue whatever it waits for,
-       escalation lifts the owner too, and the minimum threshold is derived
-       from the longest fair-share wait.
+     - The wait counts from the front of the input queue whatever it waits
+       for and travels with the head as a stamp through the row and column
+       buffers. Escalation lifts the owner too, also at the output, and an
+       escalated head takes the place of a chosen next owner that is not
+       escalated. The minimum threshold is derived from the longest
+       fair-share wait.
      - ``hotspot_age_min`` with 8-flit and with 33-flit packets, and
        ``hotspot_age_default`` at the reset threshold; the escalation case of
-       ``tb_klv_dwrr``.
+       ``tb_klv_dwrr``, ``tb_subswitch_age`` and ``tb_output_alloc_age``.
    * - DR-13
      - The latency budget had two adds in one stage and shared the row-bus
        wire with the SRAM read-out.

@@ -768,8 +768,9 @@ A head is also escalated at a point once it has waited ``AGE_THRESHOLD``
 cycles at that point alone.
 
 An escalated head goes before every request that is not escalated, whatever
-the class deficits and shares, and escalated heads among themselves are
-served round robin. Where the next owner of a VC has already been chosen
+the class deficits and shares. Escalated heads among themselves are served
+round robin, except at the output, which gives a link VC to escalated heads
+in the order they escalated. Where the next owner of a VC has already been chosen
 and is not escalated, an escalated head that waits for that VC takes its
 place. The packet that holds the VC the escalated head waits for (the
 input's lock on its arrival VC, the column VC or the output VC) is lifted to
@@ -1215,7 +1216,9 @@ Where requests meet
        class get equal shares over time; the order of any two packets is
        free
    * - two escalated heads for one VC or one output
-     - served round robin; the order between them is free
+     - at the output the head that escalated first gets the link VC first,
+       and heads that escalate in the same cycle go in row order; elsewhere
+       they are served round robin and the order between them is free
    * - a ``CLASS_WEIGHT`` write under traffic
      - the new weights are added at the next refill of each point; deficits
        already held are kept

@@ -259,6 +259,12 @@ module klv_output_alloc
     logic     [TILE_ROWS-1:0]                 head_request;
     logic     [TILE_ROWS-1:0]                 owner_onehot;
     logic     [TILE_ROWS-1:0]                 escalated_rows;
+    logic     [TILE_ROWS-1:0]                 escalated_rows_q;
+    logic     [TILE_ROWS-1:0]                 newly_escalated;
+    logic     [TILE_ROWS-1:0][ TILE_ROWS-1:0] before_q;
+    logic     [TILE_ROWS-1:0]                 escalated_request;
+    logic     [TILE_ROWS-1:0]                 first_escalated;
+    logic     [TILE_ROWS-1:0]                 vc_request;
     logic     [TILE_ROWS-1:0][REQCOUNT_W-1:0] row_weight;
     logic     [TILE_ROWS-1:0]                 row_positive;
     logic     [TILE_ROWS-1:0][           2:0] standing;
@@ -313,6 +319,44 @@ module klv_output_alloc
         .class_positive(row_positive)
     );
 
+    // Escalated heads go in the order they escalated. before_q[i][j] is set
+    // when row i escalated before row j; rows that escalate together go in
+    // row order.
+    assign newly_escalated = escalated_rows & ~escalated_rows_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        escalated_rows_q <= '0;
+      end else begin
+        escalated_rows_q <= escalated_rows;
+      end
+    end
+
+    for (genvar j = 0; j < TILE_ROWS; j++) begin : g_order
+      for (genvar i = 0; i < TILE_ROWS; i++) begin : g_pair
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            before_q[i][j] <= 1'b0;
+          end else if (newly_escalated[i] || newly_escalated[j]) begin
+            before_q[i][j] <= newly_escalated[j]
+                && (newly_escalated[i] ? (i < j) : escalated_rows_q[i]);
+          end
+        end
+      end
+
+      always_comb begin
+        first_escalated[j] = escalated_request[j];
+        for (int i = 0; i < TILE_ROWS; i++) begin
+          if (escalated_request[i] && before_q[i][j]) begin
+            first_escalated[j] = 1'b0;
+          end
+        end
+      end
+    end
+
+    assign escalated_request = head_request & escalated_rows;
+    assign vc_request = (|escalated_request) ? first_escalated : head_request;
+
     /* verilator lint_off PINCONNECTEMPTY */  // the winner is taken by index
     klv_prio_arbiter #(
         .N        (TILE_ROWS),
@@ -320,7 +364,7 @@ module klv_output_alloc
     ) u_vc_arbiter (
         .clk        (clk),
         .rst_n      (rst_n),
-        .req        (head_request & {TILE_ROWS{pick_enable}}),
+        .req        (vc_request & {TILE_ROWS{pick_enable}}),
         .prio       (standing),
         .advance    (1'b1),
         .grant      (),

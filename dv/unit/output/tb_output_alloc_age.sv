@@ -4,7 +4,8 @@
 // owner. A head of row 2 then arrives: young, with a stamp past the age
 // threshold, or young on a column VC that its subswitch has lifted. An old or
 // lifted head must take the next owner's place and follow row 0's tail, and a
-// young one must wait behind row 1.
+// young one must wait behind row 1. A last case checks that escalated heads go
+// in the order they escalated, not in round robin.
 module tb_output_alloc_age;
   import klv_pkg::*;
 
@@ -107,8 +108,7 @@ module tb_output_alloc_age;
     #0.5;
   endtask
 
-  // One case: row 2 arrives old, lifted or young; the expected head order follows
-  task automatic run_case(string name, int age, bit lift, int expected[3]);
+  task automatic restart();
     rst_n = 1'b0;
     lifted = '0;
     for (int k = 0; k < TILE_ROWS; k++) begin
@@ -120,7 +120,25 @@ module tb_output_alloc_age;
     tick(2);
     rst_n = 1'b1;
     tick(1);
+  endtask
 
+  task automatic arrive(int row, int packet_length, int age);
+    length[row].push_back(packet_length);
+    stamp[row].push_back(stamp_clock - stamp_t'(age));
+  endtask
+
+  function automatic void check_order(string name, int expected[$]);
+    if (head_order != expected) begin
+      $display("ERROR %s: heads went in row order %p, expected %p", name, head_order, expected);
+      errors++;
+    end else begin
+      $display("%s: heads in row order %p", name, head_order);
+    end
+  endfunction
+
+  // One case: row 2 arrives old, lifted or young; the expected head order follows
+  task automatic run_case(string name, int age, bit lift, int expected[$]);
+    restart();
     length[0].push_back(LongPacket);
     stamp[0].push_back(stamp_clock);
     tick(3);
@@ -131,14 +149,24 @@ module tb_output_alloc_age;
     stamp[2].push_back(stamp_clock - stamp_t'(age));
     lifted[2][0] = lift;
     tick(LongPacket + 2 * ShortPacket + 20);
+    check_order(name, expected);
+  endtask
 
-    if (head_order.size() != 3 || head_order[0] != expected[0] || head_order[1] != expected[1]
-        || head_order[2] != expected[2]) begin
-      $display("ERROR %s: heads went in row order %p, expected %p", name, head_order, expected);
-      errors++;
-    end else begin
-      $display("%s: heads in row order %p", name, head_order);
-    end
+  // Row 4 escalates first and becomes the next owner, then rows 3 and 2 escalate
+  // in that order. Round robin after row 4 would take row 2 first.
+  task automatic run_order_case();
+    restart();
+    arrive(0, LongPacket, 0);
+    tick(3);
+    arrive(1, ShortPacket, 0);
+    tick(4);
+    arrive(4, ShortPacket, Threshold + 50);
+    tick(3);
+    arrive(3, ShortPacket, Threshold + 50);
+    tick(3);
+    arrive(2, ShortPacket, Threshold + 50);
+    tick(LongPacket + 4 * ShortPacket + 20);
+    check_order("escalated heads go in the order they escalated", '{0, 4, 3, 2, 1});
   endtask
 
   initial begin
@@ -148,6 +176,7 @@ module tb_output_alloc_age;
     run_case("old head takes the next owner's place", Threshold + 50, 1'b0, '{0, 2, 1});
     run_case("head on a lifted column VC takes the next owner's place", 0, 1'b1, '{0, 2, 1});
     run_case("head short of the threshold waits", Threshold - 60, 1'b0, '{0, 1, 2});
+    run_order_case();
     if (errors == 0) begin
       $display("PASS tb_output_alloc_age");
     end else begin

@@ -86,6 +86,7 @@ make lint elab test
 | `make regress` | runs every line of `dv/tests/cases/regression.list` on the built testbench, longest first, and prints the tally of all results |
 | `make test` | `tb`, `unit`, `mutants`, then `regress` |
 | `make probe` | runs `uniform_random` with the lost-cycle probes and prints, per arbitration point, the cycles lost by cause; outside CI |
+| `make age-probe` | runs the 33-flit line of `hotspot_age_min` with the age probe and prints where the heads that waited more than `AGE_TRACE` cycles (default 2,100) spent their wait; outside CI |
 | `make formal` | runs the harness checkers in Verilator (`make formal-sim`), then the prove and cover task of every `formal/*.sby` on the reduced build (`make formal-prove`), three at a time with a 10-minute limit each (25 minutes in CI, `FORMAL_TIMEOUT`), and leaves a tally line per task in `build/formal/results` |
 | `make mutants-top` | runs the mutant rows caught by top-level tests, one full testbench build each; outside CI |
 | `make synth` | synthesis and pre-placement timing on ASAP7 (see below); outside CI |
