@@ -749,6 +749,14 @@ output, and the deficit rule lets such a gap run from 4 to 13 packets of
 other rows around its mean of 6.9, where the derivation allows one packet of
 lead in all.
 
+With whole-path escalation and the escalation order at the output, the same
+``make age-probe`` run gave a longest whole wait of 2,224 cycles (in the
+warm-up; 2,179 at the pins in the test's window), and no head of the run
+waited more than the threshold plus 64. 446 heads passed the threshold and
+were escalated, all of them at a column-buffer front. The row-buffer part of
+a wait ended by 2,087 cycles of the whole wait at the latest, so no head
+escalated while it waited for a column VC.
+
 Adaptive routing
 ----------------
 

@@ -41,7 +41,7 @@ covers each finding `doc/design_review.rst`.
 | UGAL adaptive and progressive non-minimal routing, pre-drawn intermediate group, least loaded parallel link | built, see known issues for the top-level tests |
 | Congestion estimate per output (credits in use plus column-buffer occupancy, low-pass filter, 6 bits) and its broadcast to all inputs in 8 cycles | built |
 | Row buses, row buffers, subswitch VC and switch allocation, column channels, column buffers, output allocator | built |
-| Service-class deficit weights, requester-count fair shares and wait escalation at the row bus, subswitch and output | built; DR-4 and the age bound at the minimum threshold with 33-flit packets are missed, see known issues |
+| Service-class deficit weights, requester-count fair shares, and escalation by a head's whole wait, carried with it as a stamp, at the row bus, subswitch and output | built; DR-4 is missed, see known issues |
 | Dead-link watchdog, drain mode with error tail and discard counts, drain completion, ordered-dead rule, re-enable | built |
 | Port reset with minimum ready-low time, input flush with error tails in row buffers, link-facing state reset | built |
 | APB4 register block, C register header (`sw/klv_regs.h`), interrupt with link-dead, drain-done and reset-done causes | built |
@@ -458,7 +458,7 @@ packets starts no discard.
 | issue | reason |
 |---|---|
 | Per-VC input discards of a port-reset flush | The lines `preset_terminal_flush_a`, `preset_local_flush_a`, `preset_global_flush_a` and `preset_rowbuf_flush_a` run the four port-reset tests with `+FLUSH_DISCARDS` and fail: `VC_COUNTER` kind 0 of the reset port reads one flit short per packet held at the flush (for example 32 against 33 on VC 0 of port 1 in `port_reset_terminal`), and in `preset_global_flush_a` the port-reset-flush count (`IN_COUNTER` select 15) reads 1 against 2. The testbench takes a flit as flushed when the input took it before `ready` fell and it never leaves on any `tx`; whether the RTL misses one flit per packet (for example one in the buffer's read stage at the flush) or the testbench counts one too many has not been found. The same four tests without the plusarg check the flush count under reason 15 and its interrupt cause and pass |
-| `hotspot_age_min` with 33-flit packets, and `hotspot_rows` | At the minimum age threshold (2,176) with 33-flit packets the longest head wait is 2,344 cycles against the threshold plus 64, 2,240 (line `hotspot_age_min_33flit_a`); with 8-flit packets it is 497, and at the reset threshold 6,149 and 21,759 against 32,832. Escalation is counted and applied per arbitration point (see "Escalation scope"), so a head escalated at one point can still wait behind a packet at the next; no fix has been tried yet. `hotspot_rows` fails DR-4, see the next row |
+| Derivation of `AGE_THRESHOLD_MIN` | The interface specification derives the minimum threshold, 2,176, from a longest fair-share wait of 2,128 cycles with 33-flit packets. Fair service alone exceeds it: before whole-path escalation no head reached the threshold at any one point in `hotspot_age_min_33flit_a`, and the longest wait from the input-queue front to `tx` was 2,359 cycles (2,344 at the pins), because the output's row deficits let the gap between two packets of one row run from 4 to 13 packets of other rows where the derivation allows one packet of lead (`make age-probe`, see the microarchitecture's "Escalation"). With whole-path escalation the bound holds at 2,176 in that test (2,179 at the pins), but 446 of its heads were escalated, against none if fair service stayed within the derivation. Either the output's row fairness is made tighter or the derivation gets a term for the lag of a row's deficit; neither has been done |
 | DR-4, an input alone on its VC in its row | `hotspot_rows` missed its target in the last complete run: inputs 0.714 to 9.719 of an equal share against 0.95 to 1.05. A second attempt, not merged, gave each link VC a flit deficit refilled by the requester counts summed over all rows, let a row that holds a VC take refills without holding them back, and capped each column VC's shared column-buffer slots by its share of the requesters. A unit test of input shares at one output then gave 0.995 to 1.011, and `hotspot_rows` 0.992 to 1.054 on an 8,000-cycle window, but `uniform_random` fell to 0.864. Without the slot cap `uniform_random` gave 0.875 but `hotspot_rows` 0.903 to 5.078 over its full 100,000 cycles, so the cap is what makes the shares even and what costs the throughput. That version also moves the start of a timing check in `tb_tile_output`, which would need a review before it could be merged |
 | Timing at 450 MHz (`make synth`) | missed. The last tile run, made on the RTL before adaptive routing, arbitration and fault handling were merged, gave -1186 ps from column-buffer blocked bits that cross the array into subswitch allocation, -847 ps from row-buffer blocked bits into the row-bus arbiter and the input buffer, and -280 ps flop to flop inside the input port. Registering the crossing bits at the receiving tile was tried on both sides and not merged: on the switch side (crossing bits and the switch grant registered, zero-load latency 14 cycles) `uniform_random` fell to 0.866 (0.867 with adaptive routing), and with the input side as well (crossing bits registered in the row-bus arbiter, the pick taken off the input buffer's list update) to 0.864, with the DR-2 follower at 1.030 cycles per flit against 1.0. Unit runs of those versions: the subswitch allocator still misses by itself, -696.4 ps from the row-buffer fronts and -269.3 ps flop to flop; the row-bus arbiter -222.5 ps; the route unit +21.0 ps once it registers the congestion estimates. The allocator needs its VC allocation split from switch allocation, and the longer credit loops need more buffer slots to keep the throughput target. The configuration and table-write broadcast is now registered per row and per tile (`klv_regs_fanout`); `klv_regs` gives +582.9 ps and the fan-out +606.9 ps in unit runs. Neither the tile nor the top has been synthesized again on the present RTL |
 | Full `make synth` from a clean clone | not run to its end: the last attempt was stopped after 50 minutes in ABC on the subswitch allocator, on a machine loaded by other builds, so the target's printed table has not been seen |
@@ -469,7 +469,7 @@ packets starts no discard.
 | Mutant rows caught by top-level tests | M06, M09 and M16 are not run in CI because each needs its own full-size testbench build; `make mutants-top` runs them and has not been run. M20's line has gone with the counter read-back moving out of `klv_regs` |
 | Full-size lint and elaboration | Verilator `-Wall` and Yosys run on one full-size tile and on the whole router in the reduced build, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB, so CI does not run them |
 | An owner that starts after a waiting packet of the same input | `tb_switch_waiting_first` fails: a waiting 8-flit packet fills its row buffer while nothing of its input streams there, and a packet of the same input that then takes a free column VC streams 33 flits in 46 cycles instead of at most 37 until the waiting head gets its VC. This is the price of letting whole waiting packets leave the input queue, which the throughput target needs (see the architecture document, "Throughput under uniform traffic") |
-| Escalation scope | a head's wait is counted and escalated per arbitration point, not from the input queue front to the pins, and an escalated head does not displace a next owner already chosen; the whole-path bound of the age threshold plus 64 cycles rests on the hotspot age tests |
+| Escalation scope | a head escalated while it waits at a row-buffer front for a column VC lifts the packet that holds that VC at the output too, but when that packet's tail leaves, the link VC goes to the next owner chosen among the other rows before the escalated head reaches its column-buffer front behind it, so such a head can wait up to three packets after it escalates. No head of `hotspot_age_min_33flit_a` escalates at a row-buffer front (the wait there ended by 2,087 cycles of the whole wait at the latest). An escalated head in an input queue that waits for a row-buffer slot held by a waiting packet does not lift that packet. The whole-path bound of the age threshold plus 64 cycles rests on the hotspot age tests |
 | Drain completion and adaptive re-routing | a head that the adaptive unit sends to another port appears in that port's busy bit only once it is on the row bus, so a drain can report done just before such a packet arrives; the output in drain mode still discards it |
 | Stage names in the output slice | signal suffixes such as `_s10` and `_s12` are one cycle off the latency table since the row-buffer write-cycle pick moved every stage one edge earlier |
 | Arrival order across service classes | packets of different service classes on one input VC may pass each other, as the interface specification states; `+ORDER_PER_VC` makes the scoreboard check the stricter order and shows it |
