@@ -699,7 +699,8 @@ cutoff, which is one 17-bit subtract per front. Each front also keeps its
 ``klv_wait_counter``, so a head that waits ``AGE_THRESHOLD`` cycles at one
 point is escalated there whatever its stamp says. That covers a stamp that
 has wrapped, which needs a wait of more than ``AGE_THRESHOLD + 65,536``
-cycles. The input queue uses its counters alone: 32 per input, as before.
+cycles. At the input queues, where the wait starts, the 32 counters of an
+input decide alone.
 
 An escalated head gets the top standing and lifts the packet that holds
 the VC it waits for: at the row bus the class queue that holds the VC lock,

@@ -7,7 +7,10 @@
 // stays parked on the VC for its own next head. The next owner is chosen by
 // escalation first, then by class deficit, then by a per-row deficit refilled
 // with the row's requester count, so every input of a hotspot gets the same
-// share whatever its row. Every cycle one flit is picked among the link VCs
+// share whatever its row. Escalated heads go in the order they escalated and
+// take the place of a next owner that is not escalated. A head escalates by
+// its stamp, by its wait here, or when its subswitch reports its column VC
+// lifted. Every cycle one flit is picked among the link VCs
 // whose owner has a flit and a credit, by escalation, class deficit and
 // tokens loaded from the owner's requester count. When the link drops with a
 // packet open on the wire, the owner keeps its VC until the rest of that

@@ -182,8 +182,9 @@ module klv_rowbus_arbiter
 
   // Wait of every head at a queue front. An escalated head lifts the packet
   // that holds its VC lock. A count restarts after its front is read, so a
-  // head right behind a one-flit packet starts from zero; the read-out cycle
-  // still shows the old count, which the row-bus stamp takes.
+  // head right behind a one-flit packet starts from zero. The clear lands a
+  // cycle after the pick, so the row-bus stamp still reads the count of the
+  // head that left.
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_wait
     assign head_waiting[q]  = buffer_arbiter_front_valid[q] && buffer_arbiter_front_head[q];
     assign request_class[q] = sclass_t'(q);
