@@ -215,7 +215,12 @@ per packet length):
 | the same with one class per input | 0.95 to 1.05 of its weight | 0.997 to 1.001 | `hotspot_classes_split` (`make test`) |
 | each input's share with inputs alone on their VC in their row (DR-4) | 0.95 to 1.05 of an equal share | 0.714 to 9.719, missed | `hotspot_rows` (`make test`, known failure) |
 | longest head wait at the reset threshold 32,768, 8-flit and 33-flit packets | at most 32,832 cycles | 6,149 and 21,759 | `hotspot_age_default` (`make test`) |
-| longest head wait at the minimum threshold 2,176, 8-flit and 33-flit packets | at most 2,240 cycles | 497, and 2,344 missed | `hotspot_age_min` (`make test`, the 33-flit line a known failure) |
+| longest head wait at the minimum threshold 2,176, 8-flit and 33-flit packets | at most 2,240 cycles | 497 and 2,179 | `hotspot_age_min` (`make test`); where the 33-flit waits go in `make age-probe` |
+
+The two `hotspot_age_min` figures were measured after whole-path escalation
+went in, by its two regression lines run alone on the 64-port build (the
+33-flit line through `make age-probe`, whose probe only watches), not in the
+clean-clone CI run above.
 
 The unit testbenches report their own rates. `tb_klv_dwrr` gives the four
 classes 0.533, 0.267, 0.133 and 0.067 of the flits under weights 8:4:2:1
