@@ -231,6 +231,10 @@ cycle. `tb_klv_adaptive` checks the UGAL compare against the
 specification's decision function on 20,000 random cases and the estimator
 cycle by cycle against a model of its filter, and `tb_ugal_model` sweeps the
 compare against the reference model's decision function.
+`tb_subswitch_age` and `tb_output_alloc_age` give a head a stamp past the
+threshold and check that it takes the place of a next owner that is not
+escalated, that the subswitch reports its column VC lifted to the output,
+and that the output serves escalated heads in the order they escalated.
 
 ### Synthesis and timing
 
