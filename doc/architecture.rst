@@ -69,8 +69,11 @@ Units and files
    * - ``klv_regs_status``
      - interrupt status and enable, port reset and re-enable, port status
    * - ``klv_regs_fanout``
-     - row and tile registers that carry the configuration, table writes and
-       counter accesses to the tiles, and the counter replies back
+     - eight ``klv_regs_row``, the row registers that carry the
+       configuration, table writes and counter accesses to the tiles, and the
+       counter replies back
+   * - ``klv_tile_config``
+     - the tile's receiving register of the configuration and table writes
    * - ``klv_counter_bank``
      - the counters of one tile in a RAM, with pending counts and a retire
        scan
@@ -346,8 +349,13 @@ in the sequence waits on a tile, so every latency is fixed.
 
 The global configuration and the table writes would otherwise be single
 nets from the block to all 64 tiles. ``klv_regs_fanout`` in the top
-registers them once per row and once per tile, so every tile sees a change
-in the same cycle, two cycles after the block. The block applies these
+registers them once per row, and ``klv_tile_config`` once more on entry to
+each tile, so every tile sees a change in the same cycle, two cycles after
+the block, and no unit of a tile reads a net that crossed the array. Each
+row register is a module of its own (``klv_regs_row``). Yosys merges
+registers with the same inputs inside one module, which would otherwise
+leave one register driving the whole array, and the top's synthesis keeps
+``klv_regs_row`` as a separate module for that reason. The block applies these
 writes in sum instead of commit to make up for the two registers, so the
 tiles see them in respond as before, which keeps the bank swap and routing
 register cycles of the specification. Their checks (strobe, read-only,
@@ -954,8 +962,14 @@ from its head's buffer write until its tail leaves the output pipeline:
 * ``klv_input_busy`` counts heads per output from the buffer write to the
   row bus, then holds the packet as the open packet of its VC until the tail
   is on the row bus. The row bus register is checked directly. Heads are
-  counted by the port of their lookup. A head that the adaptive unit sends
-  non-minimally is seen under its new port only from the row bus register on.
+  counted by the port of their lookup, and a head that may take a UGAL
+  decision also by its non-minimal candidate, until it leaves the buffer. The
+  decision is taken at the queue front, possibly long after the lookup, and
+  may send the head to its candidate, so counting it there from the write on
+  keeps a drain of that port from completing under it. The candidate was live
+  at the lookup, so only heads looked up before the port went down are held
+  this way, and the drain still ends under traffic. Each queue front carries
+  the candidate, and the one popped is registered for the RAM read stage.
 * ``klv_tile_switch`` counts packets per row input and output row from the
   head entering the row buffer to the tail leaving it, and adds its column
   channel registers.
