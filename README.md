@@ -490,6 +490,6 @@ packets starts no discard.
 | Mutant rows caught by top-level tests | M06, M09 and M16 are not run in CI because each needs its own full-size testbench build; `make mutants-top` runs them and has not been run. M20's line has gone with the counter read-back moving out of `klv_regs` |
 | Full-size lint and elaboration | Verilator `-Wall` and Yosys run on one full-size tile and on the whole router in the reduced build, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB, so CI does not run them |
 | An owner that starts after a waiting packet of the same input | `tb_switch_waiting_first` fails: a waiting 8-flit packet fills its row buffer while nothing of its input streams there, and a packet of the same input that then takes a free column VC streams 33 flits in 46 cycles instead of at most 37 until the waiting head gets its VC. This is the price of letting whole waiting packets leave the input queue, which the throughput target needs (see the architecture document, "Throughput under uniform traffic") |
-| Escalation scope | a head escalated while it waits at a row-buffer front for a column VC lifts the packet that holds that VC at the output too, but when that packet's tail leaves, the link VC goes to the next owner chosen among the other rows before the escalated head reaches its column-buffer front behind it, so such a head can wait up to three packets after it escalates. No head of `hotspot_age_min_33flit_a` escalates at a row-buffer front (the wait there ended by 2,087 cycles of the whole wait at the latest). An escalated head in an input queue that waits for a row-buffer slot held by a waiting packet does not lift that packet. The directed tests `age_two_points` and `age_slow_owner` were written for this: on the RTL before whole-path escalation the first head left after 2,785 cycles, having waited about 600 at its input for the lock of a class-3 packet of its own input and then reached the threshold at the output alone, and in `age_slow_owner` a head whose column VC a row-mate held at its class share left after 4,384 cycles. Neither has been run on whole-path escalation yet, so both stay known failures. The whole-path bound of the age threshold plus 64 cycles rests on the hotspot age tests |
+| Escalation scope | a head escalated while it waits at a row-buffer front for a column VC lifts the packet that holds that VC at the output too, but when that packet's tail leaves, the link VC goes to the next owner chosen among the other rows before the escalated head reaches its column-buffer front behind it, so such a head can wait up to three packets after it escalates. No head of `hotspot_age_min_33flit_a` escalates at a row-buffer front (the wait there ended by 2,087 cycles of the whole wait at the latest). An escalated head in an input queue that waits for a row-buffer slot held by a waiting packet does not lift that packet. The directed tests show both sides. `age_two_points`, whose head waits about 600 cycles at its input for the lock of a class-3 packet of its own input and then at the output, now passes with 2,199 cycles (2,785 before whole-path escalation). In `age_slow_owner` the head whose link VC a class-3 packet of another row holds leaves after 2,200 cycles, but the head whose column VC a row-mate holds while that row-mate's flits sit in the full column buffer at their class share still leaves after 4,382 cycles (4,384 before), so the lift of a column VC toward the output does not yet free it in time; why has not been found. The whole-path bound of the age threshold plus 64 cycles rests on the hotspot age tests |
 | Stage names in the output slice | signal suffixes such as `_s10` and `_s12` are one cycle off the latency table since the row-buffer write-cycle pick moved every stage one edge earlier |
 | Arrival order across service classes | packets of different service classes on one input VC may pass each other, as the interface specification states; `+ORDER_PER_VC` makes the scoreboard check the stricter order and shows it |
