@@ -131,9 +131,15 @@ coverage-tb: $(COV_BIN)
 
 $(COV_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh)
 	mkdir -p $(COV_BUILD)/tb
-	VERILATOR=$(VERILATOR) scripts/verilate_tb.sh $(COV_BUILD)/tb $(TB_TOP) $(TB_FLAGS) $(COV_FLAGS) -f $(RTL_F) -f $(TB_F) \
-	  > $(COV_BUILD)/tb/build.log 2>&1 || { tail -50 $(COV_BUILD)/tb/build.log; exit 1; }
-	$(MAKE) -C $(COV_BUILD)/tb -f V$(TB_TOP)_hier.mk -j $(JOBS) hier_build \
+	VERILATOR=$(VERILATOR) scripts/verilate_tb.sh $(COV_BUILD)/tb $(TB_TOP) $(TB_FLAGS) $(COV_FLAGS) \
+	  -f $(RTL_F) -f $(TB_F) > $(COV_BUILD)/tb/build.log 2>&1 || { tail -50 $(COV_BUILD)/tb/build.log; exit 1; }
+	@# The tile library's final call deletes its model, but main() writes the coverage data
+	@# after the final blocks and reads every tile's counters then. The coverage build drops
+	@# the delete, so the tiles live to the end of the process.
+	[[ $$(grep -c '^ *delete handlep__V;$$' $(COV_BUILD)/tb/Vklv_tile/klv_tile.cpp) -eq 1 ]] || \
+	  { echo "coverage-tb: the tile library's final call has changed form" >&2; exit 1; }
+	sed -i '/^ *delete handlep__V;$$/d' $(COV_BUILD)/tb/Vklv_tile/klv_tile.cpp
+	$(MAKE) -C $(COV_BUILD)/tb -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) \
 	  >> $(COV_BUILD)/tb/build.log 2>&1 || { tail -50 $(COV_BUILD)/tb/build.log; exit 1; }
 
 coverage: coverage-tb

@@ -20,12 +20,13 @@ fail() {
 [[ -f "$exclusions" ]] || fail "missing exclusion file $exclusions"
 command -v verilator_coverage > /dev/null 2>&1 || fail "verilator_coverage is not on PATH"
 
-# At most three full-size runs at once, fewer if memory is short
+# At most four full-size runs at once, fewer if memory is short. A coverage run takes
+# 3.3 GB, against 63 MB without coverage, for the points of all 64 tiles.
 available_kb=$(awk '/MemAvailable/ {print $2}' /proc/meminfo)
-memory_jobs=$((available_kb / (2600 * 1024)))
+memory_jobs=$((available_kb / (3500 * 1024)))
 ((memory_jobs < 1)) && memory_jobs=1
 ((jobs > memory_jobs)) && jobs=$memory_jobs
-((jobs > 3)) && jobs=3
+((jobs > 4)) && jobs=4
 
 # The 100,000-cycle hotspot lines take 10 to 20 minutes each and are left out, except
 # those whose test name matches the extended regular expression KLV_COV_HOTSPOT
