@@ -21,7 +21,7 @@ fail() {
 command -v verilator_coverage > /dev/null 2>&1 || fail "verilator_coverage is not on PATH"
 
 # At most four full-size runs at once, fewer if memory is short. A coverage run takes
-# 3.3 GB, against 63 MB without coverage, for the points of all 64 tiles.
+# 3.3 GB, against 63 MB without coverage.
 available_kb=$(awk '/MemAvailable/ {print $2}' /proc/meminfo)
 memory_jobs=$((available_kb / (3500 * 1024)))
 ((memory_jobs < 1)) && memory_jobs=1
@@ -62,13 +62,21 @@ export -f run_one
 
 echo "run_coverage: $(wc -l < "$out/runs/selected.list") runs, $jobs at a time, $left_out hotspot runs left out"
 start=$SECONDS
-# The runs with the longest limits start first, so that they do not set the wall time
-# alone, and hotspot runs, when asked for, come last
+# The runs with the longest expected times start first, so that they do not set the wall
+# time alone, and hotspot runs, when asked for, come last. A line without a run time
+# counts as a minute, as in make regress.
 awk '{
-    limit = 900; extra = ""
-    for (i = 3; i <= NF; i++) if ($i ~ /^\+/) extra = extra " " $i; else limit = $i
-    print ($1 ~ /^hotspot_/ ? 0 : limit), $1, $2, limit extra
-  }' "$out/runs/selected.list" | sort -s -k1,1nr | cut -d' ' -f2- |
+    limit = 900; expected = 60; extra = ""
+    for (i = 3; i <= NF; i++) {
+      if ($i ~ /^\+/) extra = extra " " $i
+      else if ($i ~ /^~[0-9]+$/) expected = substr($i, 2)
+      else if ($i ~ /^[0-9]+$/) limit = $i
+      else { print "run_coverage: cannot read list line: " $0 > "/dev/stderr"; bad = 1 }
+    }
+    print ($1 ~ /^hotspot_/ ? 0 : expected), NR, $1, $2, limit extra
+  }
+  END { exit bad }' "$out/runs/selected.list" > "$out/runs/order.txt" || fail "unreadable list line"
+sort -k1,1nr -k2,2n "$out/runs/order.txt" | cut -d' ' -f3- |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"' "$bin" "$out"
 echo "run_coverage: runs took $((SECONDS - start)) s"
 
