@@ -49,7 +49,7 @@ covers each finding `doc/design_review.rst`.
 | Configuration, table writes and counter accesses distributed through row and tile registers (`klv_regs_fanout`) | built |
 | Formal proofs of the VC buffer, the round-robin arbiter and the output port (`make formal`, in CI) | built; the input port and switch slice have no proof |
 | Synthesis and pre-placement timing (`make synth`) | built; 450 MHz missed, see known issues |
-| Code coverage and cover points (`make coverage`) | built; the full-size run has not completed, see known issues |
+| Code coverage and cover points (`make coverage`) | built; measured at full size on half of the list, 6 cover points not hit, see known issues |
 | Layout (`make pnr`) | not built |
 
 ## Layout of the repository
@@ -434,7 +434,7 @@ folder `build/coverage/tb`, with Verilator's line coverage and with the
 cover properties (`--coverage-line --coverage-user`). Verilator's line
 coverage also records every arm of an if, else if, else and case item. The
 target then runs the lines of `dv/tests/cases/regression.list` on that
-binary, three at a time and longest first, merges the data files with
+binary, up to four at a time and longest first, merges the data files with
 `verilator_coverage`, and prints a table of line and branch coverage for
 each file in `rtl/` and in total, followed by the hit count of every cover
 point. Annotated sources go to `build/coverage/annotated`. The target fails
@@ -458,13 +458,57 @@ writes the points just before it stops. A run cut at its wall-clock limit,
 which is twice the list's because the counters slow the simulation, leaves
 no data and fails the target.
 
-The six 100,000-cycle hotspot lines are left out by default, because each
+The eight 100,000-cycle hotspot lines are left out by default, because each
 takes 10 to 20 minutes without coverage. `KLV_COV_HOTSPOT` takes an extended
 regular expression of the hotspot tests to run after the others, for example
-`make coverage KLV_COV_HOTSPOT=hotspot_age_min`, or `.` for all six.
+`make coverage KLV_COV_HOTSPOT=hotspot_age_min`, or `.` for all eight.
 `KLV_COV_LIST` names another list file in the same format. Note
 that only the two age tests set a low age threshold, so the escalation cover
 points are expected to stay at zero without them.
+
+### Results
+
+The figures below were measured with the 64-port coverage build of
+`make coverage`, on 39 of the 78 lines that run by default. The eight
+hotspot lines were left out, which is the default, and the run with
+`KLV_COV_HOTSPOT=hotspot_age_min` was not made. The other 39 lines had not
+run when the figures were taken: the b seeds, the flush variants of the
+port-reset tests, the `+ADAPTIVE=1` repeats other than those of
+`all_pairs`, `latency`, `uniform_random` and `random_lengths_backpressure`,
+six of the eight adaptive tests (`dr3_terminal_hotspot`,
+`dr5_estimate_rises`, `dr6_adaptive`, `adaptive_staleness`, `adaptive_latency`, `adaptive_random`), both
+`reset_from_time_zero` lines, `age_two_points` and `age_slow_owner`. The
+data files of the 39 runs, all of which passed, were merged and reported
+by the merge and report steps of `scripts/run_coverage.sh`, so the figures
+are partial, and the target itself did not reach its verdict. Runs of an
+earlier attempt that failed at once on a full disk of the machine are not
+counted.
+
+| measure | covered | target |
+|---|---|---|
+| lines, `rtl/` less exclusions | 2,314 of 2,335 (99.1%) | 90% |
+| branches, `rtl/` less exclusions | 953 of 973 (97.9%) | 90% |
+| cover points hit | 33 of 39 | all |
+
+The five files with the lowest figure are these. The target applies to the
+total, so a file under 90% does not fail it alone.
+
+| file | lines | branches |
+|---|---|---|
+| `klv_lfsr.sv` | 5 of 5 | 2 of 3 |
+| `klv_wait_counter.sv` | 6 of 6 | 4 of 5 |
+| `klv_counter_bank.sv` | 69 of 74 (93.2%) | 35 of 37 (94.6%) |
+| `klv_regs.sv` | 362 of 375 (96.5%) | 162 of 173 (93.6%) |
+| `klv_fault_ctrl.sv` | 64 of 65 (98.5%) | 40 of 42 (95.2%) |
+
+The branch missed in `klv_lfsr` and in `klv_wait_counter` is the arm in which
+the flop enable (`advance`, `count_enable`) is low.
+
+The cover points never hit in these runs are `queue_escalated` (row-bus
+arbiter), `column_head_escalated` (switch slice), `head_escalated` and
+`escalation_lifts_owner` (output allocator), `blocked_vc_in_row_buffer`
+(row-bus arbiter) and `buffer_full` (VC buffer). The four escalation points
+are expected from the age tests, and none of those was among the runs.
 
 ### Cover points
 
@@ -493,16 +537,27 @@ output. Their hits are summed over all instances.
 
 ### Cost
 
-The coverage build was started under the machine-wide slot for heavy builds
-with `JOBS=3` while two other full-size builds and several simulations were
-running (a load of about 20 on 8 cores). Verilator took 4 minutes for the
-tile and the top, and the tile library was compiled 12 minutes after the
-start. The testbench top is the slow part. Its link partner model alone
-comes to 65 files of about 3.2 MB of C++, and 47 minutes after the start
-only 12 of them had compiled, so the build was stopped. At that rate it
-needs over two hours on a loaded machine, which alone keeps coverage out of
-the per-landing CI. No full-size coverage run has been made, so the run
-time, the memory and the figures themselves have not been measured.
+`make coverage-tb` uses the build step of `make tb` (one job server for the
+tile library and the top, `-O1` simulation code, ccache). With `JOBS=4`,
+under the machine-wide slot for heavy builds, at `nice -n 10`, with an empty
+ccache and a load of 14 to 25 on the 8 cores, it took 533 s. An earlier
+build through the generated `hier_build` target, without those settings,
+was stopped after 47 minutes with the testbench top a fifth compiled.
+
+The tile library's final call deletes the tile model, but the generated
+`main()` writes the coverage data after the final blocks and then reads
+every tile's counters, so every run that ended normally crashed at the
+write and left an empty data file. The coverage rule therefore removes that
+delete from the generated `klv_tile.cpp` before compiling it, and fails if
+the line is not found exactly once. A run that fails its test writes its
+data before `$fatal` and was not affected.
+
+A coverage run takes 3.3 GB (Verilator's closing report gives 3,256 to
+3,258 MB), against 63 MB without coverage, so `scripts/run_coverage.sh`
+starts fewer than four runs when free memory is short. We have not looked
+into where the memory goes. The 39 runs of the measurement below took 49
+to 202 s of wall time each, with two to four coverage runs at once on a
+machine loaded by other work.
 
 On the reduced build (`+define+KLV_SMALL`, where the 64-port tests do not
 pass) the same flow built in 3.5 minutes and produced the per-file table,
@@ -560,7 +615,7 @@ packets starts no discard.
 | Full `make synth` from a clean clone | not run to its end: the last attempt was stopped after 50 minutes in ABC on the subswitch allocator, on a machine loaded by other builds, so the target's printed table has not been seen |
 | CI time | the aim is ten minutes, and half an hour once coverage, formal and mutants are in CI; the last clean-clone run (see "Continuous integration") took 27 min 43 s, before the tile wrapper change and the new step order. Lint, elaboration, unit testbenches, mutants, formal and the testbench build took 456 s together, and the regression, bound by its 9,400 CPU seconds over eight cores, the rest. The wrapper change and the smaller simulations are estimated to bring the regression to 14 to 16 minutes, and the regression no longer waits for the longest proof, but no clean-clone run has been made since, so the present CI time is not measured |
 | `make pnr` | not built |
-| Coverage figures | `make coverage` has been checked end to end on the reduced build only. Its full-size build was stopped after 47 minutes with the testbench top a fifth compiled, so no line, branch or cover-point figure of the 64-port testbench has been measured and the 90% target is not shown to be met (see "Coverage") |
+| Coverage figures | partial. `make coverage` at full size was measured on 39 of its 78 default lines, the rest not run in time: lines 99.1% and branches 97.9% against 90%, and 6 of 39 cover points never hit (the four escalation points, `blocked_vc_in_row_buffer` and `buffer_full`), so the target is missed on the cover points. `klv_lfsr` (2 of 3 branches) and `klv_wait_counter` (4 of 5) are under 90% alone. The hotspot lines and the `hotspot_age_min` run were not made (see "Coverage") |
 | Formal coverage | the input port, the input buffer and the switch slice have no proof, so ownership on the column channel and drop accounting rest on simulation; the output proofs check credits only with the link up, reset is proved only at the start, and a body flit's wait at the output is bounded (24 picks) only with 4 credits per VC, where the credit loop paces the other VC. With 12 credits a bounded check found a body passed over 31 times at depth 36, because flits sent by escalation charge their class; no bound is proved there (see the microarchitecture's "Formal proofs" section) |
 | Mutant rows caught by top-level tests | M06, M09 and M16 were run by `make mutants-top` and are now run in CI beside the regression, but no clean-clone CI run has been made with them. M20's line has gone with the counter read-back moving out of `klv_regs` |
 | Full-size lint and elaboration | Verilator `-Wall` and Yosys run on one full-size tile and on the whole router in the reduced build, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB, so CI does not run them |
