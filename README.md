@@ -501,8 +501,8 @@ total, so a file under 90% does not fail it alone.
 | `klv_regs.sv` | 362 of 375 (96.5%) | 162 of 173 (93.6%) |
 | `klv_fault_ctrl.sv` | 64 of 65 (98.5%) | 40 of 42 (95.2%) |
 
-The branch missed in `klv_lfsr` and in `klv_wait_counter` is the arm in which
-the flop enable (`advance`, `count_enable`) is low.
+The branch missed in `klv_lfsr` and in `klv_wait_counter` is on the line
+of the flop enable (`else if (advance)`, `else if (count_enable)`).
 
 The cover points never hit in these runs are `queue_escalated` (row-bus
 arbiter), `column_head_escalated` (switch slice), `head_escalated` and
