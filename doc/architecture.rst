@@ -719,6 +719,14 @@ escalates the head of that column-buffer queue and lifts a link-VC owner
 whose column VC is lifted. The packet that holds the column VC thus gets
 the link VC next and frees the column VC for the escalated head behind it.
 
+The subswitch drops ``colch_lifted`` as soon as the escalated head wins the
+column VC, which happens when the holder's tail passes the subswitch. At
+that point up to a column buffer of the holder's flits still sits ahead of
+the head at the output, and at a class share of 1/137 of the link its 16
+flits would take about 2,200 cycles to leave. Each link VC of the output therefore keeps one flop
+(``owner_lifted_q``) that holds a lift of its owner until the owner's tail
+is picked, the link drops or the owner is replaced before its head left.
+
 A next owner chosen before a head escalated would otherwise keep its place,
 and with 33-flit packets that alone costs one packet beyond the bound. An
 escalated head therefore takes the reservation of a column VC, or the next
@@ -1150,7 +1158,8 @@ The output harness gives every head a stamp one cycle younger than the
 cutoff and no lifted column VC, so its heads escalate by their wait at the
 column-buffer front alone. Escalation by stamp, the lift from the subswitch
 and the displacement of a next owner are checked by ``tb_output_alloc_age``
-and ``tb_subswitch_age`` in simulation, not by a proof.
+and ``tb_subswitch_age``, and the lift held until the tail by
+``tb_output_alloc_lift``, in simulation, not by a proof.
 
 The tracked-flit method works like this. The harness picks a flit at its
 write and records its data, metadata and the number of flits ahead of it in

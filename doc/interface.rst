@@ -776,7 +776,9 @@ place. The packet that holds the VC the escalated head waits for (the
 input's lock on its arrival VC, the column VC or the output VC) is lifted to
 the same standing at that point until its tail. A packet that holds a lifted
 column VC is escalated at the output as well, so that it gets the output VC
-next and frees the column VC. Flits of escalated and lifted packets are
+next and frees the column VC, and it keeps the top standing at the output
+until its tail leaves there, also after the escalated head has taken the
+column VC. Flits of escalated and lifted packets are
 charged to their class like any other.
 
 With ``AGE_THRESHOLD`` at or above the longest wait of fair service, and the output's downstream returning credits without

@@ -87,6 +87,7 @@ module klv_output_alloc
   logic     [   TILE_ROWS-1:0][NUM_VCS-1:0]                 stamp_old;
   logic     [   TILE_ROWS-1:0][NUM_VCS-1:0]                 column_lifted_q;
   logic     [     NUM_VCS-1:0]                              lifted;
+  logic     [     NUM_VCS-1:0]                              owner_lifted_q;
   logic     [   TILE_ROWS-1:0]                              row_streaming;
   logic     [NUM_SCLASSES-1:0]                              class_waiting;
   logic     [NUM_SCLASSES-1:0]                              class_positive;
@@ -159,15 +160,33 @@ module klv_output_alloc
   end
 
   // An escalated head lifts the packet that holds its link VC, and so does a
-  // lifted column VC whose packet streams here
+  // lifted column VC whose packet streams here. The owner stays lifted until
+  // its tail. The subswitch drops its lift as soon as the escalated head
+  // behind the owner takes the column VC, while the rest of the owner's packet
+  // still sits in the column buffer ahead of that head.
   for (genvar w = 0; w < NUM_VCS; w++) begin : g_lift
     logic [TILE_ROWS-1:0] escalated_vc;
+    logic                 owner_lifted_next;
 
     for (genvar k = 0; k < TILE_ROWS; k++) begin : g_row
       assign escalated_vc[k] = escalated[k][w];
     end
 
-    assign lifted[w] = (|escalated_vc) || (held[w] && column_lifted_q[owner[w]][w]);
+    assign lifted[w] = (|escalated_vc) || (held[w] && column_lifted_q[owner[w]][w])
+        || owner_lifted_q[w];
+
+    // Cleared by the tail, a dropped link, or an owner replaced before its head left
+    assign owner_lifted_next = lifted[w] && held[w] && link_up
+        && !(switch_grant[w] && owner_front_tail[w])
+        && !((link_vc_q[w].state == VC_OWNED) && !owner_front_valid[w]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owner_lifted_q[w] <= 1'b0;
+      end else begin
+        owner_lifted_q[w] <= owner_lifted_next;
+      end
+    end
   end
 
   // Class deficits, charged per flit sent. An owner with a flit to send

@@ -297,8 +297,8 @@ build of this tree, not from the CI run above.
 | figure | target | measured | test |
 |---|---|---|---|
 | head held at its input by the arrival-VC lock of a class-3 packet slowed at another output, then at its own output by a class-3 owner from another row, weights 128:40:4:1 | at most 2,240 cycles | 2,785 in both rounds, missed | `age_two_points` (`make test`, known failure) |
-| head waiting for a link VC held by a class-3 packet that gets 1/129 of the link, owner in another row | at most 2,240 cycles | 2,205 | `age_slow_owner` (`make test`, known failure) |
-| the same with the owner a row-mate, so the head waits at the subswitch and then at the output | at most 2,240 cycles | 4,384, missed | `age_slow_owner` (`make test`, known failure) |
+| head waiting for a link VC held by a class-3 packet that gets 1/129 of the link, owner in another row | at most 2,240 cycles | 2,200 | `age_slow_owner` (`make test`) |
+| the same with the owner a row-mate, so the head waits at the subswitch and then at the output | at most 2,240 cycles | 2,202 | `age_slow_owner` (`make test`) |
 | drain discards at a dead global port after `DRAIN_DONE` reads 1, with UGAL followers queued behind ordered packets | 0 | 0 (`DRAIN_DONE` read 1,898 cycles after `LINK_DEAD`); 48 flits of 6 packets before the drain rule for adaptive candidates | `drain_adaptive` (`make test`) |
 | drain discards counted at that port, total and per VC, against the flits that never left any `tx` | equal | equal (112 flits of 14 packets) | `drain_adaptive` (`make test`) |
 
@@ -315,6 +315,9 @@ compare against the reference model's decision function.
 threshold and check that it takes the place of a next owner that is not
 escalated, that the subswitch reports its column VC lifted to the output,
 and that the output serves escalated heads in the order they escalated.
+`tb_output_alloc_lift` lifts a class-3 owner that gets 1/129 of the link
+for three cycles only and checks that the rest of its packet leaves at one
+flit per cycle, and that the lift ends with its tail.
 
 ### Synthesis and timing
 
@@ -565,6 +568,6 @@ packets starts no discard.
 | Mutant rows caught by top-level tests | M06, M09 and M16 were run by `make mutants-top` and are now run in CI beside the regression, but no clean-clone CI run has been made with them. M20's line has gone with the counter read-back moving out of `klv_regs` |
 | Full-size lint and elaboration | Verilator `-Wall` and Yosys run on one full-size tile and on the whole router in the reduced build, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB, so CI does not run them |
 | An owner that starts after a waiting packet of the same input | `tb_switch_waiting_first` fails: a waiting 8-flit packet fills its row buffer while nothing of its input streams there, and a packet of the same input that then takes a free column VC streams 33 flits in 46 cycles instead of at most 37 until the waiting head gets its VC. This is the price of letting whole waiting packets leave the input queue, which the throughput target needs (see the architecture document, "Throughput under uniform traffic") |
-| Escalation scope | a head escalated while it waits at a row-buffer front for a column VC lifts the packet that holds that VC at the output too, but when that packet's tail leaves, the link VC goes to the next owner chosen among the other rows before the escalated head reaches its column-buffer front behind it, so such a head can wait up to three packets after it escalates. No head of `hotspot_age_min_33flit_a` escalates at a row-buffer front (the wait there ended by 2,087 cycles of the whole wait at the latest). An escalated head in an input queue that waits for a row-buffer slot held by a waiting packet does not lift that packet. The directed tests show both sides. `age_two_points`, whose head waits about 600 cycles at its input for the lock of a class-3 packet of its own input and then at the output, now passes with 2,199 cycles (2,785 before whole-path escalation). In `age_slow_owner` the head whose link VC a class-3 packet of another row holds leaves after 2,200 cycles, but the head whose column VC a row-mate holds while that row-mate's flits sit in the full column buffer at their class share still leaves after 4,382 cycles (4,384 before), so the lift of a column VC toward the output does not yet free it in time; why has not been found. The whole-path bound of the age threshold plus 64 cycles rests on the hotspot age tests |
+| Escalation scope | a head escalated while it waits at a row-buffer front for a column VC lifts the packet that holds that VC at the output too, but when that packet's tail leaves, the link VC goes to the next owner chosen among the other rows before the escalated head reaches its column-buffer front behind it, so such a head can wait up to three packets after it escalates. No head of `hotspot_age_min_33flit_a` escalates at a row-buffer front (the wait there ended by 2,087 cycles of the whole wait at the latest). An escalated head in an input queue that waits for a row-buffer slot held by a waiting packet does not lift that packet. The directed tests show both sides. `age_two_points`, whose head waits about 600 cycles at its input for the lock of a class-3 packet of its own input and then at the output, now passes with 2,199 cycles (2,785 before whole-path escalation). In `age_slow_owner` the head whose link VC a class-3 packet of another row holds leaves after 2,200 cycles, and the head whose column VC a row-mate holds leaves after 2,202 cycles. That second head waited 4,382 cycles while the output lifted the row-mate only as long as the subswitch reported the column VC lifted, which stops when the escalated head takes the column VC behind the row-mate's tail, so the 16 flits still in the column buffer left at their class share. The output now keeps a lifted owner lifted until its tail (`tb_output_alloc_lift`). The whole-path bound of the age threshold plus 64 cycles rests on the hotspot age tests |
 | Stage names in the output slice | signal suffixes such as `_s10` and `_s12` are one cycle off the latency table since the row-buffer write-cycle pick moved every stage one edge earlier |
 | Arrival order across service classes | packets of different service classes on one input VC may pass each other, as the interface specification states; `+ORDER_PER_VC` makes the scoreboard check the stricter order and shows it |
