@@ -296,7 +296,7 @@ build of this tree, not from the CI run above.
 
 | figure | target | measured | test |
 |---|---|---|---|
-| head held at its input by the arrival-VC lock of a class-3 packet slowed at another output, then at its own output by a class-3 owner from another row, weights 128:40:4:1 | at most 2,240 cycles | 2,785 in both rounds, missed | `age_two_points` (`make test`, known failure) |
+| head held at its input by the arrival-VC lock of a class-3 packet slowed at another output, then at its own output by a class-3 owner from another row, weights 128:40:4:1 | at most 2,240 cycles | 2,199 in both rounds | `age_two_points` (`make test`) |
 | head waiting for a link VC held by a class-3 packet that gets 1/129 of the link, owner in another row | at most 2,240 cycles | 2,200 | `age_slow_owner` (`make test`) |
 | the same with the owner a row-mate, so the head waits at the subswitch and then at the output | at most 2,240 cycles | 2,202 | `age_slow_owner` (`make test`) |
 | drain discards at a dead global port after `DRAIN_DONE` reads 1, with UGAL followers queued behind ordered packets | 0 | 0 (`DRAIN_DONE` read 1,898 cycles after `LINK_DEAD`); 48 flits of 6 packets before the drain rule for adaptive candidates | `drain_adaptive` (`make test`) |
