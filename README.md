@@ -485,7 +485,9 @@ data files of the 39 runs, all of which passed, were merged and reported
 by the merge and report steps of `scripts/run_coverage.sh`, so the figures
 are partial, and the target itself did not reach its verdict. Runs of an
 earlier attempt that failed at once on a full disk of the machine are not
-counted.
+counted. The RTL measured is that before the output allocator began to lift
+a column VC holder kept at the output until its tail, so
+`klv_output_alloc.sv` has changed since.
 
 | measure | covered | target |
 |---|---|---|
