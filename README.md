@@ -49,7 +49,7 @@ covers each finding `doc/design_review.rst`.
 | Configuration, table writes and counter accesses distributed through row and tile registers (`klv_regs_fanout`) | built |
 | Formal proofs of the VC buffer, the round-robin arbiter and the output port (`make formal`, in CI) | built; the input port and switch slice have no proof |
 | Synthesis and pre-placement timing (`make synth`) | built; 450 MHz missed, see known issues |
-| Code coverage and cover points (`make coverage`) | built; measured at full size on half of the list, 6 cover points not hit, see known issues |
+| Code coverage and cover points (`make coverage`) | built; measured at full size on 44 of 78 lines, 4 cover points not hit, see known issues |
 | Layout (`make pnr`) | not built |
 
 ## Layout of the repository
@@ -472,28 +472,27 @@ points are expected to stay at zero without them.
 ### Results
 
 The figures below were measured with the 64-port coverage build of
-`make coverage`, on 39 of the 78 lines that run by default. The eight
+`make coverage`, on 44 of the 78 lines that run by default. The eight
 hotspot lines were left out, which is the default, and the run with
-`KLV_COV_HOTSPOT=hotspot_age_min` was not made. The other 39 lines had not
+`KLV_COV_HOTSPOT=hotspot_age_min` was not made. The other 34 lines had not
 run when the figures were taken: the b seeds, the flush variants of the
 port-reset tests, the `+ADAPTIVE=1` repeats other than those of
 `all_pairs`, `latency`, `uniform_random` and `random_lengths_backpressure`,
-six of the eight adaptive tests (`dr3_terminal_hotspot`,
-`dr5_estimate_rises`, `dr6_adaptive`, `adaptive_staleness`, `adaptive_latency`, `adaptive_random`), both
-`reset_from_time_zero` lines, `age_two_points` and `age_slow_owner`. The
-data files of the 39 runs, all of which passed, were merged and reported
-by the merge and report steps of `scripts/run_coverage.sh`, so the figures
-are partial, and the target itself did not reach its verdict. Runs of an
-earlier attempt that failed at once on a full disk of the machine are not
-counted. The RTL measured is that before the output allocator began to lift
-a column VC holder kept at the output until its tail, so
-`klv_output_alloc.sv` has changed since.
+`adaptive_latency`, both `adaptive_random` lines, both
+`reset_from_time_zero` lines and `age_slow_owner`. The data files of the 44
+runs, all of which passed, were merged and reported by the merge and report
+steps of `scripts/run_coverage.sh`, so the figures are partial, and the
+target itself did not reach its verdict. Runs of an earlier attempt that
+failed at once on a full disk of the machine are not counted. The RTL
+measured is that before the output allocator began to lift a column VC
+holder kept at the output until its tail, so `klv_output_alloc.sv` has
+changed since.
 
 | measure | covered | target |
 |---|---|---|
-| lines, `rtl/` less exclusions | 2,314 of 2,335 (99.1%) | 90% |
-| branches, `rtl/` less exclusions | 953 of 973 (97.9%) | 90% |
-| cover points hit | 33 of 39 | all |
+| lines, `rtl/` less exclusions | 2,327 of 2,335 (99.7%) | 90% |
+| branches, `rtl/` less exclusions | 963 of 973 (99.0%) | 90% |
+| cover points hit | 35 of 39 | all |
 
 The five files with the lowest figure are these. The target applies to the
 total, so a file under 90% does not fail it alone.
@@ -503,17 +502,18 @@ total, so a file under 90% does not fail it alone.
 | `klv_lfsr.sv` | 5 of 5 | 2 of 3 |
 | `klv_wait_counter.sv` | 6 of 6 | 4 of 5 |
 | `klv_counter_bank.sv` | 69 of 74 (93.2%) | 35 of 37 (94.6%) |
-| `klv_regs.sv` | 362 of 375 (96.5%) | 162 of 173 (93.6%) |
 | `klv_fault_ctrl.sv` | 64 of 65 (98.5%) | 40 of 42 (95.2%) |
+| `klv_route_unit.sv` | 211 of 211 | 71 of 73 (97.3%) |
 
 The branch missed in `klv_lfsr` and in `klv_wait_counter` is on the line
 of the flop enable (`else if (advance)`, `else if (count_enable)`).
 
-The cover points never hit in these runs are `queue_escalated` (row-bus
-arbiter), `column_head_escalated` (switch slice), `head_escalated` and
-`escalation_lifts_owner` (output allocator), `blocked_vc_in_row_buffer`
-(row-bus arbiter) and `buffer_full` (VC buffer). The four escalation points
-are expected from the age tests, and none of those was among the runs.
+The cover points never hit in these runs are `queue_escalated` and
+`blocked_vc_in_row_buffer` (row-bus arbiter), `column_head_escalated`
+(switch slice) and `buffer_full` (VC buffer). Of the age tests only
+`age_two_points` ran, and it hit `head_escalated` and
+`escalation_lifts_owner` but neither of the two escalation points before
+the output.
 
 ### Cover points
 
@@ -560,7 +560,7 @@ data before `$fatal` and was not affected.
 A coverage run takes 3.3 GB (Verilator's closing report gives 3,256 to
 3,258 MB), against 63 MB without coverage, so `scripts/run_coverage.sh`
 starts fewer than four runs when free memory is short. We have not looked
-into where the memory goes. The 39 runs of the measurement below took 49
+into where the memory goes. The 44 runs of the measurement above took 49
 to 202 s of wall time each, with two to four coverage runs at once on a
 machine loaded by other work.
 
@@ -620,7 +620,7 @@ packets starts no discard.
 | Full `make synth` from a clean clone | not run to its end: the last attempt was stopped after 50 minutes in ABC on the subswitch allocator, on a machine loaded by other builds, so the target's printed table has not been seen |
 | CI time | the aim is ten minutes, and half an hour once coverage, formal and mutants are in CI; the last clean-clone run (see "Continuous integration") took 27 min 43 s, before the tile wrapper change and the new step order. Lint, elaboration, unit testbenches, mutants, formal and the testbench build took 456 s together, and the regression, bound by its 9,400 CPU seconds over eight cores, the rest. The wrapper change and the smaller simulations are estimated to bring the regression to 14 to 16 minutes, and the regression no longer waits for the longest proof, but no clean-clone run has been made since, so the present CI time is not measured |
 | `make pnr` | not built |
-| Coverage figures | partial. `make coverage` at full size was measured on 39 of its 78 default lines, the rest not run in time: lines 99.1% and branches 97.9% against 90%, and 6 of 39 cover points never hit (the four escalation points, `blocked_vc_in_row_buffer` and `buffer_full`), so the target is missed on the cover points. `klv_lfsr` (2 of 3 branches) and `klv_wait_counter` (4 of 5) are under 90% alone. The hotspot lines and the `hotspot_age_min` run were not made (see "Coverage") |
+| Coverage figures | partial. `make coverage` at full size was measured on 44 of its 78 default lines, the rest not run in time: lines 99.7% and branches 99.0% against 90%, and 4 of 39 cover points never hit (`queue_escalated`, `column_head_escalated`, `blocked_vc_in_row_buffer`, `buffer_full`), so the target is missed on the cover points. `klv_lfsr` (2 of 3 branches) and `klv_wait_counter` (4 of 5) are under 90% alone. The hotspot lines and the `hotspot_age_min` run were not made, and `klv_output_alloc.sv` has changed since (see "Coverage") |
 | Formal coverage | the input port, the input buffer and the switch slice have no proof, so ownership on the column channel and drop accounting rest on simulation; the output proofs check credits only with the link up, reset is proved only at the start, and a body flit's wait at the output is bounded (24 picks) only with 4 credits per VC, where the credit loop paces the other VC. With 12 credits a bounded check found a body passed over 31 times at depth 36, because flits sent by escalation charge their class; no bound is proved there (see the microarchitecture's "Formal proofs" section) |
 | Mutant rows caught by top-level tests | M06, M09 and M16 were run by `make mutants-top` and are now run in CI beside the regression, but no clean-clone CI run has been made with them. M20's line has gone with the counter read-back moving out of `klv_regs` |
 | Full-size lint and elaboration | Verilator `-Wall` and Yosys run on one full-size tile and on the whole router in the reduced build, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB, so CI does not run them |
