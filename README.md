@@ -46,7 +46,7 @@ covers each finding `doc/design_review.rst`.
 | Port reset with minimum ready-low time, input flush with error tails in row buffers, link-facing state reset | built |
 | APB4 register block, C register header (`sw/klv_regs.h`), interrupt with link-dead, drain-done and reset-done causes | built |
 | Per-port and per-VC flit, packet, stall, drop and non-minimal counters in a RAM bank per tile, clear and read-clear, port-reset flush counted in one step | built |
-| Configuration, table writes and counter accesses distributed through row and tile registers (`klv_regs_fanout`) | built |
+| Configuration, table writes and counter accesses distributed through row registers (`klv_regs_fanout`) and a receiving register in each tile (`klv_tile_config`, the counter bank for accesses) | built |
 | Formal proofs of the VC buffer, the round-robin arbiter and the output port (`make formal`, in CI) | built; the input port and switch slice have no proof |
 | Synthesis and pre-placement timing (`make synth`) | built; 450 MHz missed, see known issues |
 | Code coverage and cover points (`make coverage`) | built; measured at full size on 44 of 78 lines, 4 cover points not hit, see known issues |
@@ -331,54 +331,92 @@ link and APB pins a third, and the tile ports that cross the array (row
 buses, column channels, their credits and blocked bits, configuration and
 counters) 60 % of the cycle as wire budget, because they are meant to be
 registered at both ends. Only data pins are timed. The reset is unbuffered
-before placement, so its recovery is left to the layout run.
+before placement, so its recovery, from `rst_n` and in the top from the
+reset synchronizer, is left to the layout run.
 
-One tile is about 374,000 cells, so the flattened router would be about 24
+One tile is about 557,000 cells, so the flattened router would be over 35
 million and does not fit the 24 GB machine. It is synthesized in three parts
 instead. The tile is synthesized once as a whole, with every unit kept as
 its own module so that each unit is also timed on its own, the register
 block is synthesized alone, and the top is synthesized with the 64 tiles and
 the register block as instances and timed against timing models written from
 their netlists. A unit placed several times (the VC buffer as row and as
-column buffer) is timed once per place. The tile run needs about 25 minutes
-and 0.9 GB, the timing about 15 minutes.
+column buffer) is timed once per place.
+
+The table is the one `make synth` printed in its last complete run, on the
+RTL of this tree before whole-path escalation and the tile's configuration
+register (`klv_tile_config`) went in. It took 76 minutes on a machine loaded
+by simulations, 46 of them in ABC and about 35 of those on the subswitch
+allocator.
 
 | block | cells | area (um2) | macros | worst slack (ps) | worst flop-to-flop slack (ps) |
 |---|---|---|---|---|---|
-| `klv_tile` (whole tile) | 373,585 | 69,895 | 218 | -1185.9 | -280.1 |
-| `klv_input_port` | 76,866 | 17,873 | 26 | -847.0 | -280.1 |
-| `klv_input_front` (alone) | 14,401 | 2,164 | 0 | 258.7 | 728.0 |
-| `klv_route_unit` (alone) | 16,434 | 4,711 | 8 | -92.9 | 110.6 |
-| `klv_input_buffer` | 40,818 | 10,184 | 18 | 402.3 | 958.5 |
-| `klv_rowbus_arbiter` | 9,045 | 1,200 | 0 | -603.4 | 949.0 |
-| `klv_tile_switch` | 222,725 | 34,160 | 96 | -1185.9 | -268.7 |
-| `klv_subswitch_alloc` | 77,943 | 8,153 | 0 | -1034.5 | 481.8 |
-| `klv_crossbar` | 65,696 | 7,837 | 0 | 704.5 | 1757.4 |
-| `klv_vc_buffer` (row buffer) | 7,819 | 1,933 | 12 | 541.2 | 1225.2 |
-| `klv_tile_output` | 73,990 | 17,862 | 96 | 307.4 | 518.0 |
-| `klv_output_alloc` | 2,015 | 249 | 0 | 463.1 | 1441.4 |
-| `klv_output_port` | 11,362 | 1,378 | 0 | 585.0 | 1525.0 |
-| `klv_vc_buffer` (column buffer) | 5,834 | 1,730 | 12 | 755.9 | 1359.6 |
+| `klv_tile` (whole tile) | 556,599 | 93,239 | 218 | -2001.8 | -862.0 |
+| `klv_input_port` | 147,924 | 27,164 | 26 | -1451.8 | -841.9 |
+| `klv_input_front` | 14,392 | 2,163 | 0 | 237.6 | 563.3 |
+| `klv_route_unit` | 16,909 | 4,757 | 8 | -154.1 | 32.3 |
+| `klv_input_buffer` | 83,977 | 16,176 | 18 | 402.9 | 1075.7 |
+| `klv_rowbus_arbiter` | 13,731 | 1,828 | 0 | -1080.1 | 440.7 |
+| `klv_tile_switch` | 288,520 | 42,176 | 96 | -1972.6 | -862.0 |
+| `klv_subswitch_alloc` | 117,971 | 13,007 | 0 | -1857.1 | -247.9 |
+| `klv_crossbar` | 65,791 | 7,860 | 0 | 702.5 | 1753.9 |
+| `klv_vc_buffer` (row buffer) | 10,972 | 2,305 | 12 | 778.3 | 1317.4 |
+| `klv_tile_output` | 102,602 | 21,386 | 96 | -1503.3 | -527.8 |
+| `klv_output_alloc` | 21,364 | 2,693 | 0 | -1230.1 | 464.3 |
+| `klv_output_port` | 11,452 | 1,357 | 0 | 706.9 | 1663.6 |
+| `klv_vc_buffer` (column buffer) | 6,531 | 1,810 | 12 | 789.1 | 1322.6 |
 | `klv_regs` | 92,602 | 12,213 | 0 | 582.9 | 1273.0 |
-| `klv_counter_bank` (one tile) | 15,900 | 2,209 | 0 | 703.9 | 1374.7 |
-| `klv_regs_fanout` | 31,420 | 2,722 | 0 | 606.9 | 1703.2 |
+| `klv_router` (top, tiles and register block as models) | 9,754 | 5,967,763 | 0 | see below | see below |
 
 The worst slack covers all paths, including those that start or end at a
 port with the budgets above. The flop-to-flop slack leaves the ports out.
+The area of the top includes the 64 tile models and the register block.
 
-The input front and route unit rows come from runs of each unit alone with
-the same scripts, after both were changed to take the configuration from a
-register of their own. The input front now keeps a copy of the port's
-allotments and of its own port role, and the route unit a copy of every
-routing field except the active bank. Run on main before the change, the
-same commands gave -476.8 ps for the input front (`cfg_global[214]`, the
-port role, to `delta_claim_q`) and -701.2 ps for the route unit
-(`cfg_global[156]`, the port roles, to `route_front_reason_s4`). After it,
-the route unit's worst path starts at `cong_estimate` from the congestion
-estimator, a port inside the tile with the quarter-cycle budget, and runs
-1.7 ns through the least loaded pick to `route_front_side_s4`. Its
-configuration inputs now have +188.4 ps, from `active_bank` to the group
-table address. Each unit takes under two minutes with these commands, shown
+Most of the worst paths of that run start at the configuration. Inside the
+tile, `cfg_global` came straight from the array with its 60 % wire budget
+and ran through the age threshold compare, the class weights and the
+escalation standing into allocation: -2001.8 ps into the row buffers of the
+switch slice, -1857.1 ps into the subswitch allocator (`cfg_age_threshold`
+to `read_valid`), -1451.8 ps into the input buffer's free list through the
+row-bus arbiter and -1230.1 ps into the output allocator (`cfg_class_weight`
+to `alloc_buffer_read_valid`). The tile now registers `cfg_global` and the
+table writes on entry (`klv_tile_config`), which takes the wire budget off
+every one of these paths. What is left of them is the logic from that
+register through the compare and the standing, which has not been timed
+yet.
+
+In the top, Yosys had merged the 64 per-tile registers of the distribution
+into one, because they had the same inputs, so one register drove every
+tile (-19,308.9 ps from `tile_table_write` to itself, timed again by hand
+with the reset exception below). The tile stage is now inside each tile, and
+the eight row registers are each a module of their own (`klv_regs_row`),
+which the top's synthesis keeps apart. The first top timing also showed the
+recovery of the synchronized reset at -4,737,495 ps, from one unbuffered net
+to every flop of the top; the SDC now leaves it to the layout run like
+`rst_n`. Neither change has been through a complete `make synth` yet.
+
+The worst flop-to-flop paths of the tile in that run, with the bits of one
+bus counted once:
+
+| slack (ps) | start | end |
+|---|---|---|
+| -862.0 | `u_tile_switch/entry_meta_s6_q` | `u_tile_switch/g_row_input.u_row_buffer/free_q` |
+| -846.0 | `u_tile_switch/g_row_input.u_row_buffer/count_q` | `u_tile_switch/g_row_input.u_row_buffer/free_q` |
+| -841.9 | `u_input_port/u_input_front/write_control_q` | `u_input_port/u_input_buffer/freed_slot_q` |
+| -823.6 | `u_tile_switch/entry_meta_s6_q` | row buffer RAM write enable (`fakeregfile_32x46` `wen_in`) |
+| -677.0 | `u_tile_switch/g_row_input.u_row_buffer/count_q` | `u_tile_switch/g_row_input.u_row_buffer/front_meta_q` |
+| -674.9 | `u_input_port/u_input_front/write_control_q` | `u_input_port/u_input_buffer/link_q` |
+| -650.5 | `u_input_port/u_input_front/write_control_q` | input buffer RAM read address (`fakeregfile_128x64` `raddr_in`) |
+
+The row-buffer paths run from the column-channel entry register and the
+occupancy count through the subswitch allocator's grant back into the row
+buffer's free list and RAM enables. The input-port paths run from the input
+front's write through the bypass and the row-bus pick into the input
+buffer's free list and read address, where one gate drives the read address
+of all 18 RAM macros unbuffered before placement.
+
+A unit can be synthesized and timed alone with the same scripts, in a few
+minutes for most units (the subswitch allocator takes much longer), shown
 for the route unit:
 
 ```
@@ -389,46 +427,9 @@ KLV_STA_NETLIST=build/synth_unit/klv_route_unit.v KLV_STA_BLOCKS=klv_route_unit 
   KLV_STA_REPORTS=build/synth_unit sta -no_splash -exit syn/sta.tcl
 ```
 
-The other rows and the paths below come from the tile run and have not been
-repeated. These are the ten worst paths of that run, with the bits of one
-bus counted once. The first eight start at a tile input that crosses the
-array and feeds allocation logic with no register at the receiving tile,
-and the last two run between flops of the input port and of the switch
-slice. The configuration paths of the input front and the route unit among
-them no longer fail in the unit runs above:
-
-| slack (ps) | block | start | end |
-|---|---|---|---|
-| -1185.9 | `klv_tile` | `subsw_colbuf_blocked[6]` | `u_tile_switch/g_row_input[7].u_row_buffer/front_meta_q[23]` |
-| -1034.5 | `klv_subswitch_alloc` | `colbuf_blocked[6]` | `column_source[20]` |
-| -1000.5 | `klv_subswitch_alloc` | `colbuf_blocked[6]` | `read_valid[7]` |
-| -847.0 | `klv_input_port` | `rowbuf_input_blocked[40]` | `u_input_buffer/freed_slot_q[4]` |
-| -770.3 | `klv_input_port` | `rowbuf_input_blocked[40]` | `u_input_buffer/link_q[552]` |
-| -603.4 | `klv_rowbus_arbiter` | `rowbuf_input_blocked[40]` | `arbiter_buffer_bypass` |
-| -472.7 | `klv_input_front` | `cfg_port[162]` | `delta_claim_q[4]` |
-| -428.5 | `klv_route_unit` | `cfg_global[101]` | `route_front_port_s4[4]` |
-| -280.1 | `klv_input_port` | `u_input_front/write_control_q[0]` | `u_input_buffer/link_q[552]` |
-| -268.7 | `klv_tile_switch` | `g_row_input[7].u_row_buffer/count_q` | `g_row_input[7].u_row_buffer/front_meta_q` |
-
-Each failing path is listed with its logic and a proposed fix in the known
-issues below. In the top run the worst path, `table_write` from the register
-block to all 64 tiles, showed -15,048 ps because it was one unbuffered net
-before placement. The configuration, table writes and counter requests now
-go through `klv_regs_fanout`, which registers them once per row and once per
-tile (counter requests once per row, then in the bank), and the counter
-replies come back through one register per row. The largest fanout of a net
-from the register block is now the 8 row registers. The `klv_regs`,
-`klv_counter_bank` and `klv_regs_fanout` rows above come from unit runs of
-these three blocks with the commands shown above, after that change and the
-flush counting. The top has not been synthesized again.
-
-These figures come from the scripts behind `make synth` (`syn/synth.tcl`,
-then `syn/sta.tcl` on its netlists), run one step at a time. The tile, top
-and register-block runs were made on the RTL before adaptive routing, the
-arbitration rework, the fault controller and the counter bank were added,
-and have not been repeated on the present RTL. A complete `make synth` run
-from a clean clone was started but cancelled, so the printed table of the
-target itself has not been seen yet.
+Two attempts at the array-crossing paths were made on each side of the
+tile, and none is merged, because each lost `uniform_random`; see the
+known issues.
 
 ## Coverage
 
@@ -615,9 +616,9 @@ packets starts no discard.
 | issue | reason |
 |---|---|
 | Derivation of `AGE_THRESHOLD_MIN` | The interface specification derives the minimum threshold, 2,176, from a longest fair-share wait of 2,128 cycles with 33-flit packets. Fair service alone exceeds it: before whole-path escalation no head reached the threshold at any one point in `hotspot_age_min_33flit_a`, and the longest wait from the input-queue front to `tx` was 2,359 cycles (2,344 at the pins), because the output's row deficits let the gap between two packets of one row run from 4 to 13 packets of other rows where the derivation allows one packet of lead (`make age-probe`, see the microarchitecture's "Escalation"). With whole-path escalation the bound holds at 2,176 in that test (2,179 at the pins), but 446 of its heads were escalated, against none if fair service stayed within the derivation. Either the output's row fairness is made tighter or the derivation gets a term for the lag of a row's deficit; neither has been done |
-| DR-4, an input alone on its VC in its row | `hotspot_rows` missed its target in the last complete run: inputs 0.714 to 9.719 of an equal share against 0.95 to 1.05. A second attempt, not merged, gave each link VC a flit deficit refilled by the requester counts summed over all rows, let a row that holds a VC take refills without holding them back, and capped each column VC's shared column-buffer slots by its share of the requesters. A unit test of input shares at one output then gave 0.995 to 1.011, and `hotspot_rows` 0.992 to 1.054 on an 8,000-cycle window, but `uniform_random` fell to 0.864. Without the slot cap `uniform_random` gave 0.875 but `hotspot_rows` 0.903 to 5.078 over its full 100,000 cycles, so the cap is what makes the shares even and what costs the throughput. That version also moves the start of a timing check in `tb_tile_output`, which would need a review before it could be merged |
-| Timing at 450 MHz (`make synth`) | missed. The last tile run, made on the RTL before adaptive routing, arbitration and fault handling were merged, gave -1186 ps from column-buffer blocked bits that cross the array into subswitch allocation, -847 ps from row-buffer blocked bits into the row-bus arbiter and the input buffer, and -280 ps flop to flop inside the input port. Registering the crossing bits at the receiving tile was tried on both sides and not merged: on the switch side (crossing bits and the switch grant registered, zero-load latency 14 cycles) `uniform_random` fell to 0.866 (0.867 with adaptive routing), and with the input side as well (crossing bits registered in the row-bus arbiter, the pick taken off the input buffer's list update) to 0.864, with the DR-2 follower at 1.030 cycles per flit against 1.0. Unit runs of those versions: the subswitch allocator still misses by itself, -696.4 ps from the row-buffer fronts and -269.3 ps flop to flop; the row-bus arbiter -222.5 ps; the route unit +21.0 ps once it registers the congestion estimates. The allocator needs its VC allocation split from switch allocation, and the longer credit loops need more buffer slots to keep the throughput target. The configuration and table-write broadcast is now registered per row and per tile (`klv_regs_fanout`); `klv_regs` gives +582.9 ps and the fan-out +606.9 ps in unit runs. Neither the tile nor the top has been synthesized again on the present RTL |
-| Full `make synth` from a clean clone | not run to its end: the last attempt was stopped after 50 minutes in ABC on the subswitch allocator, on a machine loaded by other builds, so the target's printed table has not been seen |
+| DR-4, an input alone on its VC in its row | `hotspot_rows` fails: inputs 0.714 to 9.719 of an equal share against 0.95 to 1.05 in the last complete run of this tree. Three attempts were made and none is merged, because each lost a test that passes here. All three weight the link VC pick at the output by the requester counts summed over all rows and let a row that holds a VC take deficit refills. The second also capped each column VC's shared column-buffer slots by its share of the requesters: `hotspot_rows` 0.992 to 1.054 on an 8,000-cycle window, but `uniform_random` 0.864. Without the cap `uniform_random` gave 0.875 and `hotspot_rows` 0.903 to 5.078. The third applies the cap only while the column output is contended, that is while more row inputs ask for it than there are free shared slots. That version gave `hotspot_rows` 0.997 to 1.002 over the full 100,000 cycles and `uniform_random` 0.874, but 0.8699 with adaptive routing on (0.873 here), and the blocked-head phase of `tb_tile_output` took 38 cycles against at most 37. Variants that change how a link VC owner whose next head has not left counts in the row deficits pass `tb_tile_output` but give 0.8651 to 0.8665 with adaptive routing. The lost-cycle probe (`make probe`) put the always-on cap's cost in empty outputs and inputs short of row-buffer credit, mostly at column outputs with two or three requesters where the other VCs of the row were not using their share. A fix needs a real throughput gain elsewhere, not another form of the cap |
+| Timing at 450 MHz (`make synth`) | missed. The last complete `make synth` run (see "Synthesis and timing") gave -2001.8 ps for the tile and -862.0 ps flop to flop. The configuration paths that set the worst slack now start at the tile's entry register (`klv_tile_config`) and have not been timed again. Two attempts were made on each side at the array-crossing paths and the allocators, and none is merged. On the switch side the first registered the column-buffer credits and blocked bits and the switch grant: `uniform_random` 0.866 (0.867 adaptive). The second split switch allocation and VC allocation each into a registered pick and a grant one cycle later, and took the column-buffer credits straight into the occupancy counts. It brought the subswitch allocator's flop-to-flop slack to +264.7 ps (from -247.9), but `klv_tile_switch` still missed by about -320 ps (an estimate with Yosys's default ABC script, not `make synth`), zero-load latency became 14 cycles, and `uniform_random` fell to 0.867 (0.869 adaptive), because the row-buffer credit now leaves with the grant a cycle after the pick. On the input side the first registered the row-buffer credits and blocked bits in the row-bus arbiter and took the pick off the input buffer's list update: `uniform_random` 0.864 and the DR-2 follower 1.030 cycles per flit. The second counted a credit in the arbiter's entry register as returned, kept the credit-rule compares as registered flags, let the bypass reach the row bus only when no queue front requests, and took the class activity from a register. In unit runs the row-bus arbiter went from -1090.9 to +193.0 ps, the route unit from -92.9 to +21.0 ps, and the input port as a whole reached -326.9 ps, most of it one unbuffered gate driving the read address of 18 RAM macros. DR-2 held at 1.000 and `uniform_random` gave 0.875, but 0.8699 with adaptive routing on against 0.87 (0.873 here), because the blocked bit still reaches the arbiter a cycle late. Each remaining miss is listed with its slack in "Synthesis and timing". The escalation stamp compare added with whole-path aging sits in front of the allocators' arbiters and has not been timed |
+| Full `make synth` | run to its end once, in 76 minutes on a loaded machine, on the RTL before whole-path escalation and the tile's configuration register. A second run, on the RTL with the configuration register but before whole-path escalation, lost its top synthesis to the machine's memory limit while simulations ran beside it, and its tile synthesis was stopped after an hour in ABC on the subswitch allocator. The present RTL therefore has no complete `make synth` table, and the effect of the tile's configuration register and of the split row registers on the top has not been measured |
 | CI time | the aim is ten minutes, and half an hour once coverage, formal and mutants are in CI; the last clean-clone run (see "Continuous integration") took 27 min 43 s, before the tile wrapper change and the new step order. Lint, elaboration, unit testbenches, mutants, formal and the testbench build took 456 s together, and the regression, bound by its 9,400 CPU seconds over eight cores, the rest. The wrapper change and the smaller simulations are estimated to bring the regression to 14 to 16 minutes, and the regression no longer waits for the longest proof, but no clean-clone run has been made since, so the present CI time is not measured |
 | `make pnr` | not built |
 | Coverage figures | partial. `make coverage` at full size was measured on 44 of its 78 default lines, the rest not run in time: lines 99.7% and branches 99.0% against 90%, and 4 of 39 cover points never hit (`queue_escalated`, `column_head_escalated`, `blocked_vc_in_row_buffer`, `buffer_full`), so the target is missed on the cover points. `klv_lfsr` (2 of 3 branches) and `klv_wait_counter` (4 of 5) are under 90% alone. The hotspot lines and the `hotspot_age_min` run were not made, and `klv_output_alloc.sv` has changed since (see "Coverage") |
