@@ -228,22 +228,16 @@ With 33-flit packets and four classes the partner queues held about 16,000
 flits, which would otherwise have left through the one output after the
 window. The window itself, its warm-up and every check are unchanged.
 
-The last `bash .ci/run` from a clean clone, made before the wrapper change
-and the new step order above, on the 8-core development machine with
-nothing else running, took 27 min 43 s and closed with `121 passed, 0
-failed` besides the listed known failures. Lint,
-elaboration, the unit testbenches with their mutant rows, `make formal` and
-the testbench build had all finished after 456 s. The regression of 83 lines
-then ran eight at a time for about 20 minutes: the four 100,000-cycle
-hotspot share runs took about 750 s each and the four age phases about
-480 s, and they started first, so the other lines (17 to 133 s each, most
-35 to 80 s) ran after them. The run-time hints in the regression list are
-rounded from this run. The regression was then bound by CPU time, about
-9,400 CPU seconds over eight cores, not by its longest line. With the
-short lines 1.7 times faster and the hotspot lines between equal and 1.29
-times faster, it comes to 6,500 to 7,600 CPU seconds, or 14 to 16 minutes at
-eight runs at once. No clean-clone run and no whole regression have been
-made since the change, because the machine was shared.
+The last `bash .ci/run` from a clean clone, with the wrapper change and the
+step order above, ran on the 8-core development machine while other jobs
+shared it (load 8 to 15). It took 41 min 47 s and closed with `136 passed,
+0 failed` besides the listed known failures. Lint, elaboration, the unit
+testbenches with their mutant rows and the testbench build had finished
+after 900 s, and the regression, the top-level mutant rows and the proofs
+after 2,503 s. The run before the change, on an idle machine, took
+27 min 43 s, with the build steps done after 456 s and the regression of 83
+lines in about 20 minutes. The two runs were made under different loads, so
+they do not measure the change, and the ten-minute aim is missed in both.
 
 ## Measured results
 
@@ -269,7 +263,7 @@ lines starting with `FIGURE`.
 | link declared dead after the last activity, `WATCHDOG` = 200 | at most 208 cycles | 204 cycles | `link_dead_three_waiting` (`make test`) |
 | other ports' rate while a link dies | at least 0.95 | 0.997 | `link_dead_three_waiting` (`make test`) |
 | flits and packets sent by a port that dies or is reset, error tails counted as flits, against the scoreboard | equal | equal | `link_dead_three_waiting`, `link_cut_ordered`, `link_death_counts`, `link_reset_counts` (`make test`) |
-| packets dropped by a port-reset flush (`IN_COUNTER` select 15), its flits per VC (`VC_COUNTER` kind 0) and its interrupt cause, against the scoreboard | equal | equal with the default seeds; the per-VC discards from the four `+FLUSH_DISCARDS` lines run one at a time, not yet in a clean-clone CI run | `port_reset_terminal`, `port_reset_local`, `port_reset_global`, `port_reset_rowbuf`, the per-VC discards on the lines with `+FLUSH_DISCARDS` (`make test`) |
+| packets dropped by a port-reset flush (`IN_COUNTER` select 15), its flits per VC (`VC_COUNTER` kind 0) and its interrupt cause, against the scoreboard | equal | equal, on all eight lines | `port_reset_terminal`, `port_reset_local`, `port_reset_global`, `port_reset_rowbuf`, the per-VC discards on the lines with `+FLUSH_DISCARDS` (`make test`) |
 | input's new packet after its port reset, with its old flits in row buffers | 33 flits in at most 32 cycles after the head | 32 cycles | `port_reset_rowbuf` (`make test`) |
 
 The 63-to-1 hotspot tests, each over 100,000 cycles (the age tests 50,000
@@ -284,15 +278,12 @@ per packet length):
 | longest head wait at the reset threshold 32,768, 8-flit and 33-flit packets | at most 32,832 cycles | 6,149 and 21,759 | `hotspot_age_default` (`make test`) |
 | longest head wait at the minimum threshold 2,176, 8-flit and 33-flit packets | at most 2,240 cycles | 497 and 2,179 | `hotspot_age_min` (`make test`); where the 33-flit waits go in `make age-probe` |
 
-The two `hotspot_age_min` figures were measured after whole-path escalation
-went in, by its two regression lines run alone on the 64-port build (the
-33-flit line through `make age-probe`, whose probe only watches), not in the
-clean-clone CI run above.
+Where the 33-flit waits at the minimum threshold go is shown by
+`make age-probe`, whose probe only watches.
 
 The directed age and drain tests run 10,000 to 15,000 cycles each, at the
 minimum age threshold or with one dead link, and take about two minutes.
-Their figures come from single runs of their regression lines on the 64-port
-build of this tree, not from the CI run above.
+Their figures come from the same clean-clone CI run.
 
 | figure | target | measured | test |
 |---|---|---|---|
@@ -619,13 +610,13 @@ packets starts no discard.
 | DR-4, an input alone on its VC in its row | `hotspot_rows` fails: inputs 0.714 to 9.719 of an equal share against 0.95 to 1.05 in the last complete run of this tree. Three attempts were made and none is merged, because each lost a test that passes here. All three weight the link VC pick at the output by the requester counts summed over all rows and let a row that holds a VC take deficit refills. The second also capped each column VC's shared column-buffer slots by its share of the requesters: `hotspot_rows` 0.992 to 1.054 on an 8,000-cycle window, but `uniform_random` 0.864. Without the cap `uniform_random` gave 0.875 and `hotspot_rows` 0.903 to 5.078. The third applies the cap only while the column output is contended, that is while more row inputs ask for it than there are free shared slots. That version gave `hotspot_rows` 0.997 to 1.002 over the full 100,000 cycles and `uniform_random` 0.874, but 0.8699 with adaptive routing on (0.873 here), and the blocked-head phase of `tb_tile_output` took 38 cycles against at most 37. Variants that change how a link VC owner whose next head has not left counts in the row deficits pass `tb_tile_output` but give 0.8651 to 0.8665 with adaptive routing. The lost-cycle probe (`make probe`) put the always-on cap's cost in empty outputs and inputs short of row-buffer credit, mostly at column outputs with two or three requesters where the other VCs of the row were not using their share. A fix needs a real throughput gain elsewhere, not another form of the cap |
 | Timing at 450 MHz (`make synth`) | missed. The last complete `make synth` run (see "Synthesis and timing") gave -2001.8 ps for the tile and -862.0 ps flop to flop. The configuration paths that set the worst slack now start at the tile's entry register (`klv_tile_config`) and have not been timed again. Two attempts were made on each side at the array-crossing paths and the allocators, and none is merged. On the switch side the first registered the column-buffer credits and blocked bits and the switch grant: `uniform_random` 0.866 (0.867 adaptive). The second split switch allocation and VC allocation each into a registered pick and a grant one cycle later, and took the column-buffer credits straight into the occupancy counts. It brought the subswitch allocator's flop-to-flop slack to +264.7 ps (from -247.9), but `klv_tile_switch` still missed by about -320 ps (an estimate with Yosys's default ABC script, not `make synth`), zero-load latency became 14 cycles, and `uniform_random` fell to 0.867 (0.869 adaptive), because the row-buffer credit now leaves with the grant a cycle after the pick. On the input side the first registered the row-buffer credits and blocked bits in the row-bus arbiter and took the pick off the input buffer's list update: `uniform_random` 0.864 and the DR-2 follower 1.030 cycles per flit. The second counted a credit in the arbiter's entry register as returned, kept the credit-rule compares as registered flags, let the bypass reach the row bus only when no queue front requests, and took the class activity from a register. In unit runs the row-bus arbiter went from -1090.9 to +193.0 ps, the route unit from -92.9 to +21.0 ps, and the input port as a whole reached -326.9 ps, most of it one unbuffered gate driving the read address of 18 RAM macros. DR-2 held at 1.000 and `uniform_random` gave 0.875, but 0.8699 with adaptive routing on against 0.87 (0.873 here), because the blocked bit still reaches the arbiter a cycle late. Each remaining miss is listed with its slack in "Synthesis and timing". The escalation stamp compare added with whole-path aging sits in front of the allocators' arbiters and has not been timed |
 | Full `make synth` | run to its end once, in 76 minutes on a loaded machine, on the RTL before whole-path escalation and the tile's configuration register. A second run, on the RTL with the configuration register but before whole-path escalation, lost its top synthesis to the machine's memory limit while simulations ran beside it, and its tile synthesis was stopped after an hour in ABC on the subswitch allocator. The present RTL therefore has no complete `make synth` table, and the effect of the tile's configuration register and of the split row registers on the top has not been measured |
-| CI time | the aim is ten minutes, and half an hour once coverage, formal and mutants are in CI; the last clean-clone run (see "Continuous integration") took 27 min 43 s, before the tile wrapper change and the new step order. Lint, elaboration, unit testbenches, mutants, formal and the testbench build took 456 s together, and the regression, bound by its 9,400 CPU seconds over eight cores, the rest. The wrapper change and the smaller simulations are estimated to bring the regression to 14 to 16 minutes, and the regression no longer waits for the longest proof, but no clean-clone run has been made since, so the present CI time is not measured |
+| CI time | the aim is ten minutes, and half an hour once coverage, formal and mutants are in CI. The last clean-clone run (see "Continuous integration") took 41 min 47 s on a shared machine at load 8 to 15, and the one before the testbench wrapper change 27 min 43 s on an idle one. The regression is bound by the CPU time of its 100,000-cycle hotspot lines, which the wrapper change did not measurably shorten |
 | `make pnr` | not built |
 | Coverage figures | partial. `make coverage` at full size was measured on 44 of its 78 default lines, the rest not run in time: lines 99.7% and branches 99.0% against 90%, and 4 of 39 cover points never hit (`queue_escalated`, `column_head_escalated`, `blocked_vc_in_row_buffer`, `buffer_full`), so the target is missed on the cover points. `klv_lfsr` (2 of 3 branches) and `klv_wait_counter` (4 of 5) are under 90% alone. The hotspot lines and the `hotspot_age_min` run were not made, and `klv_output_alloc.sv` has changed since (see "Coverage") |
 | Formal coverage | the input port, the input buffer and the switch slice have no proof, so ownership on the column channel and drop accounting rest on simulation; the output proofs check credits only with the link up, reset is proved only at the start, and a body flit's wait at the output is bounded (24 picks) only with 4 credits per VC, where the credit loop paces the other VC. With 12 credits a bounded check found a body passed over 31 times at depth 36, because flits sent by escalation charge their class; no bound is proved there (see the microarchitecture's "Formal proofs" section) |
-| Mutant rows caught by top-level tests | M06, M09 and M16 were run by `make mutants-top` and are now run in CI beside the regression, but no clean-clone CI run has been made with them. M20's line has gone with the counter read-back moving out of `klv_regs` |
+| Mutant rows caught by top-level tests | M06, M09 and M16 run in CI beside the regression through `make mutants-top`, and all three were killed in the last clean-clone CI run. M20's line has gone with the counter read-back moving out of `klv_regs` |
 | Full-size lint and elaboration | Verilator `-Wall` and Yosys run on one full-size tile and on the whole router in the reduced build, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB, so CI does not run them |
-| An owner that starts after a waiting packet of the same input | `tb_switch_waiting_first` fails: a waiting 8-flit packet fills its row buffer while nothing of its input streams there, and a packet of the same input that then takes a free column VC streams 33 flits in 46 cycles instead of at most 37 until the waiting head gets its VC. This is the price of letting whole waiting packets leave the input queue, which the throughput target needs (see the architecture document, "Throughput under uniform traffic") |
+| An owner that starts after a waiting packet of the same input | `tb_switch_waiting_first` fails: a waiting 8-flit packet fills its row buffer while nothing of its input streams there, and a packet of the same input that then takes a free column VC streams 33 flits in 41 cycles instead of at most 37 (46 in an earlier run; which change moved it has not been traced) until the waiting head gets its VC. This is the price of letting whole waiting packets leave the input queue, which the throughput target needs (see the architecture document, "Throughput under uniform traffic") |
 | Escalation scope | a head escalated while it waits at a row-buffer front for a column VC lifts the packet that holds that VC at the output too, but when that packet's tail leaves, the link VC goes to the next owner chosen among the other rows before the escalated head reaches its column-buffer front behind it, so such a head can wait up to three packets after it escalates. No head of `hotspot_age_min_33flit_a` escalates at a row-buffer front (the wait there ended by 2,087 cycles of the whole wait at the latest). An escalated head in an input queue that waits for a row-buffer slot held by a waiting packet does not lift that packet. The directed tests show both sides. `age_two_points`, whose head waits about 600 cycles at its input for the lock of a class-3 packet of its own input and then at the output, now passes with 2,199 cycles (2,785 before whole-path escalation). In `age_slow_owner` the head whose link VC a class-3 packet of another row holds leaves after 2,200 cycles, and the head whose column VC a row-mate holds leaves after 2,202 cycles. That second head waited 4,382 cycles while the output lifted the row-mate only as long as the subswitch reported the column VC lifted, which stops when the escalated head takes the column VC behind the row-mate's tail, so the 16 flits still in the column buffer left at their class share. The output now keeps a lifted owner lifted until its tail (`tb_output_alloc_lift`). The whole-path bound of the age threshold plus 64 cycles rests on the hotspot age tests |
 | Stage names in the output slice | signal suffixes such as `_s10` and `_s12` are one cycle off the latency table since the row-buffer write-cycle pick moved every stage one edge earlier |
 | Arrival order across service classes | packets of different service classes on one input VC may pass each other, as the interface specification states; `+ORDER_PER_VC` makes the scoreboard check the stricter order and shows it |
