@@ -190,7 +190,7 @@ module klv_tile
   klv_age_clock u_age_clock (
     .clk        (clk),
     .rst_n      (rst_n),
-    .threshold  (cfg_global.age_threshold),
+    .threshold  (cfg_global_q.age_threshold),
     .age_clock  (age_clock),
     .age_cutoff (age_cutoff)
   );
