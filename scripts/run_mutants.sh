@@ -47,7 +47,7 @@ if [[ "$scope" == unit ]]; then
     scripts/run_unit.sh "$clean" "$jobs" "${benches[@]}"
   fi
   for name in "${names[@]}"; do
-    if grep -L " PASS$" "$clean/unit_${name}"__*.result | grep -q .; then
+    if awk 'FNR == 1 && $3 != "PASS" { bad = 1 } END { exit !bad }' "$clean/unit_${name}"__*.result; then
       echo "run_mutants: $name fails without a mutant, so its rows cannot run" >&2
       echo "0 passed, 1 failed"
       exit 1
@@ -128,7 +128,7 @@ run_row() {
           > "$copy/test.log" 2>&1
         # A failing check or the cycle watchdog kills; a crash or a run cut by the wall
         # clock gives no verdict
-        if grep -q " PASS$" "$copy"/build/tests/*.result; then
+        if grep -q "^$test mutant_$id PASS " "$copy"/build/tests/*.result; then
           verdict=survived
         elif grep -q "wall-clock time-out" "$copy"/build/tests/*.log; then
           verdict=time-out
@@ -141,7 +141,15 @@ run_row() {
       fi
     fi
   fi
-  printf '%s\t%s\t%s\t%s\n' "$id" "$verdict" "$test" "$detail" > "$work/$id.verdict"
+
+  # CPU seconds of the row, over every process it waited for
+  local cpu
+  times > "$work/$id.times"
+  cpu=$(awk 'NR == 2 {
+    for (i = 1; i <= 2; i++) { split($i, part, /[ms]/); total += part[1] * 60 + part[2] }
+    printf "%.0f", total
+  }' "$work/$id.times")
+  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$verdict" "$test" "$detail" "$cpu" > "$work/$id.verdict"
 }
 export -f run_row
 
@@ -163,7 +171,7 @@ cat "$work"/M*.verdict > "$work/results.tsv" 2> /dev/null
 passed=0
 failed=0
 left=0
-while IFS=$'\t' read -r id verdict test detail; do
+while IFS=$'\t' read -r id verdict test detail cpu; do
   waiver=""
   waiver_status=""
   if [[ -f "$waivers" ]]; then
@@ -183,7 +191,7 @@ while IFS=$'\t' read -r id verdict test detail; do
   esac
   printf 'mutant_%s %s %s %s %s\n' "$id" "$test" "$status" "$verdict" "$detail${waiver:+ ($waiver)}" \
     > "$out/mutant_$id.result"
-  printf '%-4s %-12s %-10s %-20s %s\n' "$id" "$verdict" "$status" "$test" "$detail"
+  printf '%-4s %-12s %-10s %-20s %-36s cpu %s s\n' "$id" "$verdict" "$status" "$test" "$detail" "$cpu"
 done < "$work/results.tsv"
 echo "$passed killed, $left left the table or shown equivalent or waived, $failed failed"
 [[ $failed -eq 0 ]]

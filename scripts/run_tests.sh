@@ -44,15 +44,18 @@ if [[ "$tally" != only ]]; then
     shift 5
     local log="$out/${test}__${seed}.log"
     local start=$SECONDS
-    timeout "$limit" stdbuf -oL "$bin" "+TEST=$test" "+SEED=$seed" "$@" +verilator+rand+reset+2 "+verilator+seed+$(printf '%s' "$seed" | cksum | cut -d' ' -f1 | cut -c1-9)" > "$log" 2>&1
+    local TIMEFORMAT='%U %S'
+    { time timeout "$limit" stdbuf -oL "$bin" "+TEST=$test" "+SEED=$seed" "$@" +verilator+rand+reset+2 "+verilator+seed+$(printf '%s' "$seed" | cksum | cut -d' ' -f1 | cut -c1-9)" > "$log" 2>&1; } 2> "$out/${test}__${seed}.time"
     local rc=$?
+    local cpu
+    cpu=$(awk '{ printf "%.0f", $1 + $2 }' "$out/${test}__${seed}.time")
     local verdict=FAIL
     if [[ $rc -eq 0 ]] && grep -q "^TEST $test SEED $seed PASS" "$log"; then
       verdict=PASS
     elif [[ $rc -eq 124 ]]; then
       echo "wall-clock time-out after $limit s" >> "$log"
     fi
-    echo "$test $seed $verdict $((SECONDS - start)) s" > "$out/${test}__${seed}.result"
+    echo "$test $seed $verdict $((SECONDS - start)) s cpu $cpu s" > "$out/${test}__${seed}.result"
     grep -h "^FIGURE" "$log" | sed "s/^/$test $seed /" >> "$out/${test}__${seed}.result"
   }
   export -f run_one

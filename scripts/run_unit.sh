@@ -46,26 +46,35 @@ run_unit() {
   # The cycle watchdog is bound into the testbench top, so a hang fails on cycles, not wall time
   echo "bind $top klv_unit_watchdog u_unit_watchdog (.clk(clk));" > "$dir/watchdog_bind.sv"
 
-  local start=$SECONDS
-  if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR \
+  # CPU seconds (user and system) of each step, from the time keyword
+  local TIMEFORMAT='%U %S'
+  local start=$SECONDS rc
+  { time verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR \
       --x-assign unique --x-initial unique --top-module "$top" -Mdir "$dir" \
       -CFLAGS "${UNIT_CFLAGS:--O0}" -MAKEFLAGS "OPT_FAST= OPT_SLOW= OPT_GLOBAL=" "${extra[@]}" "${sources[@]}" \
-      dv/unit/common/klv_unit_watchdog.sv "$dir/watchdog_bind.sv" > "$log" 2>&1; then
+      dv/unit/common/klv_unit_watchdog.sv "$dir/watchdog_bind.sv" > "$log" 2>&1; } 2> "$dir/build.time"
+  rc=$?
+  local build_cpu run_cpu=0
+  build_cpu=$(awk '{ printf "%.1f", $1 + $2 }' "$dir/build.time")
+  if [[ $rc -eq 0 ]]; then
     local built=$SECONDS
     local plusargs=(+verilator+rand+reset+2)
     [[ -n "${UNIT_MAX_CYCLES:-}" ]] && plusargs+=("+UNIT_MAX_CYCLES=$UNIT_MAX_CYCLES")
-    timeout "${UNIT_WALL_LIMIT:-600}" "$dir/V$top" "${plusargs[@]}" >> "$log" 2>&1
-    local rc=$?
+    { time timeout "${UNIT_WALL_LIMIT:-600}" "$dir/V$top" "${plusargs[@]}" >> "$log" 2>&1; } 2> "$dir/run.time"
+    rc=$?
+    run_cpu=$(awk '{ printf "%.1f", $1 + $2 }' "$dir/run.time")
     if [[ $rc -eq 124 ]]; then
       echo "wall-clock time-out after ${UNIT_WALL_LIMIT:-600} s" >> "$log"
     elif [[ $rc -eq 0 ]] && grep -q "PASS" "$log" && ! grep -q "FAIL" "$log"; then
       verdict=PASS
     fi
-    echo "build $((built - start)) s, run $((SECONDS - built)) s" >> "$log"
+    echo "build $((built - start)) s (cpu $build_cpu s), run $((SECONDS - built)) s (cpu $run_cpu s)" >> "$log"
   else
     echo "build failed" >> "$log"
   fi
-  echo "unit_$top $variant $verdict" > "$out/unit_${name}.result"
+  local cpu
+  cpu=$(awk -v b="$build_cpu" -v r="$run_cpu" 'BEGIN { printf "%.0f", b + r }')
+  echo "unit_$top $variant $verdict $((SECONDS - start)) s cpu $cpu s" > "$out/unit_${name}.result"
 }
 export -f run_unit
 
