@@ -13,10 +13,13 @@ MAKEFLAGS=-n "${VERILATOR:-verilator}" "$@" -Mdir "$mdir"
 
 # Tile library without the testbench. Every tile instance is a model of its own, so each
 # would hold its own copy of the scoreboard's packet tables (about 40 MB a tile). Only the
-# testbench files that bind into units of the tile stay.
+# testbench files that bind into units of the tile stay. A file bound into the router or
+# the testbench top is left out too, because its package imports would bring the tables
+# back (the age probe took a simulation to 2.4 GB).
 args="$mdir/Vklv_tile__hierMkArgs.f"
 while IFS= read -r line; do
-  if [[ "$line" == dv/tb/*.sv ]] && ! grep -q '^bind ' "$line"; then
+  if [[ "$line" == dv/tb/*.sv ]] &&
+      ! grep -oP '^bind\s+\K\w+' "$line" | grep -qvxE "klv_router|$top"; then
     continue
   fi
   printf '%s\n' "$line"
@@ -82,6 +85,79 @@ awk '
   END { if (moved != 1 || placed != 1 || selected != 1) exit 1 }
 ' "$wrapper" > "$wrapper.new" || {
   echo "verilate_tb: $wrapper does not have the expected form" >&2
+  rm -f "$wrapper.new"
+  exit 1
+}
+mv "$wrapper.new" "$wrapper"
+
+# At the falling edge only rx_credit can change, and only through partner_ready, so the
+# falling edge gets a call of its own that hands over clk and partner_ready and returns
+# rx_credit alone. The other inputs reach the tile before the next rising edge as before.
+# This skips one of the two evaluations and every port copy but one at that edge.
+library="$tile/klv_tile.cpp"
+credit_declaration=$(grep -m1 -E '^ *, output logic (\[[0-9:]+\] +)?rx_credit$' "$wrapper" | sed 's/^ *, //')
+credit_copy=$(grep -m1 -E '^ *VL_SET_SVLV_[A-Z]\([0-9]+, rx_credit, handlep__V->rx_credit\);$' "$library")
+if [[ -z "$credit_declaration" || -z "$credit_copy" ]] ||
+    ! grep -q '^ *handlep__V->partner_ready = (partner_ready);$' "$library"; then
+  echo "verilate_tb: the tile library does not pass rx_credit and partner_ready as expected" >&2
+  exit 1
+fi
+awk -v copy="$credit_copy" '
+  /^    \/\/ Evaluates the library module.s final process/ {
+    print "    long long klv_tile_protectlib_fall_update("
+    print "        void* vhandlep__V, svLogic clk, svLogic partner_ready, svLogicVecVal* rx_credit) {"
+    print "        Vklv_tile_container* const handlep__V = static_cast<Vklv_tile_container*>(vhandlep__V);"
+    print "        handlep__V->clk = (clk);"
+    print "        handlep__V->partner_ready = (partner_ready);"
+    print "        handlep__V->eval();"
+    print copy
+    print "        return handlep__V->m_seqnum++;"
+    print "    }"
+    print "    "
+    placed++
+  }
+  { print }
+  END { if (placed != 1) exit 1 }
+' "$library" > "$library.new" || {
+  echo "verilate_tb: $library does not have the expected form" >&2
+  rm -f "$library.new"
+  exit 1
+}
+mv "$library.new" "$library"
+
+awk -v credit="$credit_declaration" -v quote="'" '
+  /^    \/\/ Need to convince some simulators/ {
+    print "    import \"DPI-C\" function longint klv_tile_protectlib_fall_update("
+    print "        chandle handle__V, input logic clk, input logic partner_ready, " credit
+    print "    );"
+    print "    logic clk_last__V;"
+    print "    logic rst_n_last__V;"
+    print "    "
+    declared++
+  }
+  /^    always @\(clk or rst_n\) begin$/ {
+    print
+    print "        if (!clk && clk_last__V && rst_n == rst_n_last__V) begin"
+    print "            void" quote "(klv_tile_protectlib_fall_update(handle__V, clk, partner_ready, rx_credit_combo__V));"
+    print "            rx_credit_seq__V <= rx_credit_combo__V;"
+    print "        end else begin"
+    state = "edge"
+    next
+  }
+  state == "edge" && /^    end$/ {
+    print "        end"
+    print "        clk_last__V = clk;"
+    print "        rst_n_last__V = rst_n;"
+    print
+    state = ""
+    wrapped++
+    next
+  }
+  state == "edge" { print "    " $0; next }
+  { print }
+  END { if (declared != 1 || wrapped != 1) exit 1 }
+' "$wrapper" > "$wrapper.new" || {
+  echo "verilate_tb: $wrapper does not have the expected form for the falling edge" >&2
   rm -f "$wrapper.new"
   exit 1
 }
