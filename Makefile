@@ -27,7 +27,7 @@ TB_OBJCACHE  ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 .PHONY: all lint lint-full lint-small elab elab-full elab-small test tb unit mutants mutants-top \
-        regress probe age-probe synth formal formal-prove formal-sim coverage coverage-tb clean
+        regress regress-extra probe age-probe synth formal formal-prove formal-sim coverage coverage-tb clean
 
 all: lint elab test
 
@@ -85,6 +85,12 @@ mutants: unit
 
 regress:
 	scripts/run_tests.sh $(TB_BIN) dv/tests/cases/regression.list dv/tests/cases/known_failures.list $(BUILD)/tests $(JOBS)
+
+# Extra seeds and adaptive-on copies of tests that measure no adaptive target; outside CI
+regress-extra: tb
+	rm -rf $(BUILD)/tests_extra
+	scripts/run_tests.sh $(TB_BIN) dv/tests/cases/regression_extra.list dv/tests/cases/known_failures.list \
+	  $(BUILD)/tests_extra $(JOBS)
 
 test: tb mutants
 	$(MAKE) regress
