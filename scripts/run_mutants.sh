@@ -56,7 +56,9 @@ if [[ "$scope" == unit ]]; then
   cycles=$(for name in "${names[@]}"; do grep -h "^UNIT_CYCLES" "$clean/unit_${name}"__*.log; done |
     awk '$2 > max { max = $2 } END { print max + 0 }')
   export UNIT_MAX_CYCLES=$((3 * cycles + 10000))
-  export UNIT_WALL_LIMIT=300
+  # Mutant runs are niced beside the regression in CI, where they get about a tenth of a
+  # core, and a mutant that hangs runs up to its cycle cap
+  export UNIT_WALL_LIMIT=900
 fi
 
 run_row() {
