@@ -102,23 +102,35 @@ selected with `+define+KLV_SMALL`.
 
 ### Continuous integration
 
-CI runs `bash .ci/run`. It installs its Debian packages (one `apt-get
-update`, then `apt-get install`), checks that Verilator, slang, Yosys and
-SymbiYosys are on the path, and runs the steps of `make lint elab test
-formal mutants-top`. The full-size testbench build and `make formal` take
-longest, so they start first, and lint, elaboration, the unit testbenches
-and their mutants run beside them at a lower priority (`nice`). The
-regression starts on the one binary as soon as it is built and those steps
-are done, without waiting for the proofs, and `make mutants-top` runs beside
-it. The longest proof (`klv_formal_vc_buffer`, about 400 s) used to hold the
-regression back while only the proofs ran. The last line is the tally over
-unit tests, mutant rows, proof tasks and regression tests, `N passed, N
-failed`, printed once every proof has finished (`RUN_TESTS_TALLY` in
-`scripts/run_tests.sh` splits the runs from the tally). A proof that fails
-or is left undecided at its time limit counts as a failure. A test listed in
-`dv/tests/cases/known_failures.list` is run and reported but does not fail
-CI; each listed test has its row in the known issues below.
-`CI_JOBS` caps the parallel jobs of `.ci/run` on a shared machine.
+CI runs `bash .ci/run` in a fresh clone, as root with an empty `HOME`. It
+installs its Debian packages (one `apt-get update`, then `apt-get
+install`), checks that Verilator, slang, Yosys and SymbiYosys are on the
+path, and runs the steps of `make lint elab test formal mutants-top`. A run
+must pass within 100 minutes on two cores (`taskset -c 0,1` with
+`CI_JOBS=2`) and within the CI limit of 120 minutes on any 8-core machine of
+this kind. `CI_JOBS` sets the parallel jobs of every step (default `nproc`).
+
+On two cores the wall time is close to the summed CPU time over two, so the
+order of the steps matters only in that both cores stay busy and the long
+runs start early. The proofs and the 64-port testbench build start first.
+Lint, elaboration, the unit testbenches and their mutant rows run beside
+them at `nice -n 10`, and the build at `nice -n 5`. The regression starts on
+the built testbench at once, longest line first, with `make mutants-top`
+beside it at `nice -n 5`. Proofs and simulations have wall-clock limits and
+run at the normal priority. The regression runs at most `CI_JOBS`
+simulations, and beside it only the last proofs run at that priority, so
+each simulation keeps most of a core. The unit runs are niced with their
+builds, but each takes seconds of CPU against a limit of 600 or 900 s.
+
+The last line is the tally over unit tests, mutant rows, proof tasks and
+regression tests, `N passed, N failed`, printed once every step has
+finished (`RUN_TESTS_TALLY` in `scripts/run_tests.sh` splits the runs from
+the tally). A step that leaves no result, a proof that fails or is left
+undecided at its limit, and a wall-clock time-out all count as failures. A
+test listed in `dv/tests/cases/known_failures.list` is run and reported but
+does not fail CI, and each listed test has its row in the known issues
+below. Before the tally `.ci/run` prints the CPU time of each step and of
+the whole run (`ci: cpu`).
 
 The unit testbenches run for a few seconds each but took minutes to compile
 at `-O1`, so they are built at `-O0` through ccache. The mutant builds differ
@@ -126,44 +138,115 @@ from the clean ones in one line, so most of their objects come from the
 cache. The 64-port testbench is built in three parts by
 `scripts/verilate_tb.sh`: Verilator writes the tile once (`hier_block` in
 `dv/tb/sim.vlt`), then the top, and one make then compiles the tile library
-and the top side by side. The generated makefiles
-would compile the simulation code at `-Os`, which took 1.3 to 8 times as
-long per file as `-O1` on six sampled files of the 64-port build, so `make tb`
-passes `-O1` for the simulation code and `-O0` for the run-once construction
-code. Its objects also go through ccache.
+and the top side by side. The generated makefiles would compile the
+simulation code at `-Os`, which took 1.3 to 8 times as long per file as
+`-O1` on six sampled files of the 64-port build, so `make tb` passes `-O1`
+for the simulation code and `-O0` for the run-once construction code. Its
+objects also go through ccache.
+
+#### Regression lists
 
 Every line of `dv/tests/cases/regression.list` names a test and a seed, and
-may add a wall-clock limit in seconds, an expected run time (`~N` seconds)
-and plusargs. `scripts/run_tests.sh` starts the lines longest first by their
-expected run time, so that no long run starts late and the wall time of
-`make regress` comes close to the longest single run, or to the summed run
-time over the parallel runs where that is larger. A line without a run time
-counts as one minute. The run times in the list are rounded from the
-measurement below and only set the order.
+adds a wall-clock limit in seconds, an expected run time (`~N` seconds) and
+any plusargs. `scripts/run_tests.sh` starts the lines longest first by
+their expected run time, so that no long run starts late. The expected run
+time is the line's CPU time from the measurement below, and the limit is
+five times that plus 120 s, rounded up to 10 s. The lines of that
+measurement took 5 to 13 times their CPU time as wall time at loads of 45 to
+70 on the 8 cores, and at such a load a CI run would miss its 120 minutes
+anyway. The hotspot and age lines have estimated figures (see below). A hang is
+caught by the testbench's cycle watchdog. A line without figures gets 900 s
+and counts as one minute. The unit runs get 600 s and the mutant runs 900 s,
+because they run niced beside the regression and a mutant that hangs runs
+to its cycle cap. The proofs get 2,400 s each in CI (`FORMAL_TIMEOUT`),
+since the prove task of `klv_formal_vc_buffer` was left undecided at
+1,500 s on the loaded machine.
 
+The CI list holds one line for every test that measures a target of the
+requirements or covers a row of the design review, with its full window.
 The long tests are split over several lines, each a run of its own from
 reset. `framing_errors` takes its cases from five files in
 `dv/tests/cases/` (`framing_no_credit.txt`, `framing_head_in_packet.txt`,
 `framing_length.txt`, `framing_header.txt`, `framing_timeout.txt`), one
-line per file through `+FRAMING_CASES`, so each of the three seeds runs all
-59 cases in five runs. Without the plusarg the test runs every file in
-turn. The two age tests run their 8-flit and 33-flit phases as separate
-lines through `+HOTSPOT_FLITS=8` and `+HOTSPOT_FLITS=33`, and each phase
-still measures 50,000 cycles. The share tests keep their one window of
-100,000 cycles.
+line per file through `+FRAMING_CASES`. Without the plusarg the test runs
+every file in turn. The two age tests run their 8-flit and 33-flit phases
+as separate lines through `+HOTSPOT_FLITS=8` and `+HOTSPOT_FLITS=33`, and
+each phase still measures 50,000 cycles. The share tests keep their one
+window of 100,000 cycles. Two adaptive-on lines stay in CI because a figure
+or a review row names them: `uniform_on_a` (the throughput with adaptive
+routing on) and `dr13_on_a` (DR-13).
 
-The link partners used to be the largest part of the testbench build. The
-64 partner instances were each compiled as their own copy of the partner's
-always block, with the class-weight refill loop unrolled 280 times per
-instance, which gave 67 C++ files of 2.7 MB. The partner step now runs as
-one class method for all ports (`klv_tb_link_pkg`), the partner state is
-kept per port in that package, and a VC with nothing queued skips the class
-pick. With both changes `make tb JOBS=6` built this tree in 2 min 48 s of
-wall time (9 min 26 s of CPU, empty ccache) on the 8-core machine with one
-simulation running beside it; the build before them compiled 278 MB of C++
-and took over 20 minutes.
+The second seeds and the adaptive-on copies of tests that measure no
+adaptive target run again what the first lines check, so they moved to
+`dv/tests/cases/regression_extra.list`, which `make regress-extra` runs
+outside CI. They are:
 
-`perf record` on a running `hotspot_fair` at full size then put 54 % of the
+| lines | last run, 21 December 2026, on this tree at a machine load of 60 to 70 |
+|---|---|
+| `framing_on_a_header` | passed (78 s CPU) |
+| `framing_b_no_credit`, `framing_b_head_in_packet`, `framing_b_length`, `framing_b_header`, `framing_b_timeout`, `framing_on_a_no_credit`, `framing_on_a_head_in_packet`, `framing_on_a_length`, `framing_on_a_timeout` | stopped by the 900 s wall-clock limit after 64 to 76 s of CPU, with no failed check in the log, so no result |
+| `backpressure_b`, `routing_b`, `greset_b`, `pready_b`, `adaptive_random_b`, `reset_zero_b`, `pairs_on_a`, `zero_load_on_a`, `backpressure_on_a`, `allot2_on_a`, `routing_on_a`, `greset_on_a`, `dr2_on_a`, `dr6_on_a`, `dr9_on_a`, `dr10_on_a`, `dr11_on_a`, `pready_on_a`, `allot_sum_on_a` | not run to the end: the run was stopped to free the machine |
+
+The extra list has therefore not yet passed on this tree.
+
+#### CPU time of each step
+
+The table gives the CPU time (user and system) of every step. It was taken
+on the shared 8-core development machine while other work ran on it. The
+load was 28 at the
+start and rose to 70, and CPU times on this machine grow with the load (the
+testbench build took 1,247 s here against 562 s on an earlier tree at a
+lower load),
+so the figures are on the high side. Wall times at such loads say little and
+are left out except for the builds. The builds ran with an empty ccache.
+
+| step | CPU s | how it was run |
+|---|---|---|
+| 64-port testbench build (`make tb JOBS=3`), empty ccache | 1,247 (978 s wall on 3 cores at load 28) | `/usr/bin/time make tb`, before the changes below |
+| the same build after the changes, compile step only | 1,082 (405 s wall on 6 cores at load 40) | `/usr/bin/time make -f Vklv_tb_top.mk`, tile library compiled again from scratch |
+| `make lint` | 38 | `/usr/bin/time` |
+| `make elab` | 31 | `/usr/bin/time` |
+| unit testbenches, 20 builds and runs | 761 (709 building, 54 running) | `scripts/run_unit.sh`, 3 jobs; 3 s (`tb_klv_arbiters`) to 142 s (`tb_tile_output`) each |
+| unit mutant rows, 12 of 26 measured | 3 to 32 each, 177 in all | `scripts/run_mutants.sh unit`, each row's processes; M14 hit the 300 s limit of that run at load 70 |
+| `make formal`, `klv_formal_sim` build and run | 24 | `/usr/bin/time` |
+| proofs of `klv_formal_output` (prove, cover) | 69, 3 | `/usr/bin/time sby` |
+| proofs of `klv_formal_output_link` (prove, cover) | 13, 3 | `/usr/bin/time sby` |
+| proofs of `klv_formal_rr_arbiter`, cover of `klv_formal_vc_buffer` | 1 each | `/usr/bin/time sby` |
+| prove of `klv_formal_vc_buffer` | over 256, not finished | stopped undecided at 1,500 s wall at load 28; a second run had 256 s of CPU after an hour at load 60 |
+| `make mutants-top`, row M06 | 134 | build from the clean build's cache and run of `routing`; M09 and M16 not finished |
+| regression, 26 of the 57 lines | 28 to 118 each, 1,477 in all | `scripts/run_tests.sh`, each line's CPU time in its result file |
+| regression, the 8 hotspot and age lines | about 800 (share tests) and 420 (age tests) each, estimated | from the window progress of runs stopped by their old 1,200 s limit: about 23,000 cycles in 180 s of CPU |
+
+The lines measured to their end, with their CPU seconds: `pairs_a` 34,
+`zero_load_a` 41, `uniform_a` 74, `backpressure_a` 45, `allot2_a` 66,
+`routing_a` 50, the five `framing_a` lines 80 to 97, `greset_a` 35,
+`dr2_a` 29, `dr6_a` 32, `dr9_a` 36, `dr10_a` 32, `dr11_a` 28, `pready_a` 38,
+`allot_sum_a` 42, `dead_three_a` 64, `preset_rowbuf_a` 52, `count_death_a`
+40, `counters_same_a` 30, `age_two_points_a` 74, `age_slow_owner_a` 73 and
+`drain_adaptive_a` 118. The other 23 short lines were stopped by the 900 s
+wall-clock limit at load 60 to 70 after 61 to 89 s of CPU (`dr13_a`,
+`cut_ordered_a` and every port-reset line except `preset_rowbuf_a`), or
+were not run to the end (`count_reset_a`, `swap_inflight_a`,
+`counters_random_a`, `uniform_on_a`, `dr13_on_a`, `target_a`,
+`progressive_a`, `dr3_hotspot_a`, `dr5_a`, `dr6_ordered_a`, `staleness_a`,
+`adaptive_latency_a`, `adaptive_random_a`, `reset_zero_a`). They keep the
+default limit until they are measured. The same runs printed the figures
+of "Measured results" unchanged.
+
+Summed, a CI run needs about 11,200 s of CPU at these loads: the
+testbench build 1,250, lint and elaboration 70, the unit testbenches 760,
+their mutant rows about 350, the proofs about 500, the top-level mutant
+rows about 400, and the regression about 7,900 (65 s for each short line
+not yet measured), of which the eight hotspot and age lines take 4,900. On
+two idle cores that is 93 minutes if both cores stay busy, against the aim of 70 and the limit of 100, so there is no
+budget left for more proofs, coverage or mutants in CI until these figures
+are taken again on a quiet machine (the clean-clone run below), where the
+CPU times are expected to be lower.
+
+#### Simulation speed
+
+Before the wrapper change below, `perf record` on a running `hotspot_fair`
+at full size put 54 % of the
 samples in the tile's clocked logic and 6 % in its logic after the clock.
 About 28 % went to evaluating the tile between clock edges: the calls into
 the tile library with their port copies (11 %), the tile's input-change
@@ -180,47 +263,53 @@ tile eight times per clock cycle, copying all its ports each time. Every
 tile output but `rx_credit` comes from a flop, and `rx_credit` (a flop gated
 by the `partner_ready` input) is read only by the link partner on the rising
 edge. `scripts/verilate_tb.sh` therefore rewrites the wrapper before the top
-is verilated: the tile gets its inputs at each edge of `clk` and `rst_n`,
-just before that edge is evaluated, so it is evaluated twice per cycle, and
-the falling edge refreshes `rx_credit` before the next rising edge. The
-script fails the build if the tile's input-change code drives any other
-output or if the wrapper does not have the expected form. It also verilates
-the tile without the testbench packages. Each of the 64 tile instances is a
-model of its own and held its own copy of the scoreboard's packet tables,
-so a run took 2.7 GB and spent seconds clearing them at start.
+is verilated. At each rising edge of `clk` and at each edge of `rst_n` the
+tile gets all its inputs, is evaluated and hands back all its outputs. At
+the falling edge of `clk` it gets only `clk` and `partner_ready`, is
+evaluated once and hands back `rx_credit` alone, through a call that the
+script adds to the tile library. The other inputs reach the tile before the
+next rising edge as before. The script fails the build if the tile's
+input-change code drives any other output, or if the wrapper or the library
+does not have the expected form.
 
-Measured on the full-size build with both changes against the build before
-them, both at `-O1`, on the shared 8-core machine at loads of 6 to 21, so
-CPU times vary by tens of percent between runs. The short lines and the
-profile used the same RTL in both builds, and the hotspot rate after the
-change was taken on this tree, with the RTL changes merged since:
+The script also verilates the tile without the testbench packages. Each of
+the 64 tile instances is a model of its own, and a package in the tile
+library is held once per tile, so the scoreboard's packet tables took a run
+to 2.7 GB. Only the testbench files that bind into units of the tile (the
+probes and the cover points) stay. The age probe binds into the router and
+imports the scoreboard and model packages, and it had been kept because it
+holds a `bind` line, which brought a run back to 2.4 GB. The script now
+leaves out every file bound into `klv_router` or the testbench top.
 
-| measurement | before | after | how |
+The falling-edge call and the age probe change were measured against the
+build before them on the loaded machine, one run each unless stated:
+
+| measurement | before | falling edge only | both changes |
 |---|---|---|---|
-| memory of one simulation | 2,725 MB | 63 MB | Verilator's closing report, every run |
-| samples in the tile's clocked logic, `hotspot_fair` | 54 % | 70 % | `perf record`; the same code in both builds, which would give 1.29 times the cycles per CPU second |
-| cycles per CPU second, `hotspot_fair`, each 10,000 cycles of the window | 186, then 162 as the load rose | 188, 192, 204, 192 | `perf record` sample times over the window's progress lines; load about 10 before, 14 to 21 after |
-| CPU time of `partner_ready`, `reset_from_time_zero`, `dr10_partner_stops`, `latency` (one line each) | 173 s | 103 s | Verilator's closing report, summed |
-| testbench build, empty cache, `JOBS=3` | 619 s CPU, Verilator 2.4 GB | 562 s CPU, Verilator 1.3 GB | `/usr/bin/time make tb` |
+| memory of one simulation (peak resident size) | 2,461 MB | 2,461 MB | 67 MB |
+| CPU time of the `latency` line, same seed | 45.9 s | 42.6 s, same log | not taken |
+| CPU time of `hotspot_fair` from window cycle 10,000 to 20,000 | 72.5 s at load 28 | 86.6 s and 73.5 s at loads 28 to 40 | 87.0 s at load 60 to 70 |
 
-The tile is evaluated 4 times per cycle instead of 10, which roughly halves
-the time of lightly loaded lines. In the backlogged hotspot the tile's own
-clocked logic dominates, and the gain there could not be told apart from the
-change in machine load between the runs. The four lines printed the same
-figures and, apart from the order of messages within one cycle, the same log
-lines before and after (`latency` names a different port pair among the
-equal worst ones). `-O2` for the simulation code was also tried: the
-testbench build took 1,171 s of CPU against 619 s at `-O1`, and the hotspot
-rate showed no gain within the noise of the loaded machine, so `make tb`
-stays at `-O1`. Threads were not tried, because the regression keeps every
-core busy with one simulation each, and neither were the `--x-assign` and
-`--x-initial` settings, which the random initial state needs. The hotspot
-warm-up of 3,000 cycles is 3 % of the window and was left as it is. On the
-final build, one line each of `uniform_random`, `global_reset`,
-`link_dead_three_waiting`, `adaptive_staleness`, `dr2_owner_streams` and
-`port_reset_rowbuf` passed, one at a time, with the figures of "Measured
-results" (0.872, 3, 204 and 0.997, 8, 1.0, 32 cycles), and a simulation took
-63 MB.
+The hotspot figures differ by less than the spread between two runs of one
+binary, so no gain in the backlogged hotspot could be shown. The machine
+has no hardware counters for `perf stat`, and a `valgrind --tool=callgrind`
+run of a 64-port line would take hours, so instruction counts were not
+taken. The memory change matters most on a shared machine, where eight
+simulations of 2.4 GB each put it out of memory (one run of this
+measurement was killed by the kernel for that).
+
+These were not tried, and are left for a quiet machine where a gain of a
+few percent can be measured:
+
+- GCC profile-guided optimization of the tile library. It needs a second
+  compile of the library (about 600 s of CPU) and a training run in every
+  clean build, which a gain under 10 % would not pay back on two cores.
+- `-O2` for the tile library alone. `-O2` for all the simulation code took
+  the build from 619 to 1,171 s of CPU with no measurable hotspot gain.
+- `--x-assign fast`. The RTL has no X assignments and the tile's generated
+  clocked code calls no random function, so it would change nothing.
+  `--x-initial unique` stays, because the tests start from random state.
+- Leaving out the assertions. They run in every test by rule (`--assert`).
 
 After the window the hotspot tests take back every packet that a partner
 has not started (`sb_withdraw_queued`), so the drain only empties the router.
@@ -228,16 +317,13 @@ With 33-flit packets and four classes the partner queues held about 16,000
 flits, which would otherwise have left through the one output after the
 window. The window itself, its warm-up and every check are unchanged.
 
-The last `bash .ci/run` from a clean clone, with the wrapper change and the
-step order above, ran on the 8-core development machine while other jobs
-shared it (load 8 to 15). It took 41 min 47 s and closed with `136 passed,
-0 failed` besides the listed known failures. Lint, elaboration, the unit
-testbenches with their mutant rows and the testbench build had finished
-after 900 s, and the regression, the top-level mutant rows and the proofs
-after 2,503 s. The run before the change, on an idle machine, took
-27 min 43 s, with the build steps done after 456 s and the regression of 83
-lines in about 20 minutes. The two runs were made under different loads, so
-they do not measure the change, and the ten-minute aim is missed in both.
+#### Clean-clone runs
+
+No clean-clone `bash .ci/run` of this tree has been made yet. The one made
+before these changes, on the 8-core machine at load 8 to 15, took 41 min
+47 s and closed with `136 passed, 0 failed` besides the listed known
+failures. On another 8-core machine of this kind the same tree failed: the
+hotspot lines and the age lines reached their old limits of 1,200 s.
 
 ## Measured results
 
