@@ -212,8 +212,8 @@ are left out except for the builds. The builds ran with an empty ccache.
 | proofs of `klv_formal_output` (prove, cover) | 69, 3 | `/usr/bin/time sby` |
 | proofs of `klv_formal_output_link` (prove, cover) | 13, 3 | `/usr/bin/time sby` |
 | proofs of `klv_formal_rr_arbiter`, cover of `klv_formal_vc_buffer` | 1 each | `/usr/bin/time sby` |
-| prove of `klv_formal_vc_buffer` | over 256, not finished | stopped undecided at 1,500 s wall at load 28; a second run had 256 s of CPU after an hour at load 60 |
-| `make mutants-top`, row M06 | 134 | build from the clean build's cache and run of `routing`; M09 and M16 not finished |
+| prove of `klv_formal_vc_buffer` | 319 | `/usr/bin/time sby`, proved after 3,498 s of wall time at load 60; a first run was left undecided at 1,500 s |
+| `make mutants-top` | 982: M06 134, M09 764, M16 84 | `/usr/bin/time make mutants-top JOBS=3`, each row a testbench build from the clean build's cache and one run. M09 changes `klv_regs`, which is outside the tile, so most of the top was compiled again |
 | regression, 26 of the 57 lines | 28 to 118 each, 1,477 in all | `scripts/run_tests.sh`, each line's CPU time in its result file |
 | regression, the 8 hotspot and age lines | about 800 (share tests) and 420 (age tests) each, estimated | from the window progress of runs stopped by their old 1,200 s limit: about 23,000 cycles in 180 s of CPU |
 
@@ -233,12 +233,13 @@ were not run to the end (`count_reset_a`, `swap_inflight_a`,
 default limit until they are measured. The same runs printed the figures
 of "Measured results" unchanged.
 
-Summed, a CI run needs about 11,200 s of CPU at these loads: the
+Summed, a CI run needs about 11,700 s of CPU at these loads: the
 testbench build 1,250, lint and elaboration 70, the unit testbenches 760,
-their mutant rows about 350, the proofs about 500, the top-level mutant
-rows about 400, and the regression about 7,900 (65 s for each short line
-not yet measured), of which the eight hotspot and age lines take 4,900. On
-two idle cores that is 93 minutes if both cores stay busy, against the aim of 70 and the limit of 100, so there is no
+their mutant rows about 350, the proofs 440, the top-level mutant rows 980,
+and the regression about 7,900 (65 s for each short line not yet measured),
+of which the eight hotspot and age lines take 4,900. On two idle cores that
+is 98 minutes if both cores stay busy, against the aim of 70 and the limit
+of 100, so there is no
 budget left for more proofs, coverage or mutants in CI until these figures
 are taken again on a quiet machine (the clean-clone run below), where the
 CPU times are expected to be lower.
