@@ -47,15 +47,16 @@ Units and files
      - double-banked group and in-group tables, routing function, level rule,
        least loaded parallel link, pre-drawn intermediate group
    * - ``klv_adaptive_unit``
-     - UGAL decision at the queue fronts, route and header rewrite of the
+     - UGAL decision as a head is enqueued, route and header rewrite of the
        flits that go non-minimal, non-minimal packet event
    * - ``klv_ugal_decide``
-     - the UGAL compare of one head, used twice by the adaptive unit
+     - the UGAL compare of one head
    * - ``klv_input_buffer``
-     - 256-flit 1R1W buffer with 32 linked lists and a free list
+     - 256-flit 1R1W buffer with 256 linked lists (VC x service class x
+       destination column) and a free list
    * - ``klv_rowbus_arbiter``
-     - choice of the next flit for the row bus, row-buffer credits and
-       blocked bits, error tails
+     - packet pick per (column, VC) and flit pick for the row bus,
+       row-buffer credits and blocked bits, error tails
    * - ``klv_tile_switch``
      - row buffers, subswitch allocator and crossbar of one tile
    * - ``klv_tile_output``
@@ -80,8 +81,9 @@ Units and files
    * - ``klv_fault_ctrl``
      - watchdog, dead bit, drain completion, port reset sequence, ``ready``
    * - ``klv_input_busy``
-     - outputs that one input still holds packets for, and the flits and
-       complete packets in its buffer for the flush count
+     - queued packets per output, the outputs that one input still holds
+       packets for, and the flits and complete packets in its buffer for the
+       flush count
    * - ``klv_age_clock``
      - the tile's stamp clock and age cutoff for whole-path escalation
    * - primitives
@@ -195,11 +197,10 @@ the pick, and also pulses for a flit that went straight to the row bus
 without taking a slot. A truncation in the same cycle as the read of the last
 flit counts as read.
 
-Inside the input port the buffer keeps the first two entries of each of its
-32 queues in flops, so the arbiter sees every front without a RAM read. The
-arbiter picks one queue per cycle (``arbiter_buffer_pop``), or the flit being
-written into an empty queue (``arbiter_buffer_bypass``), which then reaches
-the row bus one edge after its write.
+The flit that the front writes has not been through the adaptive decision
+yet. The adaptive unit sits on the write path and hands the buffer the flit
+with its final ``out_port``, ``out_vc`` and header, so the buffer knows the
+destination column of every flit it stores (see "Input port").
 
 Input port to the row
 ~~~~~~~~~~~~~~~~~~~~~
@@ -243,9 +244,10 @@ The row-bus arbiter keeps, per tile column and VC, the row buffer occupancy
 ``occ``. It may send a flit of VC ``v`` to tile ``t`` when ``occ[t][v]`` is 0
 (the reserved slot) or when the shared slots in use,
 ``sum over u of max(occ[t][u] - 1, 0)``, are below ``RBUF_DEPTH - V`` and
-``rowbuf_input_blocked[t][v]`` is low. It sends the flits of one packet on a
-VC without interleaving another packet of that VC, across all tiles of the
-row.
+``rowbuf_input_blocked[t][v]`` is low. It sends the flits of one packet to
+tile ``t`` on VC ``v`` without interleaving another packet of that tile and
+VC. Packets of one VC to different tiles may interleave on the row bus,
+because each tile keeps its own row-buffer queue per input and VC.
 
 Switch slice
 ~~~~~~~~~~~~
@@ -488,22 +490,143 @@ then waits two cycles in a delay line to meet its head's route, and is
 written to the buffer, or discarded when the packet is dropped whole. The
 front also grants credits. It keeps ``committed`` per VC and running totals
 of ``committed`` and of the shared slots in use, updated incrementally, so
-no stage adds more than one small term.
+no stage adds more than one small term. Reservation, allotment and credit
+grants stay per arrival VC.
 
-The input buffer keeps 32 queues (VC x service class). Slots come from a fill
-counter after reset and later from a free stack threaded through the link
-flops, so the buffer is usable in the first cycle. Each queue holds its
-first two entries in flops and is refilled from its list in the cycle after
-a pop, so one queue can send on every cycle. A flit written into an empty
-queue can be picked in its write cycle and is on the row bus one edge later.
-When the bypass hands over to the RAM path one idle cycle can appear on the
-row bus; streaming from the RAM has none.
+Column queues
+~~~~~~~~~~~~~
 
-The row-bus arbiter picks among the 32 queues with ``klv_dwrr_arbiter``
-(see "Arbitration" below). It holds a lock per VC from head to tail across
-all tiles of the row, because the row buffer queue is per arrival VC and
-cannot take two interleaved packets.
+The input buffer keeps one linked list per arrival VC, service class and
+destination column: 256 lists in the full build and 16 in the reduced one.
+A row-buffer queue in tile ``(r, c)`` takes the packets of one input, one VC
+and one column, so whatever stops that queue (no credit, a blocked bit, a
+packet in progress) stops one (column, VC) pair and the input serves the
+other columns meanwhile.
 
+Every list has its head slot, tail slot, non-empty bit and the tail bit of
+its front flit in flops. Every slot has its next-slot link and three bits
+(head, tail, error mark) in flops, and the flit itself in the RAM. Slots
+come from a fill counter after reset and later from a free stack threaded
+through the link flops, so the buffer is usable in its first cycle.
+
+Flits are written to the RAM in arrival order and linked at their write.
+The adaptive decision is registered beside the buffer write (see "Decision
+at enqueue"), so a head's output, and with it its column, is known when the
+head is written, and the body flits of its VC follow it into the same list.
+No body flit can reach the buffer ahead of its head's decision, and we have
+no pending list. A pipeline that takes the decision later than the write
+needs a short per-VC pending list for the body flits that arrive in
+between.
+
+Packets of one list are contiguous, because the packets of one VC arrive
+one after the other and all flits of a packet share its list. The front of
+a list is therefore a head unless the list holds the open packet of its
+pair.
+
+.. list-table:: Input buffer to row-bus arbiter
+   :header-rows: 1
+
+   * - signal
+     - dir (from buffer)
+     - meaning
+   * - ``buffer_arbiter_list_valid``
+     - out, ``[NUM_LISTS-1:0]``, registered
+     - the list is not empty
+   * - ``buffer_arbiter_list_tail``
+     - out, ``[NUM_LISTS-1:0]``, registered
+     - the front flit of the list is a tail, error marks included
+   * - ``buffer_arbiter_bypass_valid``
+     - out
+     - the flit written this cycle goes to a list that is empty
+   * - ``buffer_arbiter_bypass_flit``
+     - out
+     - that flit, routed
+   * - ``buffer_arbiter_error_tail``
+     - out, ``[C-1:0][V-1:0]``
+     - a truncation found every flit of its packet read, send an error tail
+       on that (column, VC)
+   * - ``buffer_arbiter_read_valid``
+     - out, registered
+     - the flit popped in the cycle before is on ``buffer_arbiter_read_flit``
+   * - ``arbiter_buffer_pop``
+     - in
+     - read the front flit of list ``arbiter_buffer_pop_list``
+   * - ``arbiter_buffer_bypass``
+     - in
+     - the written flit went to the row bus and takes no slot
+
+List ``l`` is ``{column, VC, class}``, so the four class lists of a pair
+are neighbours. A truncation marks the tail slot of the list that took the
+VC's last flit when that slot is still in the list, and otherwise raises
+``buffer_arbiter_error_tail`` for the list's pair. A flush clears every
+list, the free stack and the fill counter at once.
+
+Row-bus arbiter
+~~~~~~~~~~~~~~~
+
+The arbiter serves 64 (column, VC) pairs, and each pair has at most one open
+packet, held by a lock from the pick of its head to the pick of its tail, so
+the packet stays contiguous in its row-buffer queue. It works in two levels.
+
+Packet pick
+   A pair without an open packet picks among the fronts of its four class
+   lists, all of them heads: an escalated head first, then a class with
+   deficit left, then the lowest class. It uses the list flops only, which
+   the pop of the tail has already advanced, so the pair can send the next
+   head in the cycle after the tail and back-to-back packets of one pair
+   leave at one flit per cycle whatever their length.
+
+Flit pick
+   Each pair requests with the front flit of its open packet, the head of
+   its packet pick, or an error tail it owes, when the row-buffer credit
+   rule allows its (column, VC). One ``klv_prio_arbiter`` over the 64 pairs
+   ranks escalated heads and the open packets they wait behind first, then
+   pairs whose class has deficit left, with round robin among equals. The
+   class deficits of the input are charged per flit sent.
+
+A pick from the RAM is read in the next cycle and lands in the row bus
+register one edge later. A flit written to an empty list can instead go
+straight to the row bus register, one edge after its write, when its pair
+takes it at once: a head whose pair has no open packet and four empty
+lists, or a body flit of the open packet whose list is empty. This bypass
+yields to a RAM pick that already holds the next edge.
+
+The arbiter keeps no flit data of its own. A flit is read only after its
+pick has taken its row-buffer credit, so a stalled pair holds nothing that
+another pair needs. This is what keeps the levels apart at an input: a
+level-1 packet never waits behind a level-0 packet of the same input that
+has no credit, because their pairs are served independently. The row bus
+register itself is the one place where a picked flit waits.
+
+Every list has a ``klv_wait_counter`` that counts while a head is at its
+front and not yet picked. A head reaches the age threshold there, makes its
+pair urgent, and with it the open packet the head waits behind. The row bus
+stamp of a head read from the RAM is the stamp clock less that count.
+
+A flush ends the open packet of every pair with an error tail and keeps the
+row-buffer occupancy counters running, because those flits are still in row
+buffers and their credits come back.
+
+Queued packets per output
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``klv_input_busy`` keeps a 9-bit count per output of the packets queued at
+the input. A head counts up at its buffer write, under the port that the
+decision gave it, and down when it leaves for the row bus, from the RAM read
+stage or through the bypass. The input reports an output busy while its
+count is not zero, while a (column, VC) pair has an open packet for it, or
+while the row bus register holds a flit for it.
+
+Lists are per column, so a packet for a dead output can sit between
+packets for live outputs of the same column, and no list is searched or
+unlinked in the middle. A packet queued for a dead or reset output
+therefore travels on and is discarded at that output, in drain mode,
+counted as a drain discard. Example: output 19 dies while input 5's list
+(VC 0, class 0, column 3) holds A for 19, B for 27 and C for 19. The count
+of output 19 at input 5 is 2. A and C leave on the row bus in turn and are
+discarded at output 19, B is delivered, and the drain of 19 completes only
+after C has passed, so nothing queued before the death leaves on 19 after
+its re-enable.
 Switch slice
 ------------
 
@@ -666,7 +789,7 @@ the count stops at its floor rather than wrap.
    * - row bus
      - one set per input
      - every flit on the row bus
-     - the pick among the 32 queues
+     - the packet pick of each (column, VC) and the flit pick among them
    * - subswitch
      - one set per column output
      - every flit sent to that column output
@@ -707,11 +830,11 @@ cutoff, which is one 17-bit subtract per front. Each front also keeps its
 ``klv_wait_counter``, so a head that waits ``AGE_THRESHOLD`` cycles at one
 point is escalated there whatever its stamp says. That covers a stamp that
 has wrapped, which needs a wait of more than ``AGE_THRESHOLD + 65,536``
-cycles. At the input queues, where the wait starts, the 32 counters of an
+cycles. At the input lists, where the wait starts, the 256 counters of an
 input decide alone.
 
 An escalated head gets the top standing and lifts the packet that holds
-the VC it waits for: at the row bus the class queue that holds the VC lock,
+the VC it waits for: at the row bus the open packet of the (column, VC) pair it waits on,
 at the subswitch every row input that sends on the column VC, and at the
 output the owner of the link VC. The subswitch also sends, with each column
 channel, a lifted bit per column VC (``colch_lifted``), and the output
@@ -792,56 +915,48 @@ ports, each leaf valid when the port is live and inside the entry's window.
 The tree works on port numbers rather than offsets from ``base``, so ties go
 to the lowest port number and no rotation sits in front of the tree.
 
-Each input also holds one pre-drawn intermediate group with its table entry
-and one link of it. A 24-bit LFSR runs every cycle. The group is
+Each input also holds two pre-drawn intermediate groups, each with its table
+entry and one link of it. A 24-bit LFSR runs every cycle. The group is
 ``(r1 * GROUP_COUNT) >> 16``, registered, and in any cycle in which the
 group table is not read for a head the unit reads the drawn entry. In the
 next cycle the entry is checked, the link offset ``(r2 * count) >> 8`` is
-added to ``base``, and the result replaces the held draw. The group table
-keeps its single read port, because head lookups always win. A head takes
-the held draw in its lookup cycle, and stage 3 checks it against the
-destination group, the live mask and the port roles. All 64 inputs share one
-LFSR sequence, so each input XORs its port number into ``r1`` to keep the
-inputs from drawing the same group in the same cycle.
+added to ``base``, and the result replaces one held draw, the two in turn.
+A draw equal to the other held group is thrown away, so the two held groups
+are always distinct. The group table keeps its single read port, because
+head lookups always win. All 64 inputs share one LFSR sequence, so each
+input XORs its port number into ``r1`` to keep the inputs from drawing the
+same group in the same cycle.
+
+A head takes both draws in its lookup cycle, and stage 3 uses the first
+valid one whose group is not the head's destination group, then checks it
+against the live mask and the port roles. With four groups programmed a
+single draw would be the destination one time in three, and a third of the
+adversarial traffic would lose its non-minimal path.
 
 The result carries ``adapt_side_t`` (kind, minimal port, non-minimal port,
 intermediate group, 24 bits) next to the minimal route.
 
-Decision at the queue front
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Decision at enqueue
+~~~~~~~~~~~~~~~~~~~
 
-``klv_adaptive_unit`` sits between the input buffer and the row-bus arbiter
-and changes only what the arbiter sees: the front valid and column of each
-queue, the bypass flit and the flit read from the RAM. The arbiter itself is
-unchanged. The buffer stores the candidates of every slot beside its head,
-tail and column bits, so a head that reaches the front behind other packets
-still has them without a RAM read.
-
-A head that is written into an empty queue takes the decision of the write
-cycle's predecessor. The unit compares the route unit's stage 4 result with
-the estimates of that cycle and registers the decision at edge 4, beside the
-buffer write. The bypass then only selects between registered values, and
-the zero-load path keeps its 14 edges.
-
-A head that reaches the front of a non-empty queue is masked from the
-arbiter until it is decided. One shared compare serves the waiting queues
-round robin, and writes the route into the queue's decision register at the
-next edge, so the head can be picked one cycle after it reached the front
-when no other queue waits. Each queue keeps that register for its front
-packet. Body flits of a non-minimal packet, popped or bypassed, take its
-port and VC from there, and the head also gets ``nonminimal`` and
-``inter_group`` rewritten. The read stage muxes in the route captured at the
-pop, so the rewrite adds one 2:1 select after the RAM. A queue that runs
-empty drops its decision, so a flushed queue cannot hand a stale one to the
-next head.
+``klv_adaptive_unit`` compares the route unit's stage 4 result with the
+estimates of that cycle and registers the decision at edge 4, beside the
+buffer write. The flit written in the next cycle passes through the unit on
+its way into the buffer: a head that goes non-minimal takes the port and VC
+of its candidate and has ``nonminimal`` and ``inter_group`` rewritten, and
+the unit keeps that route per arrival VC for the body flits behind it. The
+buffer and the row-bus arbiter see only final routes, so the column list a
+packet joins is that of the output it will leave on, and a packet's output
+is fixed once it is queued.
 
 The compare needs ``q * 2`` or ``q * 3`` and ``q * 4`` or ``q * 5`` plus the
 bias. We form them after the two estimates are selected (a shift and one
 small add each, 8 and 10 bits), so the broadcast carries only the 6-bit
-estimates. The waiting-queue compare is the longest new path: round robin
-over 32 queues, a 32-way select of the candidates, two 64-way selects of
-estimates, the small adds and the compare. It ends in the queue decision
-registers and never reaches the arbiter's stage.
+estimates. The compare of cycle ``T`` uses the filter values of cycle
+``T - 3``, against the limit of 8.
+
+The unit pulses ``nonminimal_event`` once per head written with a
+non-minimal decision.
 
 Congestion estimate and broadcast
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -873,21 +988,14 @@ the filter value of cycle ``T - 3``, against the limit of 8.
      - 384
    * - estimator pipeline and filter (full build)
      - 226
-   * - candidates per input buffer slot, 256 slots x 24 bits
-     - 6,144
-   * - queue decision registers, 32 x 20 bits, with decided and take bits
-     - 704
-   * - write and read stage decisions, round-robin pointer, event
-     - 99
-   * - held draw, draw pipeline and LFSR
-     - 81
+   * - write stage decision and route per arrival VC, event
+     - 190
+   * - two held draws, draw pipeline and LFSR
+     - 115
    * - candidates in route stages 3 and 4
      - 54
 
-The broadcast itself is 438 flops per tile, 28,032 in the router. The slot
-candidates are the largest item. They could move into spare bits of the
-data RAM word if the candidates were prefetched with the queue fronts, which
-we have not done.
+The broadcast itself is 438 flops per tile, 28,032 in the router.
 
 Fault and drain controller
 --------------------------
@@ -967,17 +1075,12 @@ Drain completion
 A packet for output ``p`` is visible in some busy vector on every cycle
 from its head's buffer write until its tail leaves the output pipeline:
 
-* ``klv_input_busy`` counts heads per output from the buffer write to the
-  row bus, then holds the packet as the open packet of its VC until the tail
-  is on the row bus. The row bus register is checked directly. Heads are
-  counted by the port of their lookup, and a head that may take a UGAL
-  decision also by its non-minimal candidate, until it leaves the buffer. The
-  decision is taken at the queue front, possibly long after the lookup, and
-  may send the head to its candidate, so counting it there from the write on
-  keeps a drain of that port from completing under it. The candidate was live
-  at the lookup, so only heads looked up before the port went down are held
-  this way, and the drain still ends under traffic. Each queue front carries
-  the candidate, and the one popped is registered for the RAM read stage.
+* ``klv_input_busy`` keeps the queued-packet count of every output, from
+  the buffer write of the head to its departure on the row bus, then holds
+  the packet as the open packet of its (column, VC) until the tail is on the
+  row bus. The row bus register is checked directly. The adaptive decision
+  is taken before the write, so a head is counted by the one port it will
+  leave on.
 * ``klv_tile_switch`` counts packets per row input and output row from the
   head entering the row buffer to the tail leaving it, and adds its column
   channel registers.
@@ -1176,7 +1279,7 @@ random cycles in Verilator.
 
 The proofs leave out the following:
 
-* The input port, the input buffer's 32 queues and the switch slice have no
+* The input port, the input buffer's 256 lists and the switch slice have no
   proof yet, so exclusive ownership on the column channel, per-queue order
   through the input buffer and drop accounting at the input are covered only
   by simulation.

@@ -457,15 +457,17 @@ Every other packet is routed minimally as in the sections above. Whether
 adaptive routing is on is taken in the cycle of the head's lookup.
 
 The non-minimal candidate is drawn before the packet arrives. Each input
-holds one pre-drawn intermediate group ``I`` with its group table entry and
-one link of that entry. It draws a new one in every cycle in which it makes
-no table lookup for a head. From two 16-bit pseudo-random values ``r1`` and
+holds two pre-drawn intermediate groups, each with its group table entry and
+one link of that entry, and the two groups are always distinct. It draws a
+new one, replacing the two in turn, in every cycle in which it makes no
+table lookup for a head. From two 16-bit pseudo-random values ``r1`` and
 ``r2``, ``I = (r1 * GROUP_COUNT) >> 16`` and the link offset is
 ``k = (r2[7:0] * count) >> 8``, giving port ``pn = (base + k) mod
-NUM_PORTS``. A draw that gives ``I == g`` or an entry that fails the checks
-of the group table is thrown away. A bank swap throws away the held draw.
-A head uses the draw held in the cycle of its lookup, and the candidate is
-usable when the draw is from the head's bank, ``I != dg``, ``pn`` is live,
+NUM_PORTS``. A draw that gives ``I == g``, equals the other held group, or
+has an entry that fails the checks of the group table is thrown away. A bank
+swap throws away both held draws. A head takes, of the draws held in the
+cycle of its lookup, the first one whose ``I`` is not ``dg``, and the
+candidate is usable when the draw is from the head's bank, ``I != dg``, ``pn`` is live,
 and the role of ``pn`` is local or global. The model cannot predict ``I``,
 so it accepts any ``I`` below ``GROUP_COUNT`` other than ``g`` and ``dg``
 whose entry contains the output port.
@@ -490,18 +492,15 @@ local hop is a route error for a minimal packet. A progressive switch there
 may leave on a local ``pn`` at level 1, the one second local hop that the
 level table allows.
 
-The compare is made when the head reaches the front of its queue in the
-input buffer, with the estimates of that moment. For a head written into an
-empty queue it is made in the cycle before the write, three cycles after
-the head is presented on ``rx``. For a head queued behind other packets it is
-made in the cycle in which the head reaches the front, or later when
-several queues of one input have a head waiting (one compare per cycle),
-and the head can leave from the next cycle on. The estimates that
-a compare in cycle ``T`` uses are the filter values ``F`` of cycle ``T - 3``
-(Congestion estimate, below). The minimal output itself, including the
+The compare is made as the head is enqueued in the input buffer, in the
+cycle before its write, three cycles after the head is presented on ``rx``,
+with the estimates of that moment. The output it picks is then fixed, and a
+queued packet keeps it even when that output dies before the packet leaves.
+The estimates that a compare in cycle ``T`` uses are the filter values ``F``
+of cycle ``T - 3`` (Congestion estimate, below). The minimal output itself, including the
 least congested choice among parallel links, is fixed at the lookup.
 
-Each input counts the packets that it sent non-minimally after a decision
+Each input counts the packets that it queued non-minimally after a decision
 of its own in ``IN_COUNTER`` select 18. Packets that arrive with
 ``nonminimal`` set are not counted.
 
@@ -1362,12 +1361,13 @@ drain mode began. ``DRAIN_DONE[p]`` is then set. Because port ``p`` is down,
 no new packet is routed to it, so the drain ends even under full traffic on
 the other ports.
 
-A packet in an input buffer whose adaptive decision is still to come is a
-packet for ``p`` when ``p`` is its minimal port or its non-minimal candidate,
-since the decision can send it to either. The candidate is drawn only among
-live ports, so this holds only for heads looked up before ``p`` went down. No
-packet that was in the router when ``p`` went down therefore reaches output
-``p`` after ``DRAIN_DONE[p]`` is set.
+A packet queued in an input buffer for ``p`` when ``p`` goes down is not
+taken out of its queue. It leaves the input in its turn, reaches output
+``p`` and is discarded there, counted as a drain discard. Each input counts
+its queued packets per output, and the drain is not complete while any
+input's count for ``p`` is above zero. No packet that was in the router when
+``p`` went down therefore reaches output ``p`` after ``DRAIN_DONE[p]`` is
+set, and the packets for other outputs queued around it are delivered.
 
 Outcome of a link death
 ~~~~~~~~~~~~~~~~~~~~~~~
