@@ -2,86 +2,58 @@
 module klv_adaptive_unit_checker
   import klv_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic      [NUM_QUEUES-1:0] waiting,
-    input logic      [NUM_QUEUES-1:0] decide_grant,
-    input logic      [NUM_QUEUES-1:0] arbiter_buffer_pop,
-    input logic      [NUM_QUEUES-1:0] buffer_adaptive_front_valid,
-    input logic      [NUM_QUEUES-1:0] adaptive_arbiter_front_valid,
-    input logic                       buffer_adaptive_bypass_valid,
-    input logic                       arbiter_buffer_bypass,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the header
-    input int_flit_t                  adaptive_arbiter_bypass_flit,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic                       write_take_q,
-    input logic                       nonminimal_event
+    input logic      clk,
+    input logic      rst_n,
+    input logic      front_buffer_valid,
+    input int_flit_t front_buffer_flit,
+    input int_flit_t adaptive_buffer_flit,
+    input logic      write_take_q,
+    input logic      nonminimal_event
 );
-
-  localparam int WAIT_W = $clog2(NUM_QUEUES + 2);
 
   logic in_reset;
 
   assign in_reset = !rst_n;
 
-  undecided_head_never_popped :
-  assert property (@(posedge clk) disable iff (in_reset) (arbiter_buffer_pop & waiting) == '0)
-  else $error("queue popped while its head waits for a decision");
-
-  fronts_only_masked :
+  head_rewritten :
   assert property (@(posedge clk) disable iff (in_reset)
-      (adaptive_arbiter_front_valid & ~buffer_adaptive_front_valid) == '0)
-  else $error("adaptive unit shows a queue front that the buffer does not hold");
-
-  grant_only_waiting :
-  assert property (@(posedge clk) disable iff (in_reset) (decide_grant & ~waiting) == '0)
-  else $error("decision granted to a queue that does not wait");
-
-  bypassed_head_rewritten :
-  assert property (@(posedge clk) disable iff (in_reset)
-      arbiter_buffer_bypass && buffer_adaptive_bypass_valid && adaptive_arbiter_bypass_flit.head &&
-      write_take_q |-> flit_header(
-      adaptive_arbiter_bypass_flit.data
+      front_buffer_valid && front_buffer_flit.head && write_take_q
+      |-> flit_header(
+      adaptive_buffer_flit.data
   ).nonminimal)
-  else $error("non-minimal head bypassed without its header rewrite");
+  else $error("non-minimal head enqueued without its header rewrite");
 
-  // Every waiting head is decided within one round of the queues
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_wait
-    logic [WAIT_W-1:0] wait_q;
+  framing_kept :
+  assert property (@(posedge clk) disable iff (in_reset)
+      front_buffer_valid |-> (adaptive_buffer_flit.head == front_buffer_flit.head)
+          && (adaptive_buffer_flit.tail == front_buffer_flit.tail)
+          && (adaptive_buffer_flit.vc == front_buffer_flit.vc)
+          && (adaptive_buffer_flit.sclass == front_buffer_flit.sclass))
+  else $error("adaptive unit changed the framing of a flit");
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        wait_q <= '0;
-      end else begin
-        wait_q <= waiting[q] ? wait_q + WAIT_W'(1) : '0;
-      end
-    end
-
-    decided_within_round :
-    assert property (@(posedge clk) disable iff (in_reset) int'(wait_q) <= NUM_QUEUES)
-    else $error("queue %0d head waited %0d cycles for its decision", q, wait_q);
-  end
+  minimal_head_untouched :
+  assert property (@(posedge clk) disable iff (in_reset)
+      front_buffer_valid && front_buffer_flit.head && !write_take_q
+      |-> adaptive_buffer_flit == front_buffer_flit)
+  else $error("adaptive unit changed a head that stays minimal");
 
   // Corner cases reached
   nonminimal_decision :
   cover property (@(posedge clk) disable iff (in_reset) nonminimal_event);
 
-  nonminimal_decision_on_bypass :
-  cover property (@(posedge clk) disable iff (in_reset) arbiter_buffer_bypass && write_take_q);
+  nonminimal_body_rewritten :
+  cover property (@(posedge clk) disable iff (in_reset)
+      front_buffer_valid && !front_buffer_flit.head
+      && (adaptive_buffer_flit.out_port != front_buffer_flit.out_port));
 
 endmodule
 
 bind klv_adaptive_unit klv_adaptive_unit_checker u_adaptive_unit_checker (
-    .clk                         (clk),
-    .rst_n                       (rst_n),
-    .waiting                     (waiting),
-    .decide_grant                (decide_grant),
-    .arbiter_buffer_pop          (arbiter_buffer_pop),
-    .buffer_adaptive_front_valid (buffer_adaptive_front_valid),
-    .adaptive_arbiter_front_valid(adaptive_arbiter_front_valid),
-    .buffer_adaptive_bypass_valid(buffer_adaptive_bypass_valid),
-    .arbiter_buffer_bypass       (arbiter_buffer_bypass),
-    .adaptive_arbiter_bypass_flit(adaptive_arbiter_bypass_flit),
-    .write_take_q                (write_take_q),
-    .nonminimal_event            (nonminimal_event)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .front_buffer_valid  (front_buffer_valid),
+    .front_buffer_flit   (front_buffer_flit),
+    .adaptive_buffer_flit(adaptive_buffer_flit),
+    .write_take_q        (write_take_q),
+    .nonminimal_event    (nonminimal_event)
 );

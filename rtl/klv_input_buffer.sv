@@ -1,11 +1,10 @@
-// Input buffer: IBUF_DEPTH flit slots shared by one linked list per VC and class
+// Input buffer: IBUF_DEPTH flit slots shared by one linked list per column, VC and class
 //
-// Flit data sits in a 1R1W RAM. Each queue keeps its first two entries in
-// flops ahead of a linked list of the rest, so the row-bus arbiter sees every
-// queue front without a RAM read, and a popped queue is refilled from its list
-// in the next cycle, which keeps the link lookup out of the arbitration loop.
-// Free slots come from a fill counter after reset and then from a stack
-// threaded through the link flops.
+// Flit data sits in a 1R1W RAM and every flit is linked into its list at its
+// write, since it arrives with its final route. Heads, tails, non-empty bits
+// and the tail bit of every list front are flops, so the row-bus arbiter sees
+// all 256 lists without a RAM read. Free slots come from a fill counter after
+// reset and then from a stack threaded through the link flops.
 module klv_input_buffer
   import klv_pkg::*;
 (
@@ -13,154 +12,105 @@ module klv_input_buffer
     input logic rst_n,
     input logic fault_input_flush,
 
-    // Input front
-    input  logic                      front_buffer_valid,
-    input  int_flit_t                 front_buffer_flit,
-    input  adapt_side_t               front_buffer_side,
-    input  logic                      front_buffer_trunc_valid,
-    input  vc_t                       front_buffer_trunc_vc,
-    output logic        [NUM_VCS-1:0] buffer_front_release,
+    // Input front, after the adaptive decision
+    input  logic                    front_buffer_valid,
+    input  int_flit_t               front_buffer_flit,
+    input  logic                    front_buffer_trunc_valid,
+    input  vc_t                     front_buffer_trunc_vc,
+    output logic      [NUM_VCS-1:0] buffer_front_release,
 
-    // Queue fronts and data to the row-bus arbiter
-    output logic        [NUM_QUEUES-1:0]            buffer_arbiter_front_valid,
-    output logic        [NUM_QUEUES-1:0]            buffer_arbiter_front_head,
-    output logic        [NUM_QUEUES-1:0]            buffer_arbiter_front_tail,
-    output logic        [NUM_QUEUES-1:0][COL_W-1:0] buffer_arbiter_front_column,
-    output adapt_side_t [NUM_QUEUES-1:0]            buffer_arbiter_front_side,
-    output logic                                    buffer_arbiter_bypass_valid,
-    output int_flit_t                               buffer_arbiter_bypass_flit,
-    output logic        [   NUM_VCS-1:0]            buffer_arbiter_error_tail,
-    output logic                                    buffer_arbiter_read_valid,
-    output int_flit_t                               buffer_arbiter_read_flit,
+    // List fronts and data to the row-bus arbiter
+    output logic      [NUM_LISTS-1:0]              buffer_arbiter_list_valid,
+    output logic      [NUM_LISTS-1:0]              buffer_arbiter_list_tail,
+    output logic                                   buffer_arbiter_bypass_valid,
+    output int_flit_t                              buffer_arbiter_bypass_flit,
+    output logic      [TILE_COLS-1:0][NUM_VCS-1:0] buffer_arbiter_error_tail,
+    output logic                                   buffer_arbiter_read_valid,
+    output int_flit_t                              buffer_arbiter_read_flit,
 
     // Picks from the row-bus arbiter
-    input logic [NUM_QUEUES-1:0] arbiter_buffer_pop,
-    input logic                  arbiter_buffer_bypass
+    input logic              arbiter_buffer_pop,
+    input logic [LIST_W-1:0] arbiter_buffer_pop_list,
+    input logic              arbiter_buffer_bypass
 );
 
   localparam int SLOT_W = IBUF_ADDR_W;
   localparam int FLIT_BITS = $bits(int_flit_t);
-  localparam int PREFETCH = 2;
 
   typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [LIST_W-1:0] list_t;
+  typedef logic [COL_W-1:0] column_t;
 
   // What the arbiter needs of a slot before its RAM read
   typedef struct packed {
-    logic             head;
-    logic             tail;
-    logic             mark;
-    logic [COL_W-1:0] column;
-    adapt_side_t      side;
+    logic tail;
+    logic mark;
   } slot_info_t;
 
-  typedef struct packed {
-    slot_t      slot;
-    slot_info_t info;
-  } entry_t;
+  /* verilator lint_off UNUSEDSIGNAL */  // the row bits
+  function automatic list_t list_of(input port_t port, input vc_t vc, input sclass_t sclass);
+    column_t column;
+    column = column_t'(port);
+    return list_t'({column, vc, sclass});
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Prefetched queue fronts
-  entry_t     [NUM_QUEUES-1:0][PREFETCH-1:0] entry_q;
-  logic       [NUM_QUEUES-1:0][PREFETCH-1:0] entry_valid_q;
-
-  // Linked lists behind the prefetched entries
-  logic       [NUM_QUEUES-1:0]               list_valid_q;
-  slot_t      [NUM_QUEUES-1:0]               list_first_q;
-  slot_t      [NUM_QUEUES-1:0]               list_last_q;
-  slot_t      [IBUF_DEPTH-1:0]               link_q;
-  slot_info_t [IBUF_DEPTH-1:0]               info_q;
+  // Lists
+  logic       [ NUM_LISTS-1:0] list_valid_q;
+  slot_t      [ NUM_LISTS-1:0] list_head_q;
+  slot_t      [ NUM_LISTS-1:0] list_tail_q;
+  logic       [ NUM_LISTS-1:0] front_tail_q;
+  slot_t      [IBUF_DEPTH-1:0] link_q;
+  slot_info_t [IBUF_DEPTH-1:0] info_q;
 
   // Free slots
-  logic                                      freed_valid_q;
-  slot_t                                     freed_slot_q;
-  slot_t                                     free_top_q;
-  logic       [IBUF_CNT_W-1:0]               free_count_q;
-  logic       [IBUF_CNT_W-1:0]               fill_q;
+  logic                        freed_valid_q;
+  slot_t                       freed_slot_q;
+  slot_t                       free_top_q;
+  logic       [IBUF_CNT_W-1:0] free_count_q;
+  logic       [IBUF_CNT_W-1:0] fill_q;
 
-  logic       [NUM_QUEUES-1:0]               refill_q;
-  logic       [   NUM_VCS-1:0][SCLASS_W-1:0] last_class_q;
-  logic                                      read_valid_q;
-  logic                                      read_mark_q;
-  logic       [   NUM_VCS-1:0]               release_q;
+  list_t      [   NUM_VCS-1:0] last_list_q;
+  logic                        read_valid_q;
+  logic                        read_mark_q;
+  logic       [   NUM_VCS-1:0] release_q;
 
-  logic       [   QUEUE_W-1:0]               write_queue;
-  slot_info_t                                write_info;
-  logic                                      pop;
-  logic                                      store;
-  entry_t                                    pop_entry;
-  logic       [   NUM_VCS-1:0]               release_next;
+  // Write and pick decode
+  list_t                       write_list;
+  slot_info_t                  write_info;
+  logic                        store;
+  slot_t                       pop_slot;
+  slot_t                       pop_link;
+  logic                        pop_single;
+  /* verilator lint_off UNUSEDSIGNAL */  // the mark of the slot read, the tail of the next
+  slot_info_t                  pop_info;
+  slot_info_t                  pop_link_info;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  logic       [NUM_QUEUES-1:0]               refill_hit;
-  slot_t                                     refill_slot;
-  entry_t                                    refill_entry;
-  slot_t                                     refill_link;
-  logic                                      refill_last;
-
-  logic                                      stack_nonempty;
-  logic                                      take_stack;
-  logic                                      take_fill;
-  logic                                      push_freed;
-  slot_t                                     alloc_slot;
-  logic                                      append_link;
-
-  logic       [   QUEUE_W-1:0]               mark_queue;
-  logic                                      mark_queue_single;
-  logic                                      mark_unread;
-  logic                                      mark_apply;
-  slot_t                                     mark_slot;
-
-  logic       [NUM_QUEUES-1:0]               write_hit;
-  logic       [NUM_QUEUES-1:0]               store_to_entry;
-  logic       [NUM_QUEUES-1:0]               store_to_list;
-
-  logic       [ FLIT_BITS-1:0]               ram_read_data;
-  int_flit_t                                 read_flit;
-
-  // Pick and write decode
-  assign write_queue = {front_buffer_flit.vc, front_buffer_flit.sclass};
-  assign write_info = '{
-          head: front_buffer_flit.head,
-          tail: front_buffer_flit.tail,
-          mark: 1'b0,
-          column: COL_W'(front_buffer_flit.out_port),
-          side: front_buffer_side
-      };
-
-  assign pop = |arbiter_buffer_pop;
+  assign write_list = list_of(
+      front_buffer_flit.out_port, front_buffer_flit.vc, front_buffer_flit.sclass
+  );
+  assign write_info = '{tail: front_buffer_flit.tail, mark: 1'b0};
   assign store = front_buffer_valid && !arbiter_buffer_bypass;
 
-  always_comb begin
-    pop_entry = '0;
-    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      if (arbiter_buffer_pop[queue]) begin
-        pop_entry = pop_entry | entry_q[queue][0];
-      end
-    end
-  end
-
-  // Refill of the queue popped last cycle
-  assign refill_hit = refill_q & list_valid_q;
-
-  always_comb begin
-    refill_slot = '0;
-    refill_last = 1'b0;
-    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      if (refill_q[queue]) begin
-        refill_slot = refill_slot | list_first_q[queue];
-        refill_last = refill_last | (list_first_q[queue] == list_last_q[queue]);
-      end
-    end
-  end
-
-  assign refill_entry = '{slot: refill_slot, info: info_q[refill_slot]};
-  assign refill_link = link_q[refill_slot];
+  assign pop_slot = list_head_q[arbiter_buffer_pop_list];
+  assign pop_single = (pop_slot == list_tail_q[arbiter_buffer_pop_list]);
+  assign pop_link = link_q[pop_slot];
+  assign pop_info = info_q[pop_slot];
+  assign pop_link_info = info_q[pop_link];
 
   // Free slots. A popped slot waits one cycle in the freed register, where a
   // write can take it back straight away.
+  logic  stack_nonempty;
+  logic  take_stack;
+  logic  take_fill;
+  logic  push_freed;
+  slot_t alloc_slot;
+
   assign stack_nonempty = (free_count_q != '0);
   assign take_stack = store && !freed_valid_q && stack_nonempty;
   assign take_fill = store && !freed_valid_q && !stack_nonempty;
   assign push_freed = freed_valid_q && !store;
-  assign append_link = store_to_list[write_queue] && list_valid_q[write_queue];
 
   always_comb begin
     if (freed_valid_q) begin
@@ -172,146 +122,97 @@ module klv_input_buffer
     end
   end
 
-  // Truncation marks the tail of the queue that took the last flit of the
+  // Truncation marks the tail of the list that took the last flit of the
   // VC. A tail popped in this same cycle has been read already, so the
   // arbiter sends an error tail instead.
-  assign mark_queue = {front_buffer_trunc_vc, last_class_q[front_buffer_trunc_vc]};
-  assign mark_queue_single = entry_valid_q[mark_queue][0] && !entry_valid_q[mark_queue][1]
-                             && !list_valid_q[mark_queue];
-  assign mark_unread = entry_valid_q[mark_queue][0]
-                       && !(arbiter_buffer_pop[mark_queue] && mark_queue_single);
-  assign mark_apply = front_buffer_trunc_valid && mark_unread;
+  list_t mark_list;
+  slot_t mark_slot;
+  logic  mark_popped;
+  logic  mark_unread;
+  logic  mark_apply;
+
+  assign mark_list   = last_list_q[front_buffer_trunc_vc];
+  assign mark_slot   = list_tail_q[mark_list];
+  assign mark_popped = arbiter_buffer_pop && (arbiter_buffer_pop_list == mark_list) && pop_single;
+  assign mark_unread = list_valid_q[mark_list] && !mark_popped;
+  assign mark_apply  = front_buffer_trunc_valid && mark_unread;
+
+  logic [NUM_INPUT_PAIRS-1:0] error_tail;
 
   always_comb begin
-    if (list_valid_q[mark_queue]) begin
-      mark_slot = list_last_q[mark_queue];
-    end else if (entry_valid_q[mark_queue][1]) begin
-      mark_slot = entry_q[mark_queue][1].slot;
-    end else begin
-      mark_slot = entry_q[mark_queue][0].slot;
-    end
-  end
-
-  always_comb begin
-    buffer_arbiter_error_tail = '0;
+    error_tail = '0;
     if (front_buffer_trunc_valid && !mark_unread) begin
-      buffer_arbiter_error_tail[front_buffer_trunc_vc] = 1'b1;
+      error_tail[INPUT_PAIR_W'(mark_list>>SCLASS_W)] = 1'b1;
     end
   end
 
-  // Per-queue state
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
-    entry_t [PREFETCH-1:0] entry_next;
-    logic   [PREFETCH-1:0] entry_valid_next;
-    logic   [PREFETCH-1:0] match;
-    logic   [PREFETCH-1:0] match_next;
-    entry_t                push_entry;
-    logic                  push_match;
-    logic                  push;
-    logic                  pop_here;
-    logic                  mark_hit;
+  assign buffer_arbiter_error_tail = error_tail;
 
-    assign pop_here = arbiter_buffer_pop[q];
-    assign write_hit[q] = store && (write_queue == QUEUE_W'(q));
+  // Per-list state
+  for (genvar l = 0; l < NUM_LISTS; l++) begin : g_list
+    logic pop_here;
+    logic append_here;
+    logic emptied;
+    logic start_fresh;
+    logic front_marked;
+    logic link_marked;
 
-    // A write goes straight to the prefetch entries while the list is empty
-    // and an entry is free after this cycle's pop.
-    assign store_to_entry[q] = write_hit[q] && !list_valid_q[q]
-                               && (!entry_valid_q[q][1] || pop_here);
-    assign store_to_list[q] = write_hit[q] && !store_to_entry[q];
+    assign pop_here = arbiter_buffer_pop && (arbiter_buffer_pop_list == list_t'(l));
+    assign append_here = store && (write_list == list_t'(l));
+    assign emptied = pop_here && pop_single;
+    assign start_fresh = append_here && (!list_valid_q[l] || emptied);
+    assign front_marked = mark_apply && (mark_list == list_t'(l)) && (mark_slot == list_head_q[l]);
+    assign link_marked = mark_apply && (mark_list == list_t'(l)) && (mark_slot == pop_link);
 
-    assign push = store_to_entry[q] || refill_hit[q];
-    assign push_entry = refill_hit[q] ? refill_entry : '{slot: alloc_slot, info: write_info};
-    assign mark_hit = mark_apply && (mark_queue == QUEUE_W'(q));
-
-    // Slot matches are formed before the pop so that they shift with the
-    // entries
-    for (genvar index = 0; index < PREFETCH; index++) begin : g_match
-      assign match[index] = (entry_q[q][index].slot == mark_slot);
-    end
-    assign push_match = (push_entry.slot == mark_slot);
-
-    // Two-entry shift
-    always_comb begin
-      entry_next = entry_q[q];
-      entry_valid_next = entry_valid_q[q];
-      match_next = match;
-
-      if (pop_here) begin
-        entry_next[0] = entry_q[q][1];
-        entry_valid_next[0] = entry_valid_q[q][1];
-        entry_valid_next[1] = 1'b0;
-        match_next[0] = match[1];
-      end
-
-      if (push) begin
-        if (!entry_valid_next[0]) begin
-          entry_next[0] = push_entry;
-          entry_valid_next[0] = 1'b1;
-          match_next[0] = push_match;
-        end else begin
-          entry_next[1] = push_entry;
-          entry_valid_next[1] = 1'b1;
-          match_next[1] = push_match;
-        end
-      end
-
-      for (int index = 0; index < PREFETCH; index++) begin
-        if (mark_hit && entry_valid_next[index] && match_next[index]) begin
-          entry_next[index].info.tail = 1'b1;
-          entry_next[index].info.mark = 1'b1;
-        end
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        list_valid_q[l] <= 1'b0;
+      end else if (fault_input_flush) begin
+        list_valid_q[l] <= 1'b0;
+      end else if (pop_here || append_here) begin
+        list_valid_q[l] <= append_here || !emptied;
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        entry_q[q] <= '0;
-        entry_valid_q[q] <= '0;
-      end else if (fault_input_flush) begin
-        entry_valid_q[q] <= '0;
-      end else if (pop_here || push || mark_hit) begin
-        entry_q[q] <= entry_next;
-        entry_valid_q[q] <= entry_valid_next;
+        list_head_q[l]  <= '0;
+        front_tail_q[l] <= 1'b0;
+      end else if (start_fresh) begin
+        list_head_q[l]  <= alloc_slot;
+        front_tail_q[l] <= write_info.tail;
+      end else if (pop_here && !pop_single) begin
+        list_head_q[l]  <= pop_link;
+        front_tail_q[l] <= pop_link_info.tail || link_marked;
+      end else if (front_marked && !pop_here) begin
+        front_tail_q[l] <= 1'b1;
       end
     end
 
-    // List behind the entries
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        list_valid_q[q] <= 1'b0;
-        list_first_q[q] <= '0;
-        list_last_q[q]  <= '0;
-      end else if (fault_input_flush) begin
-        list_valid_q[q] <= 1'b0;
-      end else if (refill_hit[q] || store_to_list[q]) begin
-        if (refill_hit[q] && refill_last && !store_to_list[q]) begin
-          list_valid_q[q] <= 1'b0;
-        end else begin
-          list_valid_q[q] <= 1'b1;
-        end
-
-        if (store_to_list[q] && (!list_valid_q[q] || (refill_hit[q] && refill_last))) begin
-          list_first_q[q] <= alloc_slot;
-        end else if (refill_hit[q] && !refill_last) begin
-          list_first_q[q] <= refill_link;
-        end
-
-        if (store_to_list[q]) begin
-          list_last_q[q] <= alloc_slot;
-        end
+        list_tail_q[l] <= '0;
+      end else if (append_here) begin
+        list_tail_q[l] <= alloc_slot;
       end
     end
   end
 
   // Slot contents are not reset, since a slot is read only after a write
+  logic  append_link;
+  slot_t append_after;
+
+  assign append_after = list_tail_q[write_list];
+  assign append_link = store && list_valid_q[write_list] && !(arbiter_buffer_pop
+      && (arbiter_buffer_pop_list == write_list) && pop_single);
+
   for (genvar slot = 0; slot < IBUF_DEPTH; slot++) begin : g_slot
     logic link_append;
     logic link_free;
     logic info_write;
     logic info_mark;
 
-    assign link_append = append_link && (list_last_q[write_queue] == SLOT_W'(slot));
+    assign link_append = append_link && (append_after == SLOT_W'(slot));
     assign link_free   = push_freed && (freed_slot_q == SLOT_W'(slot));
     assign info_write  = store && (alloc_slot == SLOT_W'(slot));
     assign info_mark   = mark_apply && (mark_slot == SLOT_W'(slot));
@@ -328,8 +229,7 @@ module klv_input_buffer
       if (info_write) begin
         info_q[slot] <= write_info;
       end else if (info_mark) begin
-        info_q[slot].tail <= 1'b1;
-        info_q[slot].mark <= 1'b1;
+        info_q[slot] <= '{tail: 1'b1, mark: 1'b1};
       end
     end
   end
@@ -342,9 +242,9 @@ module klv_input_buffer
     end else if (fault_input_flush) begin
       freed_valid_q <= 1'b0;
     end else begin
-      freed_valid_q <= pop;
-      if (pop) begin
-        freed_slot_q <= pop_entry.slot;
+      freed_valid_q <= arbiter_buffer_pop;
+      if (arbiter_buffer_pop) begin
+        freed_slot_q <= pop_slot;
       end
     end
   end
@@ -379,27 +279,19 @@ module klv_input_buffer
     end
   end
 
-  // Refill target
+  // List of the last flit written per VC, bypassed or stored
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      refill_q <= '0;
-    end else if (fault_input_flush) begin
-      refill_q <= '0;
-    end else begin
-      refill_q <= arbiter_buffer_pop;
-    end
-  end
-
-  // Class of the last flit written per VC
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_class_q <= '0;
+      last_list_q <= '0;
     end else if (front_buffer_valid) begin
-      last_class_q[front_buffer_flit.vc] <= front_buffer_flit.sclass;
+      last_list_q[front_buffer_flit.vc] <= write_list;
     end
   end
 
   // Flit data
+  logic      [FLIT_BITS-1:0] ram_read_data;
+  int_flit_t                 read_flit;
+
   klv_ram_1r1w #(
       .DEPTH(IBUF_DEPTH),
       .WIDTH(FLIT_BITS)
@@ -408,8 +300,8 @@ module klv_input_buffer
       .write_enable(store),
       .write_addr  (alloc_slot),
       .write_data  (front_buffer_flit),
-      .read_enable (pop),
-      .read_addr   (pop_entry.slot),
+      .read_enable (arbiter_buffer_pop),
+      .read_addr   (pop_slot),
       .read_data   (ram_read_data)
   );
 
@@ -419,9 +311,9 @@ module klv_input_buffer
       read_valid_q <= 1'b0;
       read_mark_q  <= 1'b0;
     end else begin
-      read_valid_q <= pop;
-      if (pop) begin
-        read_mark_q <= pop_entry.info.mark;
+      read_valid_q <= arbiter_buffer_pop;
+      if (arbiter_buffer_pop) begin
+        read_mark_q <= pop_info.mark;
       end
     end
   end
@@ -433,29 +325,25 @@ module klv_input_buffer
   end
 
   // Slot release to the front, for bypassed flits too
-  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_release
-    assign release_next[vc] = (|arbiter_buffer_pop[vc*NUM_SCLASSES+:NUM_SCLASSES])
-        || (arbiter_buffer_bypass && (front_buffer_flit.vc == vc_t'(vc)));
-  end
+  vc_t pop_vc;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_q <= '0;
-    end else begin
-      release_q <= release_next;
+  assign pop_vc = vc_t'(arbiter_buffer_pop_list >> SCLASS_W);
+
+  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_release
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        release_q[vc] <= 1'b0;
+      end else begin
+        release_q[vc] <= (arbiter_buffer_pop && (pop_vc == vc_t'(vc)))
+            || (arbiter_buffer_bypass && (front_buffer_flit.vc == vc_t'(vc)));
+      end
     end
   end
 
   // Outputs
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_front
-    assign buffer_arbiter_front_valid[q]  = entry_valid_q[q][0];
-    assign buffer_arbiter_front_head[q]   = entry_q[q][0].info.head;
-    assign buffer_arbiter_front_tail[q]   = entry_q[q][0].info.tail;
-    assign buffer_arbiter_front_column[q] = entry_q[q][0].info.column;
-    assign buffer_arbiter_front_side[q]   = entry_q[q][0].info.side;
-  end
-
-  assign buffer_arbiter_bypass_valid = front_buffer_valid && !entry_valid_q[write_queue][0];
+  assign buffer_arbiter_list_valid   = list_valid_q;
+  assign buffer_arbiter_list_tail    = front_tail_q;
+  assign buffer_arbiter_bypass_valid = front_buffer_valid && !list_valid_q[write_list];
   assign buffer_arbiter_bypass_flit  = front_buffer_flit;
   assign buffer_arbiter_read_valid   = read_valid_q;
   assign buffer_arbiter_read_flit    = read_flit;

@@ -1,26 +1,23 @@
 // Input buffer list and free-slot checks
 module klv_input_buffer_checker
   import klv_pkg::*;
-#(
-    localparam int PREFETCH = 2
-) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                flush,
-    input logic                                front_buffer_valid,
-    input logic                                front_buffer_trunc_valid,
-    input logic                                store,
-    input logic [NUM_QUEUES-1:0]               pop,
-    input logic                                bypass,
-    input logic [   QUEUE_W-1:0]               write_queue,
-    input logic [NUM_QUEUES-1:0][PREFETCH-1:0] entry_valid,
-    input logic [NUM_QUEUES-1:0]               list_valid,
-    input logic [NUM_QUEUES-1:0]               refill_hit,
-    input logic                                freed_valid,
-    input logic [IBUF_CNT_W-1:0]               free_count,
-    input logic [IBUF_CNT_W-1:0]               fill,
-    input logic                                mark_apply,
-    input logic [   NUM_VCS-1:0]               error_tail
+(
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               flush,
+    input logic                               front_buffer_valid,
+    input logic                               front_buffer_trunc_valid,
+    input logic                               store,
+    input logic                               pop,
+    input logic [    LIST_W-1:0]              pop_list,
+    input logic                               bypass,
+    input logic [    LIST_W-1:0]              write_list,
+    input logic [ NUM_LISTS-1:0]              list_valid,
+    input logic                               freed_valid,
+    input logic [IBUF_CNT_W-1:0]              free_count,
+    input logic [IBUF_CNT_W-1:0]              fill,
+    input logic                               mark_apply,
+    input logic [ TILE_COLS-1:0][NUM_VCS-1:0] error_tail
 );
 
   localparam int HELD_W = IBUF_CNT_W + 1;
@@ -31,9 +28,7 @@ module klv_input_buffer_checker
 
   assign in_reset = !rst_n;
 
-  logic [    HELD_W-1:0]             held_q;
-  logic [NUM_QUEUES-1:0][HELD_W-1:0] queue_count_q;
-  logic [NUM_QUEUES-1:0]             front_valid;
+  logic [HELD_W-1:0] held_q;
 
   // Reference counts
   always_ff @(posedge clk or negedge rst_n) begin
@@ -42,64 +37,46 @@ module klv_input_buffer_checker
     end else if (flush) begin
       held_q <= '0;
     end else begin
-      held_q <= held_q + HELD_W'(store) - HELD_W'(pop != '0);
+      held_q <= held_q + HELD_W'(store) - HELD_W'(pop);
     end
   end
 
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
-    logic store_here;
+  for (genvar l = 0; l < NUM_LISTS; l++) begin : g_list
+    logic [HELD_W-1:0] count_q;
+    logic              store_here;
+    logic              pop_here;
 
-    assign store_here = store && (write_queue == QUEUE_W'(q));
-    assign front_valid[q] = entry_valid[q][0];
+    assign store_here = store && (write_list == LIST_W'(l));
+    assign pop_here   = pop && (pop_list == LIST_W'(l));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        queue_count_q[q] <= '0;
+        count_q <= '0;
       end else if (flush) begin
-        queue_count_q[q] <= '0;
+        count_q <= '0;
       end else begin
-        queue_count_q[q] <= queue_count_q[q] + HELD_W'(store_here) - HELD_W'(pop[q]);
+        count_q <= count_q + HELD_W'(store_here) - HELD_W'(pop_here);
       end
     end
 
-    front_tracks_count :
-    assert property (@(posedge clk) disable iff (in_reset)
-        entry_valid[q][0] == (queue_count_q[q] != '0))
-    else
-      $error(
-          "input buffer queue %0d front valid %b with %0d flits",
-          q,
-          entry_valid[q][0],
-          queue_count_q[q]
-      );
-
-    entries_in_order :
-    assert property (@(posedge clk) disable iff (in_reset) entry_valid[q][1] |-> entry_valid[q][0])
-    else $error("input buffer queue %0d second entry without a first", q);
-
-    list_behind_entries :
-    assert property (@(posedge clk) disable iff (in_reset)
-        list_valid[q] |-> entry_valid[q][1] || refill_hit[q])
-    else $error("input buffer queue %0d has a list but no refill pending", q);
-
-    refill_has_room :
-    assert property (@(posedge clk) disable iff (in_reset) refill_hit[q] |-> !entry_valid[q][1])
-    else $error("input buffer queue %0d refilled while both entries are full", q);
+    valid_tracks_count :
+    assert property (@(posedge clk) disable iff (in_reset) list_valid[l] == (count_q != '0))
+    else $error("input buffer list %0d valid %b with %0d flits", l, list_valid[l], count_q);
   end
 
   // Picks
-  one_pop :
-  assert property (@(posedge clk) disable iff (in_reset) $onehot0(pop) && !(bypass && pop != '0))
-  else $error("input buffer pops %b with bypass %b", pop, bypass);
+  no_pop_of_empty_list :
+  assert property (@(posedge clk) disable iff (in_reset) pop |-> list_valid[pop_list])
+  else $error("input buffer pop of empty list %0d", pop_list);
 
-  no_pop_of_empty_queue :
-  assert property (@(posedge clk) disable iff (in_reset) (pop & ~front_valid) == '0)
-  else $error("input buffer pop %b of an empty queue", pop);
+  no_pop_with_bypass :
+  assert property (@(posedge clk) disable iff (in_reset) !(pop && bypass))
+  else $error("input buffer pop and bypass in one cycle");
 
-  bypass_only_into_empty_queue :
+  bypass_only_into_empty_list :
   assert property (@(posedge clk) disable iff (in_reset)
-      bypass |-> front_buffer_valid && !entry_valid[write_queue][0])
-  else $error("input buffer bypass into queue %0d that is not empty", write_queue);
+      bypass |-> front_buffer_valid && !list_valid[write_list])
+  else $error("input buffer bypass into list %0d that is not empty", write_list);
 
   // Free slots
   store_has_free_slot :
@@ -123,6 +100,12 @@ module klv_input_buffer_checker
       front_buffer_trunc_valid |-> mark_apply != (error_tail != '0))
   else $error("input buffer truncation both marked and sent as an error tail");
 
+  error_tail_only_with_truncation :
+  assert property (@(posedge clk) disable iff (in_reset) $onehot0(
+      error_tail
+  ) && ((error_tail == '0) || front_buffer_trunc_valid))
+  else $error("input buffer error tail %b without one truncation", error_tail);
+
 endmodule
 
 bind klv_input_buffer klv_input_buffer_checker u_input_buffer_checker (
@@ -133,11 +116,10 @@ bind klv_input_buffer klv_input_buffer_checker u_input_buffer_checker (
     .front_buffer_trunc_valid(front_buffer_trunc_valid),
     .store                   (store),
     .pop                     (arbiter_buffer_pop),
+    .pop_list                (arbiter_buffer_pop_list),
     .bypass                  (arbiter_buffer_bypass),
-    .write_queue             (write_queue),
-    .entry_valid             (entry_valid_q),
+    .write_list              (write_list),
     .list_valid              (list_valid_q),
-    .refill_hit              (refill_hit),
     .freed_valid             (freed_valid_q),
     .free_count              (free_count_q),
     .fill                    (fill_q),

@@ -1,123 +1,92 @@
-// Input side of the drain check: outputs this input still holds packets for
+// Input side of the drain check: queued packets per output, and the outputs
+// this input still holds packets for
 //
-// A packet counts against its output from the buffer write of its head until
-// its head is on the row bus, and after that as the open packet of its VC
-// until its tail is on the row bus. The row bus register itself is checked
-// too, so a packet is seen here on every cycle until the tile has it. Heads
-// are counted by the port the route unit gave them and, when they may take a
-// UGAL decision, by their non-minimal candidate as well, both at the write and
-// when they leave the buffer. We also keep the flits of each VC and the
-// complete packets held in the buffer, so that a port-reset flush can be
-// counted in one cycle.
+// A head counts against its output from its buffer write until it leaves for
+// the row bus, and after that as the open packet of its (column, VC) pair
+// until its tail is on the row bus. The row bus register is checked too, so a
+// packet is seen here on every cycle until the tile has it. The adaptive
+// decision is taken before the write, so every head is counted under the one
+// port it leaves on. We also keep the flits of each VC and the complete
+// packets held in the buffer, so that a port-reset flush can be counted in
+// one cycle.
 module klv_input_busy
   import klv_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          fault_input_flush,
-    input  logic                          front_buffer_valid,
-    input  logic                          buffer_read_valid,
-    input  logic                          arbiter_bypass,
-    input  logic         [NUM_QUEUES-1:0] arbiter_pop,
-    /* verilator lint_off UNUSEDSIGNAL */  // head, route and candidates only
-    input  int_flit_t                     front_buffer_flit,
-    input  adapt_side_t                   front_buffer_side,
-    input  adapt_side_t  [NUM_QUEUES-1:0] buffer_front_side,
-    input  int_flit_t                     buffer_read_flit,
-    input  int_flit_t                     input_rowbus_flit,
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         fault_input_flush,
+    input  logic                         front_buffer_valid,
+    input  logic                         buffer_read_valid,
+    input  logic                         arbiter_bypass,
+    /* verilator lint_off UNUSEDSIGNAL */  // framing, VC and route only
+    input  int_flit_t                    front_buffer_flit,
+    input  int_flit_t                    buffer_read_flit,
+    input  int_flit_t                    input_rowbus_flit,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                          input_rowbus_valid,
-    output logic         [ NUM_PORTS-1:0] input_busy,
-    output logic                          input_quiet,
-    output flush_event_t                  input_flush
+    input  logic                         input_rowbus_valid,
+    output logic         [NUM_PORTS-1:0] input_busy,
+    output logic                         input_quiet,
+    output flush_event_t                 input_flush
 );
 
-  localparam int HEADS_W = IBUF_CNT_W + 1;
+  localparam int QUEUED_W = IBUF_CNT_W;
   localparam int FLUSH_SETTLE = 4;
   localparam int SETTLE_W = $clog2(FLUSH_SETTLE + 1);
 
-  logic        [NUM_PORTS-1:0][HEADS_W-1:0] heads_q;
-  logic        [  NUM_VCS-1:0]              open_q;
-  port_t       [  NUM_VCS-1:0]              open_port_q;
+  typedef logic [COL_W-1:0] column_t;
 
-  logic                                     head_in;
-  logic                                     head_in_adaptive;
-  logic                                     head_out;
-  port_t                                    head_out_port;
-  logic                                     head_out_adaptive;
-  port_t                                    head_out_nm_port;
-  adapt_side_t                              pop_side;
-  logic                                     read_adaptive_q;
-  port_t                                    read_nm_port_q;
-  logic        [NUM_PORTS-1:0]              busy;
+  logic  [      NUM_PORTS-1:0][QUEUED_W-1:0] queued_q;
+  logic  [NUM_INPUT_PAIRS-1:0]               open_q;
+  port_t [NUM_INPUT_PAIRS-1:0]               open_port_q;
 
-  // Candidates of the head in the RAM read stage, taken at its pop. The
-  // adaptive unit may send it to its non-minimal candidate, and the row bus
-  // shows the port it took only one edge later.
-  always_comb begin
-    pop_side = '0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (arbiter_pop[q]) begin
-        pop_side = pop_side | buffer_front_side[q];
-      end
-    end
-  end
+  logic                                      head_in;
+  logic                                      head_out;
+  port_t                                     head_out_port;
+  logic  [      NUM_PORTS-1:0]               busy;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_adaptive_q <= 1'b0;
-      read_nm_port_q  <= '0;
-    end else if (|arbiter_pop) begin
-      read_adaptive_q <= (pop_side.kind != ADAPT_NONE);
-      read_nm_port_q  <= pop_side.nm_port;
-    end
-  end
-
-  // A head leaves the buffer from the RAM read stage or the bypass, and is
-  // in the row bus register one edge later
+  // A head leaves the buffer from the RAM read stage or the bypass, and is in
+  // the row bus register one edge later
   assign head_in = front_buffer_valid && front_buffer_flit.head;
-  assign head_in_adaptive = (front_buffer_side.kind != ADAPT_NONE);
   assign head_out = (buffer_read_valid && buffer_read_flit.head)
                     || (arbiter_bypass && front_buffer_flit.head);
   assign head_out_port = buffer_read_valid ? buffer_read_flit.out_port : front_buffer_flit.out_port;
-  assign head_out_adaptive = buffer_read_valid ? read_adaptive_q : head_in_adaptive;
-  assign head_out_nm_port = buffer_read_valid ? read_nm_port_q : front_buffer_side.nm_port;
 
-  // Heads held per output. A head already on its way out when the buffer is
-  // flushed still leaves, so the count stops at zero. A head that takes the
-  // bypass is written and leaves in the same cycle, so its down must pass the
-  // zero check or the count would keep it forever.
+  // Queued packets per output. A head already on its way out when the buffer
+  // is flushed still leaves, so the count stops at zero. A head that takes
+  // the bypass is written and leaves in the same cycle, so its down must pass
+  // the zero check or the count would keep it forever.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic up;
     logic down;
 
-    assign up = head_in && ((front_buffer_flit.out_port == port_t'(p))
-        || (head_in_adaptive && (front_buffer_side.nm_port == port_t'(p))));
-    assign down = head_out && ((head_out_port == port_t'(p))
-        || (head_out_adaptive && (head_out_nm_port == port_t'(p))))
-        && ((heads_q[p] != '0) || up);
+    assign up   = head_in && (front_buffer_flit.out_port == port_t'(p));
+    assign down = head_out && (head_out_port == port_t'(p)) && ((queued_q[p] != '0) || up);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        heads_q[p] <= '0;
+        queued_q[p] <= '0;
       end else if (fault_input_flush) begin
-        heads_q[p] <= '0;
+        queued_q[p] <= '0;
       end else if (up != down) begin
-        heads_q[p] <= up ? heads_q[p] + HEADS_W'(1) : heads_q[p] - HEADS_W'(1);
+        queued_q[p] <= up ? queued_q[p] + QUEUED_W'(1) : queued_q[p] - QUEUED_W'(1);
       end
     end
   end
 
-  // Packets open on the row bus per VC
-  for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+  // Packets open on the row bus per pair
+  logic [INPUT_PAIR_W-1:0] rowbus_pair;
+
+  assign rowbus_pair = {column_t'(input_rowbus_flit.out_port), input_rowbus_flit.vc};
+
+  for (genvar pair = 0; pair < NUM_INPUT_PAIRS; pair++) begin : g_pair
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        open_q[v]      <= 1'b0;
-        open_port_q[v] <= '0;
-      end else if (input_rowbus_valid && (input_rowbus_flit.vc == vc_t'(v))) begin
-        open_q[v] <= !input_rowbus_flit.tail;
+        open_q[pair]      <= 1'b0;
+        open_port_q[pair] <= '0;
+      end else if (input_rowbus_valid && (rowbus_pair == INPUT_PAIR_W'(pair))) begin
+        open_q[pair] <= !input_rowbus_flit.tail;
         if (input_rowbus_flit.head) begin
-          open_port_q[v] <= input_rowbus_flit.out_port;
+          open_port_q[pair] <= input_rowbus_flit.out_port;
         end
       end
     end
@@ -125,10 +94,14 @@ module klv_input_busy
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      busy[p] = (heads_q[p] != '0)
-                || (input_rowbus_valid && (input_rowbus_flit.out_port == port_t'(p)));
-      for (int v = 0; v < NUM_VCS; v++) begin
-        busy[p] = busy[p] || (open_q[v] && (open_port_q[v] == port_t'(p)));
+      busy[p] = (queued_q[p] != '0);
+    end
+    if (input_rowbus_valid) begin
+      busy[input_rowbus_flit.out_port] = 1'b1;
+    end
+    for (int pair = 0; pair < NUM_INPUT_PAIRS; pair++) begin
+      if (open_q[pair]) begin
+        busy[open_port_q[pair]] = 1'b1;
       end
     end
   end

@@ -1,4 +1,4 @@
-// Input port: input front, route unit, input buffer and row-bus arbiter
+// Input port: input front, route unit, adaptive unit, input buffer and row-bus arbiter
 module klv_input_port
   import klv_pkg::*;
 (
@@ -44,43 +44,35 @@ module klv_input_port
 );
 
   // Route lookup
-  logic                                    front_route_valid_s2;
-  header_t                                 front_route_header_s2;
-  vc_t                                     front_route_vc_s2;
-  logic                                    route_front_valid_s4;
-  port_t                                   route_front_port_s4;
-  vc_t                                     route_front_vc_s4;
-  logic                                    route_front_drop_s4;
-  reason_e                                 route_front_reason_s4;
-  adapt_side_t                             route_front_side_s4;
+  logic                                     front_route_valid_s2;
+  header_t                                  front_route_header_s2;
+  vc_t                                      front_route_vc_s2;
+  logic                                     route_front_valid_s4;
+  port_t                                    route_front_port_s4;
+  vc_t                                      route_front_vc_s4;
+  logic                                     route_front_drop_s4;
+  reason_e                                  route_front_reason_s4;
+  adapt_side_t                              route_front_side_s4;
 
-  // Front to buffer
-  logic                                    front_buffer_valid;
-  int_flit_t                               front_buffer_flit;
-  logic                                    front_buffer_trunc_valid;
-  vc_t                                     front_buffer_trunc_vc;
-  logic        [   NUM_VCS-1:0]            buffer_front_release;
-  adapt_side_t                             adaptive_buffer_side;
+  // Front to buffer, through the adaptive decision
+  logic                                     front_buffer_valid;
+  int_flit_t                                front_buffer_flit;
+  int_flit_t                                adaptive_buffer_flit;
+  logic                                     front_buffer_trunc_valid;
+  vc_t                                      front_buffer_trunc_vc;
+  logic        [  NUM_VCS-1:0]              buffer_front_release;
 
   // Buffer and arbiter
-  logic        [NUM_QUEUES-1:0]            buffer_arbiter_front_valid;
-  logic        [NUM_QUEUES-1:0]            buffer_arbiter_front_head;
-  logic        [NUM_QUEUES-1:0]            buffer_arbiter_front_tail;
-  logic        [NUM_QUEUES-1:0][COL_W-1:0] buffer_arbiter_front_column;
-  logic                                    buffer_arbiter_bypass_valid;
-  int_flit_t                               buffer_arbiter_bypass_flit;
-  logic        [   NUM_VCS-1:0]            buffer_arbiter_error_tail;
-  logic                                    buffer_arbiter_read_valid;
-  int_flit_t                               buffer_arbiter_read_flit;
-  logic        [NUM_QUEUES-1:0]            arbiter_buffer_pop;
-  logic                                    arbiter_buffer_bypass;
-
-  // Decided fronts
-  adapt_side_t [NUM_QUEUES-1:0]            buffer_adaptive_front_side;
-  logic        [NUM_QUEUES-1:0]            adaptive_arbiter_front_valid;
-  logic        [NUM_QUEUES-1:0][COL_W-1:0] adaptive_arbiter_front_column;
-  int_flit_t                               adaptive_arbiter_bypass_flit;
-  int_flit_t                               adaptive_arbiter_read_flit;
+  logic        [NUM_LISTS-1:0]              buffer_arbiter_list_valid;
+  logic        [NUM_LISTS-1:0]              buffer_arbiter_list_tail;
+  logic                                     buffer_arbiter_bypass_valid;
+  int_flit_t                                buffer_arbiter_bypass_flit;
+  logic        [TILE_COLS-1:0][NUM_VCS-1:0] buffer_arbiter_error_tail;
+  logic                                     buffer_arbiter_read_valid;
+  int_flit_t                                buffer_arbiter_read_flit;
+  logic                                     arbiter_buffer_pop;
+  logic        [   LIST_W-1:0]              arbiter_buffer_pop_list;
+  logic                                     arbiter_buffer_bypass;
 
   klv_input_front u_input_front (
       .clk                     (clk),
@@ -133,70 +125,53 @@ module klv_input_port
       .route_front_side_s4  (route_front_side_s4)
   );
 
+  klv_adaptive_unit u_adaptive_unit (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_global          (cfg_global),
+      .cong_estimate       (cong_estimate),
+      .route_front_vc_s4   (route_front_vc_s4),
+      .route_front_side_s4 (route_front_side_s4),
+      .front_buffer_valid  (front_buffer_valid),
+      .front_buffer_flit   (front_buffer_flit),
+      .adaptive_buffer_flit(adaptive_buffer_flit),
+      .nonminimal_event    (nonminimal_event)
+  );
+
   klv_input_buffer u_input_buffer (
       .clk                        (clk),
       .rst_n                      (rst_n),
       .fault_input_flush          (fault_input_flush),
       .front_buffer_valid         (front_buffer_valid),
-      .front_buffer_flit          (front_buffer_flit),
-      .front_buffer_side          (adaptive_buffer_side),
+      .front_buffer_flit          (adaptive_buffer_flit),
       .front_buffer_trunc_valid   (front_buffer_trunc_valid),
       .front_buffer_trunc_vc      (front_buffer_trunc_vc),
       .buffer_front_release       (buffer_front_release),
-      .buffer_arbiter_front_valid (buffer_arbiter_front_valid),
-      .buffer_arbiter_front_head  (buffer_arbiter_front_head),
-      .buffer_arbiter_front_tail  (buffer_arbiter_front_tail),
-      .buffer_arbiter_front_column(buffer_arbiter_front_column),
-      .buffer_arbiter_front_side  (buffer_adaptive_front_side),
+      .buffer_arbiter_list_valid  (buffer_arbiter_list_valid),
+      .buffer_arbiter_list_tail   (buffer_arbiter_list_tail),
       .buffer_arbiter_bypass_valid(buffer_arbiter_bypass_valid),
       .buffer_arbiter_bypass_flit (buffer_arbiter_bypass_flit),
       .buffer_arbiter_error_tail  (buffer_arbiter_error_tail),
       .buffer_arbiter_read_valid  (buffer_arbiter_read_valid),
       .buffer_arbiter_read_flit   (buffer_arbiter_read_flit),
       .arbiter_buffer_pop         (arbiter_buffer_pop),
+      .arbiter_buffer_pop_list    (arbiter_buffer_pop_list),
       .arbiter_buffer_bypass      (arbiter_buffer_bypass)
-  );
-
-  klv_adaptive_unit u_adaptive_unit (
-      .clk                          (clk),
-      .rst_n                        (rst_n),
-      .cfg_global                   (cfg_global),
-      .cong_estimate                (cong_estimate),
-      .route_front_vc_s4            (route_front_vc_s4),
-      .route_front_side_s4          (route_front_side_s4),
-      .front_buffer_valid           (front_buffer_valid),
-      .front_buffer_flit            (front_buffer_flit),
-      .adaptive_buffer_side         (adaptive_buffer_side),
-      .buffer_adaptive_front_valid  (buffer_arbiter_front_valid),
-      .buffer_adaptive_front_head   (buffer_arbiter_front_head),
-      .buffer_adaptive_front_column (buffer_arbiter_front_column),
-      .buffer_adaptive_front_side   (buffer_adaptive_front_side),
-      .buffer_adaptive_bypass_valid (buffer_arbiter_bypass_valid),
-      .buffer_adaptive_bypass_flit  (buffer_arbiter_bypass_flit),
-      .buffer_adaptive_read_flit    (buffer_arbiter_read_flit),
-      .adaptive_arbiter_front_valid (adaptive_arbiter_front_valid),
-      .adaptive_arbiter_front_column(adaptive_arbiter_front_column),
-      .adaptive_arbiter_bypass_flit (adaptive_arbiter_bypass_flit),
-      .adaptive_arbiter_read_flit   (adaptive_arbiter_read_flit),
-      .arbiter_buffer_pop           (arbiter_buffer_pop),
-      .arbiter_buffer_bypass        (arbiter_buffer_bypass),
-      .nonminimal_event             (nonminimal_event)
   );
 
   klv_rowbus_arbiter u_rowbus_arbiter (
       .clk                        (clk),
       .rst_n                      (rst_n),
       .fault_input_flush          (fault_input_flush),
-      .buffer_arbiter_front_valid (adaptive_arbiter_front_valid),
-      .buffer_arbiter_front_head  (buffer_arbiter_front_head),
-      .buffer_arbiter_front_tail  (buffer_arbiter_front_tail),
-      .buffer_arbiter_front_column(adaptive_arbiter_front_column),
+      .buffer_arbiter_list_valid  (buffer_arbiter_list_valid),
+      .buffer_arbiter_list_tail   (buffer_arbiter_list_tail),
       .buffer_arbiter_bypass_valid(buffer_arbiter_bypass_valid),
-      .buffer_arbiter_bypass_flit (adaptive_arbiter_bypass_flit),
+      .buffer_arbiter_bypass_flit (buffer_arbiter_bypass_flit),
       .buffer_arbiter_error_tail  (buffer_arbiter_error_tail),
       .buffer_arbiter_read_valid  (buffer_arbiter_read_valid),
-      .buffer_arbiter_read_flit   (adaptive_arbiter_read_flit),
+      .buffer_arbiter_read_flit   (buffer_arbiter_read_flit),
       .arbiter_buffer_pop         (arbiter_buffer_pop),
+      .arbiter_buffer_pop_list    (arbiter_buffer_pop_list),
       .arbiter_buffer_bypass      (arbiter_buffer_bypass),
       .cfg_class_weight           (cfg_global.class_weight),
       .cfg_age_threshold          (cfg_global.age_threshold),
@@ -215,10 +190,7 @@ module klv_input_port
       .front_buffer_valid(front_buffer_valid),
       .buffer_read_valid (buffer_arbiter_read_valid),
       .arbiter_bypass    (arbiter_buffer_bypass),
-      .arbiter_pop       (arbiter_buffer_pop),
-      .front_buffer_flit (front_buffer_flit),
-      .front_buffer_side (adaptive_buffer_side),
-      .buffer_front_side (buffer_adaptive_front_side),
+      .front_buffer_flit (adaptive_buffer_flit),
       .buffer_read_flit  (buffer_arbiter_read_flit),
       .input_rowbus_flit (input_rowbus_flit),
       .input_rowbus_valid(input_rowbus_valid),

@@ -37,6 +37,12 @@ package klv_pkg;
   localparam int SCLASS_W = 2;
   localparam int NUM_QUEUES = NUM_VCS * NUM_SCLASSES;
   localparam int QUEUE_W = $clog2(NUM_QUEUES);
+
+  // Input column queues: a pair is {column, VC}, a list is {column, VC, class}
+  localparam int NUM_INPUT_PAIRS = TILE_COLS * NUM_VCS;
+  localparam int INPUT_PAIR_W = $clog2(NUM_INPUT_PAIRS);
+  localparam int NUM_LISTS = NUM_INPUT_PAIRS * NUM_SCLASSES;
+  localparam int LIST_W = $clog2(NUM_LISTS);
   localparam int IBUF_ADDR_W = $clog2(IBUF_DEPTH);
   localparam int RBUF_ADDR_W = $clog2(RBUF_DEPTH);
   localparam int CBUF_ADDR_W = $clog2(CBUF_DEPTH);
@@ -141,7 +147,7 @@ package klv_pkg;
     logic [FLIT_W-1:0] data;
   } int_flit_t;
 
-  // Adaptive decision kinds, stored with a head until its queue front
+  // Adaptive decision kinds, from the lookup to the decision at enqueue
   typedef enum logic [1:0] {
     ADAPT_NONE = 2'd0,
     ADAPT_SOURCE = 2'd1,
@@ -438,7 +444,7 @@ package klv_pkg;
   localparam int CONG_SCALE_RESET = 0;
   localparam int UGAL_BIAS_RESET = 0;
   localparam int GROUP_COUNT_RESET = GROUP_TABLE_DEPTH;
-  localparam int CLASS_WEIGHT_RESET [NUM_SCLASSES] = '{8, 4, 2, 1};
+  localparam int CLASS_WEIGHT_RESET[NUM_SCLASSES] = '{8, 4, 2, 1};
   localparam int AGE_THRESHOLD_RESET = 32768;
   localparam int AGE_THRESHOLD_MIN = 2176;
   localparam int WATCHDOG_RESET = 0;

@@ -7,8 +7,9 @@
 // cycle the minimal output is picked among the group table candidates, by the
 // flow hash or as the least loaded live link, the output role and level rule
 // are checked, and the result is registered with the non-minimal candidate
-// that the adaptive unit compares later. That candidate is drawn ahead of
-// time from the group table in cycles without a head lookup.
+// that the adaptive unit compares next. Two candidates with distinct groups
+// are drawn ahead of time from the group table in cycles without a head
+// lookup, and a head takes the first whose group is not its destination.
 module klv_route_unit
   import klv_pkg::*;
 (
@@ -303,23 +304,27 @@ module klv_route_unit
 
   // Held draw. A read without a head lookup returns its entry in the next
   // cycle, when no head is in stage 3 that needs the table.
-  logic                          draw_pending_q;
-  logic                          draw_pending_bank_q;
-  logic         [GT_INDEX_W-1:0] draw_pending_group_q;
-  logic         [    HASH_W-1:0] draw_pending_random_q;
+  logic                                          draw_pending_q;
+  logic                                          draw_pending_bank_q;
+  logic         [GT_INDEX_W-1:0]                 draw_pending_group_q;
+  logic         [    HASH_W-1:0]                 draw_pending_random_q;
   /* verilator lint_off UNUSEDSIGNAL */  // reserved entry bits
-  group_entry_t                  draw_entry;
+  group_entry_t                                  draw_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                          draw_entry_ok;
+  logic                                          draw_entry_ok;
   /* verilator lint_off UNUSEDSIGNAL */  // the fraction that the shift drops
-  logic         [ PRODUCT_W-1:0] draw_link_product;
+  logic         [ PRODUCT_W-1:0]                 draw_link_product;
   /* verilator lint_on UNUSEDSIGNAL */
-  port_t                         draw_port;
-  logic                          held_valid_q;
-  logic                          held_bank_q;
-  logic         [GT_INDEX_W-1:0] held_group_q;
-  port_t                         held_port_q;
-  logic                          held_usable;
+  port_t                                         draw_port;
+  logic         [           1:0]                 held_valid_q;
+  logic         [           1:0]                 held_bank_q;
+  logic         [           1:0][GT_INDEX_W-1:0] held_group_q;
+  port_t        [           1:0]                 held_port_q;
+  logic                                          replace_q;
+  logic                                          replace;
+  logic                                          draw_distinct;
+  logic                                          draw_store;
+  logic         [           1:0]                 held_usable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -344,45 +349,60 @@ module klv_route_unit
   assign draw_link_product = PRODUCT_W'(draw_pending_random_q) * PRODUCT_W'(draw_entry.count);
   assign draw_port = draw_entry.base[PORT_W-1:0] + draw_link_product[HASH_W+:PORT_W];
 
-  // A bank swap throws the held draw away
+  // Two held draws with distinct groups, an empty one filled first and
+  // otherwise replaced in turn. A bank swap throws both away.
+  assign replace = !held_valid_q[0] ? 1'b0 : (!held_valid_q[1] ? 1'b1 : replace_q);
+  assign draw_distinct = !held_valid_q[!replace] || (held_group_q[!replace] != draw_pending_group_q);
+  assign draw_store = draw_pending_q && draw_entry_ok && draw_distinct;
+
+  for (genvar k = 0; k < 2; k++) begin : g_held
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_valid_q[k] <= 1'b0;
+        held_bank_q[k]  <= 1'b0;
+        held_group_q[k] <= '0;
+        held_port_q[k]  <= '0;
+      end else if (draw_store && (replace == 1'(k))) begin
+        held_valid_q[k] <= 1'b1;
+        held_bank_q[k]  <= draw_pending_bank_q;
+        held_group_q[k] <= draw_pending_group_q;
+        held_port_q[k]  <= draw_port;
+      end else if (held_bank_q[k] != cfg_global.active_bank) begin
+        held_valid_q[k] <= 1'b0;
+      end
+    end
+
+    assign held_usable[k] = held_valid_q[k] && (held_bank_q[k] == cfg_global.active_bank) &&
+        (GROUP_COUNT_W'(held_group_q[k]) < route_cfg_q.group_count);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_valid_q <= 1'b0;
-      held_bank_q  <= 1'b0;
-      held_group_q <= '0;
-      held_port_q  <= '0;
-    end else if (draw_pending_q && draw_entry_ok) begin
-      held_valid_q <= 1'b1;
-      held_bank_q  <= draw_pending_bank_q;
-      held_group_q <= draw_pending_group_q;
-      held_port_q  <= draw_port;
-    end else if (held_bank_q != cfg_global.active_bank) begin
-      held_valid_q <= 1'b0;
+      replace_q <= 1'b0;
+    end else if (draw_store) begin
+      replace_q <= !replace;
     end
   end
 
-  assign held_usable = held_valid_q && (held_bank_q == cfg_global.active_bank) &&
-      (GROUP_COUNT_W'(held_group_q) < route_cfg_q.group_count);
-
   // Stage 2 to 3 register
-  logic                           valid_s3;
-  hop_kind_e                      hop_kind_s3;
-  logic                           bank_s3;
-  logic                           group_index_ok_s3;
-  port_t                          direct_port_s3;
-  logic                           direct_port_ok_s3;
-  logic       [       HASH_W-1:0] hash_s3;
-  logic                           intermediate_s3;
-  port_role_e                     arrival_role_s3;
-  level_t                         arrival_level_s3;
-  logic                           mclass_s3;
-  logic                           ordered_s3;
-  logic                           nonminimal_s3;
-  logic                           adaptive_s3;
-  logic       [GROUP_FIELD_W-1:0] dest_group_s3;
-  logic                           held_valid_s3;
-  logic       [   GT_INDEX_W-1:0] held_group_s3;
-  port_t                          held_port_s3;
+  logic                                           valid_s3;
+  hop_kind_e                                      hop_kind_s3;
+  logic                                           bank_s3;
+  logic                                           group_index_ok_s3;
+  port_t                                          direct_port_s3;
+  logic                                           direct_port_ok_s3;
+  logic       [       HASH_W-1:0]                 hash_s3;
+  logic                                           intermediate_s3;
+  port_role_e                                     arrival_role_s3;
+  level_t                                         arrival_level_s3;
+  logic                                           mclass_s3;
+  logic                                           ordered_s3;
+  logic                                           nonminimal_s3;
+  logic                                           adaptive_s3;
+  logic       [GROUP_FIELD_W-1:0]                 dest_group_s3;
+  logic       [              1:0]                 held_valid_s3;
+  logic       [              1:0][GT_INDEX_W-1:0] held_group_s3;
+  port_t      [              1:0]                 held_port_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -408,7 +428,7 @@ module klv_route_unit
       nonminimal_s3 <= 1'b0;
       adaptive_s3 <= 1'b0;
       dest_group_s3 <= '0;
-      held_valid_s3 <= 1'b0;
+      held_valid_s3 <= '0;
       held_group_s3 <= '0;
       held_port_s3 <= '0;
     end else if (front_route_valid_s2) begin
@@ -605,8 +625,17 @@ module klv_route_unit
     end
   end
 
-  assign candidate_usable = held_valid_s3 && (GROUP_FIELD_W'(held_group_s3) != dest_group_s3) &&
-      port_live[held_port_s3] && (port_is_local[held_port_s3] || port_is_global[held_port_s3]);
+  // The first held draw whose group is not the destination
+  logic                   pick_second;
+  logic  [GT_INDEX_W-1:0] candidate_group;
+  port_t                  candidate_port;
+
+  assign pick_second = !(held_valid_s3[0] && (GROUP_FIELD_W'(held_group_s3[0]) != dest_group_s3));
+  assign candidate_group = pick_second ? held_group_s3[1] : held_group_s3[0];
+  assign candidate_port = pick_second ? held_port_s3[1] : held_port_s3[0];
+  assign candidate_usable = held_valid_s3[pick_second] &&
+      (GROUP_FIELD_W'(candidate_group) != dest_group_s3) && port_live[candidate_port] &&
+      (port_is_local[candidate_port] || port_is_global[candidate_port]);
 
   always_comb begin
     adapt_kind = ADAPT_NONE;
@@ -644,8 +673,8 @@ module klv_route_unit
       route_front_side_s4 <= '{
           kind: adapt_kind,
           min_port: out_port,
-          nm_port: held_port_s3,
-          inter_group: GROUP_FIELD_W'(held_group_s3)
+          nm_port: candidate_port,
+          inter_group: GROUP_FIELD_W'(candidate_group)
       };
     end
   end

@@ -1,12 +1,13 @@
-// Row-bus arbiter: one flit per cycle from the 32 input queues to the row
+// Row-bus arbiter: one flit per cycle from the 256 input lists to the row
 //
-// Every queue front that its VC lock and row-buffer credit allow requests,
-// and a deficit-weighted arbiter over the (VC, class) queues picks one per
-// cycle: escalated heads and the packets that hold their VC locks first, then
-// classes with deficit left, round robin among equals.
+// Each (column, VC) pair has at most one open packet, locked from head to
+// tail. A pair without one picks its next head among its four class lists,
+// and one pick over the 64 pairs chooses the flit of the cycle among those
+// that the row-buffer credit rule allows: escalated heads and the packets they
+// wait behind first, then classes with deficit left, round robin among equals.
 // A pick from the RAM, or a synthesized error tail, lands on the row bus two
-// edges later. A flit written into an empty queue can instead be picked in
-// its write cycle and land one edge later, when no two-edge pick holds that edge.
+// edges later. A flit written into an empty list can instead be picked in its
+// write cycle and land one edge later, when no two-edge pick holds that edge.
 module klv_rowbus_arbiter
   import klv_pkg::*;
 (
@@ -15,17 +16,16 @@ module klv_rowbus_arbiter
     input logic fault_input_flush,
 
     // Input buffer
-    input  logic      [NUM_QUEUES-1:0]            buffer_arbiter_front_valid,
-    input  logic      [NUM_QUEUES-1:0]            buffer_arbiter_front_head,
-    input  logic      [NUM_QUEUES-1:0]            buffer_arbiter_front_tail,
-    input  logic      [NUM_QUEUES-1:0][COL_W-1:0] buffer_arbiter_front_column,
-    input  logic                                  buffer_arbiter_bypass_valid,
-    input  int_flit_t                             buffer_arbiter_bypass_flit,
-    input  logic      [   NUM_VCS-1:0]            buffer_arbiter_error_tail,
-    input  logic                                  buffer_arbiter_read_valid,
-    input  int_flit_t                             buffer_arbiter_read_flit,
-    output logic      [NUM_QUEUES-1:0]            arbiter_buffer_pop,
-    output logic                                  arbiter_buffer_bypass,
+    input  logic      [NUM_LISTS-1:0]              buffer_arbiter_list_valid,
+    input  logic      [NUM_LISTS-1:0]              buffer_arbiter_list_tail,
+    input  logic                                   buffer_arbiter_bypass_valid,
+    input  int_flit_t                              buffer_arbiter_bypass_flit,
+    input  logic      [TILE_COLS-1:0][NUM_VCS-1:0] buffer_arbiter_error_tail,
+    input  logic                                   buffer_arbiter_read_valid,
+    input  int_flit_t                              buffer_arbiter_read_flit,
+    output logic                                   arbiter_buffer_pop,
+    output logic      [   LIST_W-1:0]              arbiter_buffer_pop_list,
+    output logic                                   arbiter_buffer_bypass,
 
     // Arbitration configuration
     input logic   [NUM_SCLASSES-1:0][WEIGHT_W-1:0] cfg_class_weight,
@@ -46,178 +46,186 @@ module klv_rowbus_arbiter
   localparam int GIVE_W = $clog2(NUM_VCS + 1);
 
   typedef logic [COL_W-1:0] column_t;
+  typedef logic [INPUT_PAIR_W-1:0] pair_t;
+  typedef logic [LIST_W-1:0] list_t;
   typedef logic [RBUF_CNT_W-1:0] count_t;
   typedef logic [NUM_SCLASSES-1:0] classes_t;
 
   // Row buffer occupancy per tile column and VC
-  count_t    [ TILE_COLS-1:0][  NUM_VCS-1:0] occupancy_q;
-  count_t    [ TILE_COLS-1:0]                shared_q;
+  count_t    [      TILE_COLS-1:0][NUM_VCS-1:0] occupancy_q;
+  count_t    [      TILE_COLS-1:0]              shared_q;
 
-  // VC locks, head to tail
-  logic      [   NUM_VCS-1:0]                lock_valid_q;
-  sclass_t   [   NUM_VCS-1:0]                lock_class_q;
-  column_t   [   NUM_VCS-1:0]                lock_column_q;
-  port_t     [   NUM_VCS-1:0]                lock_port_q;
-  vc_t       [   NUM_VCS-1:0]                lock_out_vc_q;
-  logic      [   NUM_VCS-1:0]                error_tail_q;
+  // Open packet per pair, head to tail
+  logic      [NUM_INPUT_PAIRS-1:0]              lock_valid_q;
+  sclass_t   [NUM_INPUT_PAIRS-1:0]              lock_class_q;
+  port_t     [NUM_INPUT_PAIRS-1:0]              lock_port_q;
+  vc_t       [NUM_INPUT_PAIRS-1:0]              lock_out_vc_q;
+  logic      [NUM_INPUT_PAIRS-1:0]              error_tail_q;
 
   // Two-edge picks in flight
-  logic                                      staged_valid_q;
-  logic      [   QUEUE_W-1:0]                staged_queue_q;
+  logic                                         staged_valid_q;
+  pair_t                                        staged_pair_q;
+  list_t                                        staged_list_q;
 
-  logic                                      rowbus_valid_q;
-  int_flit_t                                 rowbus_flit_q;
-  stamp_t                                    rowbus_stamp_q;
+  logic                                         rowbus_valid_q;
+  int_flit_t                                    rowbus_flit_q;
+  stamp_t                                       rowbus_stamp_q;
 
-  logic      [ TILE_COLS-1:0][  NUM_VCS-1:0] credit_ok;
-  logic      [   QUEUE_W-1:0]                bypass_queue;
-  column_t                                   bypass_column;
-  logic                                      bypass_allowed;
-
-  // Requests and what each would send
-  logic      [NUM_QUEUES-1:0]                ram_request;
-  logic      [NUM_QUEUES-1:0]                bypass_request;
-  logic      [NUM_QUEUES-1:0]                error_tail_request;
-  logic      [NUM_QUEUES-1:0]                request;
-  logic      [NUM_QUEUES-1:0]                request_head;
-  logic      [NUM_QUEUES-1:0]                request_tail;
-  column_t   [NUM_QUEUES-1:0]                request_column;
-  logic      [NUM_QUEUES-1:0][TILE_COLS-1:0] request_column_hit;
-
-
-  logic      [NUM_QUEUES-1:0]                grant;
-  logic                                      grant_valid;
-  logic      [   QUEUE_W-1:0]                grant_index;
-
-  // The pick, per VC and per row buffer
-  logic                                      pick_ram;
-  logic                                      pick_bypass;
-  logic                                      pick_error_tail;
-  logic      [   NUM_VCS-1:0]                vc_pick;
-  logic      [   NUM_VCS-1:0]                vc_head;
-  logic      [   NUM_VCS-1:0]                vc_tail;
-  logic      [   NUM_VCS-1:0]                vc_error_tail;
-  sclass_t   [   NUM_VCS-1:0]                vc_class;
-  column_t   [   NUM_VCS-1:0]                vc_column;
-  logic      [ TILE_COLS-1:0][  NUM_VCS-1:0] send;
-
-  vc_t                                       staged_vc;
-  int_flit_t                                 error_tail_flit;
-  logic                                      route_capture;
-  vc_t                                       route_vc;
-  port_t                                     route_port;
-  vc_t                                       route_out_vc;
-  logic                                      rowbus_valid_next;
-  logic                                      rowbus_load;
-  int_flit_t                                 rowbus_next;
-  stamp_t                                    rowbus_stamp_next;
-
-  // Escalation and class standing
-  logic      [NUM_QUEUES-1:0]                head_waiting;
-  logic      [NUM_QUEUES-1:0]                escalated;
-  logic      [NUM_QUEUES-1:0][    AGE_W-1:0] wait_count;
-  logic      [NUM_QUEUES-1:0]                head_left;
-  logic      [   NUM_VCS-1:0]                lock_lifted;
-  logic      [NUM_QUEUES-1:0]                urgent;
-  sclass_t   [NUM_QUEUES-1:0]                request_class;
-  classes_t                                  class_waiting;
+  logic      [NUM_INPUT_PAIRS-1:0]              credit_ok;
+  logic      [NUM_INPUT_PAIRS-1:0]              blocked;
+  pair_t                                        bypass_pair;
+  logic                                         bypass_allowed;
+  classes_t                                     class_positive;
 
   // Row buffer credit rule: the reserved slot, or a shared slot for a VC
   // that is not blocked
+  assign blocked = rowbuf_input_blocked;
+
   for (genvar column = 0; column < TILE_COLS; column++) begin : g_credit
     for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
-      assign credit_ok[column][vc] = (occupancy_q[column][vc] == '0)
-          || ((int'(shared_q[column]) < SHARED_SLOTS) && !rowbuf_input_blocked[column][vc]);
+      assign credit_ok[column*NUM_VCS+vc] = (occupancy_q[column][vc] == '0)
+          || ((int'(shared_q[column]) < SHARED_SLOTS) && !blocked[column*NUM_VCS+vc]);
     end
   end
 
-  // Requests
-  assign bypass_queue   = {buffer_arbiter_bypass_flit.vc, buffer_arbiter_bypass_flit.sclass};
-  assign bypass_column  = column_t'(buffer_arbiter_bypass_flit.out_port);
-  assign bypass_allowed = buffer_arbiter_bypass_valid && !staged_valid_q;
+  // Wait of every head at a list front. A count restarts after its head is
+  // read, so a head right behind a one-flit packet starts from zero. The
+  // clear lands a cycle after the pick, so the row-bus stamp still reads the
+  // count of the head that left.
+  logic [NUM_LISTS-1:0]            head_waiting;
+  logic [NUM_LISTS-1:0]            escalated;
+  logic [NUM_LISTS-1:0][AGE_W-1:0] wait_count;
+  logic [NUM_LISTS-1:0]            head_left;
 
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_request
-    localparam int VC = q >> SCLASS_W;
-    localparam sclass_t CLASS = sclass_t'(q);
+  for (genvar l = 0; l < NUM_LISTS; l++) begin : g_wait
+    localparam int PAIR = l / NUM_SCLASSES;
+    localparam sclass_t CLASS = sclass_t'(l % NUM_SCLASSES);
 
-    logic owner;
-    logic ram_flit_ok;
-    logic bypass_flit_ok;
-
-    // A head needs a free VC, any other flit must belong to the owner
-    assign owner = lock_valid_q[VC] && (lock_class_q[VC] == CLASS) && !error_tail_q[VC];
-    assign ram_flit_ok = buffer_arbiter_front_head[q] ? !lock_valid_q[VC] : owner;
-    assign bypass_flit_ok = buffer_arbiter_bypass_flit.head ? !lock_valid_q[VC] : owner;
-
-    assign ram_request[q] = buffer_arbiter_front_valid[q] && ram_flit_ok
-        && credit_ok[buffer_arbiter_front_column[q]][VC];
-    assign bypass_request[q] = bypass_allowed && (bypass_queue == QUEUE_W'(q)) && bypass_flit_ok
-        && credit_ok[bypass_column][VC];
-    assign error_tail_request[q] = error_tail_q[VC] && (lock_class_q[VC] == CLASS)
-        && credit_ok[lock_column_q[VC]][VC];
-    assign request[q] = (ram_request[q] || bypass_request[q] || error_tail_request[q])
-        && !fault_input_flush;
-
-    // Decided before the grant, so that the grant only selects
-    always_comb begin
-      if (bypass_request[q]) begin
-        request_head[q]   = buffer_arbiter_bypass_flit.head;
-        request_tail[q]   = buffer_arbiter_bypass_flit.tail;
-        request_column[q] = bypass_column;
-      end else if (error_tail_request[q]) begin
-        request_head[q]   = 1'b0;
-        request_tail[q]   = 1'b1;
-        request_column[q] = lock_column_q[VC];
-      end else begin
-        request_head[q]   = buffer_arbiter_front_head[q];
-        request_tail[q]   = buffer_arbiter_front_tail[q];
-        request_column[q] = buffer_arbiter_front_column[q];
-      end
-    end
-
-    for (genvar column = 0; column < TILE_COLS; column++) begin : g_column
-      assign request_column_hit[q][column] = (request_column[q] == column_t'(column));
-    end
-  end
-
-  // Wait of every head at a queue front. An escalated head lifts the packet
-  // that holds its VC lock. A count restarts after its front is read, so a
-  // head right behind a one-flit packet starts from zero. The clear lands a
-  // cycle after the pick, so the row-bus stamp still reads the count of the
-  // head that left.
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_wait
-    assign head_waiting[q]  = buffer_arbiter_front_valid[q] && buffer_arbiter_front_head[q];
-    assign request_class[q] = sclass_t'(q);
-    assign head_left[q]     = staged_valid_q && (staged_queue_q == QUEUE_W'(q));
+    assign head_waiting[l] = buffer_arbiter_list_valid[l]
+        && !(lock_valid_q[PAIR] && (lock_class_q[PAIR] == CLASS));
+    assign head_left[l] = staged_valid_q && (staged_list_q == list_t'(l));
 
     klv_wait_counter #(
         .W(AGE_W)
     ) u_wait (
         .clk      (clk),
         .rst_n    (rst_n),
-        .waiting  (head_waiting[q]),
-        .clear    (!head_waiting[q] || head_left[q]),
+        .waiting  (head_waiting[l]),
+        .clear    (!head_waiting[l] || head_left[l]),
         .threshold(cfg_age_threshold),
-        .escalated(escalated[q]),
-        .count    (wait_count[q])
+        .escalated(escalated[l]),
+        .count    (wait_count[l])
     );
   end
 
-  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_lift
-    assign lock_lifted[vc] = |escalated[vc*NUM_SCLASSES+:NUM_SCLASSES];
+  // Packet pick per pair, and what each pair would send
+  assign bypass_pair = pair_t'({
+    column_t'(buffer_arbiter_bypass_flit.out_port), buffer_arbiter_bypass_flit.vc
+  });
+  assign bypass_allowed = buffer_arbiter_bypass_valid && !staged_valid_q;
+
+  logic    [NUM_INPUT_PAIRS-1:0] ram_request;
+  logic    [NUM_INPUT_PAIRS-1:0] bypass_request;
+  logic    [NUM_INPUT_PAIRS-1:0] error_tail_request;
+  logic    [NUM_INPUT_PAIRS-1:0] request;
+  logic    [NUM_INPUT_PAIRS-1:0] request_tail;
+  sclass_t [NUM_INPUT_PAIRS-1:0] request_class;
+  logic    [NUM_INPUT_PAIRS-1:0] urgent;
+
+  for (genvar p = 0; p < NUM_INPUT_PAIRS; p++) begin : g_pair
+    localparam int FIRST = p * NUM_SCLASSES;
+
+    classes_t candidate;
+    classes_t candidate_escalated;
+    classes_t candidate_positive;
+    classes_t choice_set;
+    sclass_t  next_class;
+    logic     next_valid;
+    logic     owner;
+    list_t    open_list;
+    list_t    next_list;
+    logic     bypass_fits;
+
+    assign candidate = buffer_arbiter_list_valid[FIRST+:NUM_SCLASSES];
+    assign candidate_escalated = candidate & escalated[FIRST+:NUM_SCLASSES];
+    assign candidate_positive = candidate & class_positive;
+
+    // Escalated heads, then classes with deficit left, then the lowest class
+    always_comb begin
+      if (candidate_escalated != '0) begin
+        choice_set = candidate_escalated;
+      end else if (candidate_positive != '0) begin
+        choice_set = candidate_positive;
+      end else begin
+        choice_set = candidate;
+      end
+      next_class = '0;
+      for (int c = NUM_SCLASSES - 1; c >= 0; c--) begin
+        if (choice_set[c]) begin
+          next_class = sclass_t'(c);
+        end
+      end
+    end
+
+    assign next_valid = !lock_valid_q[p] && (candidate != '0);
+    assign owner = lock_valid_q[p] && !error_tail_q[p];
+    assign open_list = list_t'({pair_t'(p), lock_class_q[p]});
+    assign next_list = list_t'({pair_t'(p), next_class});
+
+    assign ram_request[p] = credit_ok[p]
+        && (owner ? buffer_arbiter_list_valid[open_list] : next_valid);
+
+    // A head takes the bypass only into a pair with nothing queued, and a
+    // body flit only behind its own packet
+    assign bypass_fits = buffer_arbiter_bypass_flit.head ? (!lock_valid_q[p] && (candidate == '0))
+        : (owner && (lock_class_q[p] == buffer_arbiter_bypass_flit.sclass)
+           && !buffer_arbiter_list_valid[open_list]);
+    assign bypass_request[p] = bypass_allowed && (bypass_pair == pair_t'(p)) && bypass_fits
+        && credit_ok[p];
+
+    assign error_tail_request[p] = error_tail_q[p] && credit_ok[p];
+    assign request[p] = (ram_request[p] || bypass_request[p] || error_tail_request[p])
+        && !fault_input_flush;
+
+    always_comb begin
+      if (bypass_request[p]) begin
+        request_tail[p]  = buffer_arbiter_bypass_flit.tail;
+        request_class[p] = buffer_arbiter_bypass_flit.sclass;
+      end else if (error_tail_request[p]) begin
+        request_tail[p]  = 1'b1;
+        request_class[p] = lock_class_q[p];
+      end else if (lock_valid_q[p]) begin
+        request_tail[p]  = buffer_arbiter_list_tail[open_list];
+        request_class[p] = lock_class_q[p];
+      end else begin
+        request_tail[p]  = buffer_arbiter_list_tail[next_list];
+        request_class[p] = next_class;
+      end
+    end
+
+    // An escalated head lifts the open packet it waits behind
+    assign urgent[p] = |escalated[FIRST+:NUM_SCLASSES];
   end
 
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_urgent
-    localparam int VC = q >> SCLASS_W;
-    assign urgent[q] = escalated[q]
-        || (lock_lifted[VC] && lock_valid_q[VC] && (lock_class_q[VC] == sclass_t'(q)));
-  end
+  // Class standing, charged per flit sent. A class is active while one of
+  // its heads waits or one of its packets is open, both from flops, because
+  // the packet pick itself depends on the standing.
+  classes_t                            class_waiting;
+  logic     [NUM_INPUT_PAIRS-1:0]      grant;
+  logic                                grant_valid;
+  pair_t                               grant_index;
+  logic     [NUM_INPUT_PAIRS-1:0][1:0] standing;
 
   always_comb begin
     class_waiting = '0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (head_waiting[q]) begin
-        class_waiting[request_class[q]] = 1'b1;
+    for (int l = 0; l < NUM_LISTS; l++) begin
+      if (head_waiting[l]) begin
+        class_waiting[l%NUM_SCLASSES] = 1'b1;
+      end
+    end
+    for (int p = 0; p < NUM_INPUT_PAIRS; p++) begin
+      if (lock_valid_q[p]) begin
+        class_waiting[lock_class_q[p]] = 1'b1;
       end
     end
     if (buffer_arbiter_bypass_valid && buffer_arbiter_bypass_flit.head) begin
@@ -225,100 +233,89 @@ module klv_rowbus_arbiter
     end
   end
 
-  // Class-weighted pick over the queues, charged per flit sent
-  klv_dwrr_arbiter #(
-      .N          (NUM_QUEUES),
+  klv_deficit_counters #(
       .NUM_CLASSES(NUM_SCLASSES),
       .WEIGHT_W   (WEIGHT_W)
-  ) u_queue_arbiter (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .req          (request),
-      .req_class    (request_class),
-      .urgent       (urgent),
-      .class_waiting(class_waiting),
-      .weight       (cfg_class_weight),
-      .charge_valid (grant_valid),
-      .charge_class (sclass_t'(grant_index)),
-      .advance      (grant_valid),
-      .grant        (grant),
-      .grant_valid  (grant_valid),
-      .grant_index  (grant_index)
+  ) u_deficit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .class_waiting (class_waiting),
+      .weight        (cfg_class_weight),
+      .charge_valid  (grant_valid),
+      .charge_class  (request_class[grant_index]),
+      .class_positive(class_positive)
+  );
+
+  for (genvar p = 0; p < NUM_INPUT_PAIRS; p++) begin : g_standing
+    assign standing[p] = {urgent[p], class_positive[request_class[p]]};
+  end
+
+  klv_prio_arbiter #(
+      .N        (NUM_INPUT_PAIRS),
+      .NUM_PRIOS(4)
+  ) u_pair_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (request),
+      .prio       (standing),
+      .advance    (grant_valid),
+      .grant      (grant),
+      .grant_valid(grant_valid),
+      .grant_index(grant_index)
   );
 
   // Pick decode
+  logic                       pick_ram;
+  logic                       pick_bypass;
+  logic                       pick_error_tail;
+  logic [NUM_INPUT_PAIRS-1:0] send;
+
   assign pick_ram = |(grant & ram_request);
   assign pick_bypass = |(grant & bypass_request);
   assign pick_error_tail = |(grant & error_tail_request);
+  assign send = grant;
 
-  assign arbiter_buffer_pop = grant & ram_request;
+  assign arbiter_buffer_pop = pick_ram;
+  assign arbiter_buffer_pop_list = list_t'({grant_index, request_class[grant_index]});
   assign arbiter_buffer_bypass = pick_bypass;
 
-  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_pick
-    localparam int FIRST = vc * NUM_SCLASSES;
-
-    logic [NUM_SCLASSES-1:0] class_grant;
-
-    assign class_grant = grant[FIRST+:NUM_SCLASSES];
-    assign vc_pick[vc] = |class_grant;
-    assign vc_head[vc] = |(class_grant & request_head[FIRST+:NUM_SCLASSES]);
-    assign vc_tail[vc] = |(class_grant & request_tail[FIRST+:NUM_SCLASSES]);
-    assign vc_error_tail[vc] = |(class_grant & error_tail_request[FIRST+:NUM_SCLASSES]);
-
-    always_comb begin
-      vc_class[vc]  = '0;
-      vc_column[vc] = '0;
-      for (int class_index = 0; class_index < NUM_SCLASSES; class_index++) begin
-        if (class_grant[class_index]) begin
-          vc_class[vc]  = vc_class[vc] | sclass_t'(class_index);
-          vc_column[vc] = vc_column[vc] | request_column[FIRST+class_index];
-        end
-      end
-    end
-
-    for (genvar column = 0; column < TILE_COLS; column++) begin : g_send
-      logic [NUM_SCLASSES-1:0] class_hit;
-
-      for (genvar class_index = 0; class_index < NUM_SCLASSES; class_index++) begin : g_class
-        assign class_hit[class_index] = request_column_hit[FIRST+class_index][column];
-      end
-
-      assign send[column][vc] = |(class_grant & class_hit);
-    end
-  end
-
   // Heads reach the row bus from the bypass or from the RAM read
+  logic  route_capture;
+  pair_t route_pair;
+  port_t route_port;
+  vc_t   route_out_vc;
+
   assign route_capture = (pick_bypass && buffer_arbiter_bypass_flit.head)
       || (buffer_arbiter_read_valid && buffer_arbiter_read_flit.head);
-  assign route_vc = pick_bypass ? buffer_arbiter_bypass_flit.vc : buffer_arbiter_read_flit.vc;
+  assign route_pair = pick_bypass ? bypass_pair : staged_pair_q;
   assign route_port = pick_bypass ? buffer_arbiter_bypass_flit.out_port
                                   : buffer_arbiter_read_flit.out_port;
   assign route_out_vc = pick_bypass ? buffer_arbiter_bypass_flit.out_vc
                                     : buffer_arbiter_read_flit.out_vc;
 
   // Locks and pending error tails
-  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_lock
+  for (genvar p = 0; p < NUM_INPUT_PAIRS; p++) begin : g_lock
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        lock_valid_q[vc]  <= 1'b0;
-        lock_class_q[vc]  <= '0;
-        lock_column_q[vc] <= '0;
-      end else if (vc_pick[vc]) begin
-        lock_valid_q[vc] <= !vc_tail[vc];
-        if (vc_head[vc]) begin
-          lock_class_q[vc]  <= vc_class[vc];
-          lock_column_q[vc] <= vc_column[vc];
+        lock_valid_q[p] <= 1'b0;
+        lock_class_q[p] <= '0;
+      end else if (grant[p]) begin
+        lock_valid_q[p] <= !request_tail[p];
+        if (!lock_valid_q[p]) begin
+          lock_class_q[p] <= request_class[p];
         end
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        error_tail_q[vc] <= 1'b0;
+        error_tail_q[p] <= 1'b0;
       end else if (fault_input_flush) begin
-        error_tail_q[vc] <= error_tail_q[vc] || lock_valid_q[vc];
-      end else if (buffer_arbiter_error_tail[vc] || vc_error_tail[vc]) begin
-        error_tail_q[vc] <= buffer_arbiter_error_tail[vc];
+        error_tail_q[p] <= error_tail_q[p] || lock_valid_q[p];
+      end else if (buffer_arbiter_error_tail[p/NUM_VCS][p%NUM_VCS]) begin
+        error_tail_q[p] <= 1'b1;
+      end else if (grant[p] && error_tail_request[p]) begin
+        error_tail_q[p] <= 1'b0;
       end
     end
 
@@ -326,11 +323,11 @@ module klv_rowbus_arbiter
     // to the row bus
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        lock_port_q[vc]   <= '0;
-        lock_out_vc_q[vc] <= '0;
-      end else if (route_capture && (route_vc == vc_t'(vc))) begin
-        lock_port_q[vc]   <= route_port;
-        lock_out_vc_q[vc] <= route_out_vc;
+        lock_port_q[p]   <= '0;
+        lock_out_vc_q[p] <= '0;
+      end else if (route_capture && (route_pair == pair_t'(p))) begin
+        lock_port_q[p]   <= route_port;
+        lock_out_vc_q[p] <= route_out_vc;
       end
     end
   end
@@ -340,9 +337,12 @@ module klv_rowbus_arbiter
   for (genvar column = 0; column < TILE_COLS; column++) begin : g_occupancy
     logic   [NUM_VCS-1:0] give_shared;
     logic   [NUM_VCS-1:0] adjust;
+    logic   [NUM_VCS-1:0] send_here;
     logic   [ GIVE_W-1:0] give_count;
     count_t               shared_base;
     logic                 take_shared;
+
+    assign send_here = send[column*NUM_VCS+:NUM_VCS];
 
     for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
       logic   credit;
@@ -362,8 +362,8 @@ module klv_rowbus_arbiter
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           occupancy_q[column][vc] <= '0;
-        end else if (send[column][vc] || credit) begin
-          occupancy_q[column][vc] <= send[column][vc] ? count_up : count_down;
+        end else if (send_here[vc] || credit) begin
+          occupancy_q[column][vc] <= send_here[vc] ? count_up : count_down;
         end
       end
     end
@@ -376,7 +376,7 @@ module klv_rowbus_arbiter
     );
 
     assign shared_base = shared_q[column] - count_t'(give_count);
-    assign take_shared = |(send[column] & adjust);
+    assign take_shared = |(send_here & adjust);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -391,29 +391,36 @@ module klv_rowbus_arbiter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       staged_valid_q <= 1'b0;
-      staged_queue_q <= '0;
+      staged_pair_q  <= '0;
+      staged_list_q  <= '0;
     end else begin
       staged_valid_q <= pick_ram || pick_error_tail;
       if (pick_ram || pick_error_tail) begin
-        staged_queue_q <= grant_index;
+        staged_pair_q <= grant_index;
+        staged_list_q <= arbiter_buffer_pop_list;
       end
     end
   end
 
-  assign staged_vc = vc_t'(staged_queue_q >> SCLASS_W);
+  int_flit_t error_tail_flit;
 
   always_comb begin
     error_tail_flit = '0;
     error_tail_flit.tail = 1'b1;
     error_tail_flit.poison = 1'b1;
-    error_tail_flit.vc = staged_vc;
-    error_tail_flit.out_vc = lock_out_vc_q[staged_vc];
-    error_tail_flit.out_port = lock_port_q[staged_vc];
-    error_tail_flit.sclass = sclass_t'(staged_queue_q);
+    error_tail_flit.vc = vc_t'(staged_pair_q);
+    error_tail_flit.out_vc = lock_out_vc_q[staged_pair_q];
+    error_tail_flit.out_port = lock_port_q[staged_pair_q];
+    error_tail_flit.sclass = sclass_t'(staged_list_q);
   end
 
   // Row bus register. The data select uses registered state only, so the
   // pick drives the valid flop and not the wide data flops.
+  logic      rowbus_valid_next;
+  logic      rowbus_load;
+  int_flit_t rowbus_next;
+  stamp_t    rowbus_stamp_next;
+
   assign rowbus_valid_next = pick_bypass || staged_valid_q;
   assign rowbus_load = buffer_arbiter_bypass_valid || staged_valid_q;
 
@@ -441,11 +448,11 @@ module klv_rowbus_arbiter
     end
   end
 
-  // Stamp of the cycle the head reached its queue front. A RAM pick is read
+  // Stamp of the cycle the head reached its list front. A RAM pick is read
   // out one cycle after the grant, when its counter has counted that cycle
   // too; a bypass head has not waited.
   assign rowbus_stamp_next = buffer_arbiter_read_valid
-      ? age_clock - stamp_t'(wait_count[staged_queue_q]) : age_clock;
+      ? age_clock - stamp_t'(wait_count[staged_list_q]) : age_clock;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -2,32 +2,33 @@
 module klv_rowbus_arbiter_checker
   import klv_pkg::*;
 (
-    input logic                                                       clk,
-    input logic                                                       rst_n,
-    input logic                                                       flush,
-    input logic      [NUM_QUEUES-1:0]                                 escalated,
-    input logic      [ TILE_COLS-1:0][   NUM_VCS-1:0][RBUF_CNT_W-1:0] occupancy,
-    input logic      [ TILE_COLS-1:0][RBUF_CNT_W-1:0]                 shared,
-    input logic      [ TILE_COLS-1:0][   NUM_VCS-1:0]                 credit,
-    input logic      [ TILE_COLS-1:0][   NUM_VCS-1:0]                 blocked,
-    input logic      [ TILE_COLS-1:0][   NUM_VCS-1:0]                 send,
-    input logic                                                       grant_valid,
-    input logic                                                       pick_ram,
-    input logic                                                       pick_bypass,
-    input logic                                                       pick_error_tail,
-    input logic      [   NUM_VCS-1:0]                                 vc_pick,
-    input logic      [   NUM_VCS-1:0]                                 vc_head,
-    input logic      [   NUM_VCS-1:0]                                 vc_tail,
-    input sclass_t   [   NUM_VCS-1:0]                                 vc_class,
-    input logic      [   NUM_VCS-1:0]                                 lock_valid,
-    input sclass_t   [   NUM_VCS-1:0]                                 lock_class,
-    input logic      [   NUM_VCS-1:0]                                 error_tail_pending,
-    input logic      [   NUM_VCS-1:0]                                 error_tail_request,
-    input logic                                                       staged_valid,
-    input logic                                                       read_valid,
-    input logic                                                       rowbus_valid,
+    input logic                                                            clk,
+    input logic                                                            rst_n,
+    input logic                                                            flush,
+    input logic      [      NUM_LISTS-1:0]                                 escalated,
+    input logic      [      TILE_COLS-1:0][   NUM_VCS-1:0][RBUF_CNT_W-1:0] occupancy,
+    input logic      [      TILE_COLS-1:0][RBUF_CNT_W-1:0]                 shared,
+    input logic      [      TILE_COLS-1:0][   NUM_VCS-1:0]                 credit,
+    input logic      [      TILE_COLS-1:0][   NUM_VCS-1:0]                 blocked,
+    input logic      [      TILE_COLS-1:0][   NUM_VCS-1:0]                 send,
+    input logic                                                            grant_valid,
+    input logic      [NUM_INPUT_PAIRS-1:0]                                 grant,
+    input logic                                                            pick_ram,
+    input logic                                                            pick_bypass,
+    input logic                                                            pick_error_tail,
+    /* verilator lint_off UNUSEDSIGNAL */  // the class bits
+    input logic      [         LIST_W-1:0]                                 pop_list,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [NUM_INPUT_PAIRS-1:0]                                 request_tail,
+    input logic      [NUM_INPUT_PAIRS-1:0]                                 lock_valid,
+    input sclass_t   [NUM_INPUT_PAIRS-1:0]                                 lock_class,
+    input logic      [NUM_INPUT_PAIRS-1:0]                                 error_tail_pending,
+    input logic      [NUM_INPUT_PAIRS-1:0]                                 error_tail_request,
+    input logic                                                            staged_valid,
+    input logic                                                            read_valid,
+    input logic                                                            rowbus_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // only framing, VC and port are checked
-    input int_flit_t                                                  rowbus_flit
+    input int_flit_t                                                       rowbus_flit
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -83,31 +84,38 @@ module klv_rowbus_arbiter_checker
     end
   end
 
-  // VC locks
-  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_lock
+  // Pair locks
+  logic [INPUT_PAIR_W-1:0] rowbus_pair;
+
+  assign rowbus_pair = {rowbus_flit.out_port[COL_W-1:0], rowbus_flit.vc};
+
+  for (genvar p = 0; p < NUM_INPUT_PAIRS; p++) begin : g_lock
     logic  open_q;
     port_t port_q;
+    logic  tail_picked_q;
 
     lock_keeps_owner :
     assert property (@(posedge clk) disable iff (in_reset)
-        vc_pick[vc] && lock_valid[vc] |-> !vc_head[vc] && (vc_class[vc] == lock_class[vc]))
+        grant[p] && pick_ram && lock_valid[p] |-> pop_list[SCLASS_W-1:0] == lock_class[p])
     else
       $error(
-          "VC %0d picked from class %0d while class %0d holds it", vc, vc_class[vc], lock_class[vc]
+          "pair %0d picked from class %0d while class %0d holds it",
+          p,
+          pop_list[SCLASS_W-1:0],
+          lock_class[p]
       );
 
     error_tail_only_for_open_packet :
     assert property (@(posedge clk) disable iff (in_reset)
-        error_tail_request[vc] |-> !error_tail_pending[vc]
-            && (lock_valid[vc] || (vc_pick[vc] && vc_head[vc] && !vc_tail[vc])))
-    else $error("error tail request on VC %0d with no open packet", vc);
+        error_tail_request[p] |-> error_tail_pending[p] && lock_valid[p])
+    else $error("error tail request on pair %0d with no open packet", p);
 
-    // Packets on the row bus, head to tail per VC
+    // Packets on the row bus, head to tail per pair
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         open_q <= 1'b0;
         port_q <= '0;
-      end else if (rowbus_valid && (rowbus_flit.vc == vc_t'(vc))) begin
+      end else if (rowbus_valid && (rowbus_pair == INPUT_PAIR_W'(p))) begin
         open_q <= !rowbus_flit.tail;
         if (rowbus_flit.head) begin
           port_q <= rowbus_flit.out_port;
@@ -115,22 +123,34 @@ module klv_rowbus_arbiter_checker
       end
     end
 
-    rowbus_head_on_closed_vc :
+    rowbus_head_on_closed_pair :
     assert property (@(posedge clk) disable iff (in_reset)
-        rowbus_valid && (rowbus_flit.vc == vc_t'(vc)) |-> rowbus_flit.head != open_q)
-    else $error("row bus VC %0d: head %b while a packet open is %b", vc, rowbus_flit.head, open_q);
+        rowbus_valid && (rowbus_pair == INPUT_PAIR_W'(p)) |-> rowbus_flit.head != open_q)
+    else $error("row bus pair %0d: head %b while a packet open is %b", p, rowbus_flit.head, open_q);
 
     rowbus_packet_keeps_port :
     assert property (@(posedge clk) disable iff (in_reset)
-        rowbus_valid && (rowbus_flit.vc == vc_t'(vc)) && !rowbus_flit.head
+        rowbus_valid && (rowbus_pair == INPUT_PAIR_W'(p)) && !rowbus_flit.head
         |-> rowbus_flit.out_port == port_q)
     else
       $error(
-          "row bus VC %0d: flit to port %0d inside a packet to port %0d",
-          vc,
+          "row bus pair %0d: flit to port %0d inside a packet to port %0d",
+          p,
           rowbus_flit.out_port,
           port_q
       );
+
+    // The next head of a pair in the cycle after its tail
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tail_picked_q <= 1'b0;
+      end else begin
+        tail_picked_q <= grant[p] && request_tail[p] && !error_tail_request[p];
+      end
+    end
+
+    pair_head_follows_tail :
+    cover property (@(posedge clk) disable iff (in_reset) tail_picked_q && grant[p] && !lock_valid[p]);
   end
 
   // One flit per cycle
@@ -143,7 +163,7 @@ module klv_rowbus_arbiter_checker
   one_row_buffer_per_pick :
   assert property (@(posedge clk) disable iff (in_reset) $onehot0(
       send
-  ) && ((send != '0) == grant_valid))
+  ) && ((send != '0) == grant_valid) && (send == grant))
   else $error("row-bus pick sends to %b", send);
 
   one_flit_per_edge :
@@ -184,17 +204,16 @@ bind klv_rowbus_arbiter klv_rowbus_arbiter_checker u_rowbus_arbiter_checker (
     .blocked           (rowbuf_input_blocked),
     .send              (send),
     .grant_valid       (grant_valid),
+    .grant             (grant),
     .pick_ram          (pick_ram),
     .pick_bypass       (pick_bypass),
     .pick_error_tail   (pick_error_tail),
-    .vc_pick           (vc_pick),
-    .vc_head           (vc_head),
-    .vc_tail           (vc_tail),
-    .vc_class          (vc_class),
+    .pop_list          (arbiter_buffer_pop_list),
+    .request_tail      (request_tail),
     .lock_valid        (lock_valid_q),
     .lock_class        (lock_class_q),
     .error_tail_pending(error_tail_q),
-    .error_tail_request(buffer_arbiter_error_tail),
+    .error_tail_request(error_tail_request),
     .staged_valid      (staged_valid_q),
     .read_valid        (buffer_arbiter_read_valid),
     .rowbus_valid      (rowbus_valid_q),

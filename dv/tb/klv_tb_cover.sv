@@ -50,7 +50,7 @@ module klv_tb_cover_input
     input logic                  clk,
     input logic                  rst_n,
     input logic                  active_bank,
-    input logic [NUM_QUEUES-1:0] list_valid
+    input logic [ NUM_LISTS-1:0] list_valid
 );
 
   logic in_reset;

@@ -38,26 +38,24 @@ endmodule
 module klv_tb_probe_rowbus
   import klv_pkg::*;
 (
-    input logic                                              clk,
-    input logic                                              grant_valid,
-    input logic      [NUM_QUEUES-1:0]                        front_valid,
-    input logic      [NUM_QUEUES-1:0]                        front_head,
-    input logic      [NUM_QUEUES-1:0][               COL_W-1:0] front_column,
-    input logic                                              bypass_valid,
-    input logic                                              bypass_allowed,
-    input int_flit_t                                         bypass_flit,
-    input logic      [   NUM_VCS-1:0]                        lock_valid,
-    input sclass_t   [   NUM_VCS-1:0]                        lock_class,
-    input logic      [ TILE_COLS-1:0][NUM_VCS-1:0][RBUF_CNT_W-1:0] occupancy,
-    input logic      [ TILE_COLS-1:0][          RBUF_CNT_W-1:0] shared,
-    input logic      [ TILE_COLS-1:0][             NUM_VCS-1:0] blocked
+    input logic                                                    clk,
+    input logic                                                    grant_valid,
+    input logic      [NUM_LISTS-1:0]                               list_valid,
+    input logic                                                    bypass_valid,
+    input logic                                                    bypass_allowed,
+    input int_flit_t                                               bypass_flit,
+    input logic      [NUM_INPUT_PAIRS-1:0]                               lock_valid,
+    input sclass_t   [NUM_INPUT_PAIRS-1:0]                               lock_class,
+    input logic      [TILE_COLS-1:0][NUM_VCS-1:0][RBUF_CNT_W-1:0] occupancy,
+    input logic      [TILE_COLS-1:0][           RBUF_CNT_W-1:0]    shared,
+    input logic      [TILE_COLS-1:0][              NUM_VCS-1:0]    blocked
 );
   localparam int SHARED_SLOTS = RBUF_DEPTH - NUM_VCS;
 
   logic enabled;
   logic counting;
   logic closing;
-  longint moved = 0, empty = 0, blocked_bit = 0, no_credit = 0, vc_lock = 0, bubble = 0,
+  longint moved = 0, empty = 0, blocked_bit = 0, no_credit = 0, pair_open = 0, bubble = 0,
       other = 0;
 
   klv_tb_probe_window u_window (
@@ -68,9 +66,14 @@ module klv_tb_probe_rowbus
       .closing (closing)
   );
 
-  // Why a flit could not go: 0 none, 1 blocked bit, 2 no credit, 3 VC lock
-  function automatic int cause_of(int vc, logic head, sclass_t sclass, int column);
-    if (head ? lock_valid[vc] : !(lock_valid[vc] && lock_class[vc] == sclass)) return 3;
+  // Why a pair could not send: 0 none, 1 blocked bit, 2 no credit, 3 its open
+  // packet has no flit here while other packets of the pair wait
+  function automatic int cause_of(int pair);
+    int column;
+    int vc;
+    column = pair / NUM_VCS;
+    vc = pair % NUM_VCS;
+    if (lock_valid[pair] && !list_valid[pair*NUM_SCLASSES+int'(lock_class[pair])]) return 3;
     if (occupancy[column][vc] != 0) begin
       if (blocked[column][vc]) return 1;
       if (shared[column] >= SHARED_SLOTS) return 2;
@@ -81,29 +84,28 @@ module klv_tb_probe_rowbus
   always @(posedge clk) begin
     if (counting) begin
       if (grant_valid) moved++;
-      else if (!(|front_valid) && !bypass_valid) empty++;
+      else if (!(|list_valid) && !bypass_valid) empty++;
       else begin
         int worst;
         worst = 9;
-        for (int q = 0; q < NUM_QUEUES; q++) begin
-          if (front_valid[q]) begin
+        for (int pair = 0; pair < NUM_INPUT_PAIRS; pair++) begin
+          if (list_valid[pair*NUM_SCLASSES+:NUM_SCLASSES] != '0) begin
             int c;
-            c = cause_of(q / NUM_SCLASSES, front_head[q], sclass_t'(q % NUM_SCLASSES),
-                         int'(front_column[q]));
+            c = cause_of(pair);
             if (c != 0 && c < worst) worst = c;
           end
         end
         if (bypass_valid) begin
           int c;
-          c = cause_of(int'(bypass_flit.vc), bypass_flit.head, bypass_flit.sclass,
-                       int'(bypass_flit.out_port) % TILE_COLS);
+          c = cause_of((int'(bypass_flit.out_port) % TILE_COLS) * NUM_VCS + int'(bypass_flit.vc));
+          if (c == 3) c = 0;
           if (c == 0 && !bypass_allowed) c = 4;
           if (c != 0 && c < worst) worst = c;
         end
         case (worst)
           1: blocked_bit++;
           2: no_credit++;
-          3: vc_lock++;
+          3: pair_open++;
           4: bubble++;
           default: other++;
         endcase
@@ -113,8 +115,8 @@ module klv_tb_probe_rowbus
 
   always @(posedge clk) begin
     if (closing)
-      $display("PROBE input %m moved %0d empty %0d blocked_bit %0d no_rowbuf_credit %0d vc_lock %0d bypass_bubble %0d other %0d",
-               moved, empty, blocked_bit, no_credit, vc_lock, bubble, other);
+      $display("PROBE input %m moved %0d empty %0d blocked_bit %0d no_rowbuf_credit %0d pair_open_elsewhere %0d bypass_bubble %0d other %0d",
+               moved, empty, blocked_bit, no_credit, pair_open, bubble, other);
   end
 endmodule
 
@@ -277,9 +279,7 @@ endmodule
 bind klv_rowbus_arbiter klv_tb_probe_rowbus u_probe (
     .clk           (clk),
     .grant_valid   (grant_valid),
-    .front_valid   (buffer_arbiter_front_valid),
-    .front_head    (buffer_arbiter_front_head),
-    .front_column  (buffer_arbiter_front_column),
+    .list_valid    (buffer_arbiter_list_valid),
     .bypass_valid  (buffer_arbiter_bypass_valid),
     .bypass_allowed(bypass_allowed),
     .bypass_flit   (buffer_arbiter_bypass_flit),

@@ -1,4 +1,4 @@
-// Unit test of the adaptive decision inside one input port: routes, header rewrite, queued decisions
+// Unit test of the adaptive decision inside one input port: routes, header rewrite, decisions at enqueue
 module tb_klv_adaptive_port;
   import klv_pkg::*;
 
@@ -321,27 +321,33 @@ module tb_klv_adaptive_port;
     id += 4;
     cfg_global.ugal_bias = '0;
 
-    // Heads queued behind a held column decide when they reach the front.
-    // They were written while the link looked idle.
+    // The decision is taken as a head is enqueued, with the estimates of
+    // that moment, and a queued packet keeps its output. Heads written while
+    // the link looked idle stay minimal behind a held column even after the
+    // estimate rises, and heads written after the rise go non-minimal. The
+    // 24 flits stay within the 16-flit allotment and the nine row-buffer
+    // slots of the held column.
     cong_estimate = '0;
     column_hold[minimal_port % TILE_COLS] = 1'b1;
     repeat (4) @(negedge clk);
-    for (int n = 0; n < 6; n++) send_packet(id + n, address(TARGET_GROUP, 1, 0), 0, 4, 1'b0);
+    for (int n = 0; n < 3; n++) send_packet(id + n, address(TARGET_GROUP, 1, 0), 0, 4, 1'b0);
     repeat (10) @(negedge clk);
     cong_estimate[minimal_port] = CONG_W'(50);
     repeat (4) @(negedge clk);
+    for (int n = 3; n < 6; n++) begin
+      send_packet(id + n, address(TARGET_GROUP, 1, 0), 0, 4, 1'b0);
+      repeat (3) @(negedge clk);
+    end
+    repeat (10) @(negedge clk);
     column_hold = '0;
     wait_quiet(40);
-    // Nine row-buffer slots let the first two packets and one head out before
-    // the change; the heads behind them reach the front after it
-    expect_route(id, 1'b0, minimal_port, 1, 4);
-    expect_route(id + 1, 1'b0, minimal_port, 1, 4);
-    expect_route(id + 2, 1'b0, minimal_port, 1, 4);
+    for (int n = 0; n < 3; n++) expect_route(id + n, 1'b0, minimal_port, 1, 4);
     adaptive_nonminimal = 0;
     for (int n = 3; n < 6; n++) expect_adaptive(id + n, minimal_port, 1, 4);
     if (adaptive_nonminimal < 2) begin
       errors++;
-      $display("FAIL only %0d of 3 queued heads saw the new estimate", adaptive_nonminimal);
+      $display("FAIL only %0d of 3 heads enqueued after the rise went non-minimal",
+               adaptive_nonminimal);
     end
     adaptive_nonminimal = 0;
     id += 6;

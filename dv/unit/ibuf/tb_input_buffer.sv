@@ -1,4 +1,4 @@
-// Input buffer and row-bus arbiter against per-queue reference packets
+// Input buffer and row-bus arbiter against per-list reference packets
 module tb_input_buffer;
   import klv_pkg::*;
 
@@ -7,6 +7,7 @@ module tb_input_buffer;
   localparam int MAX_CYCLES = 200000;
   localparam int SHARED_SLOTS = RBUF_DEPTH - NUM_VCS;
   localparam int TYPICAL_LENGTH = 8;
+  localparam int BURST_LENGTHS[4] = '{1, 2, 8, MAX_PKT_LEN};
 
   // A packet as the front wrote it
   class packet_c;
@@ -33,16 +34,15 @@ module tb_input_buffer;
   logic                                    input_rowbus_valid;
   int_flit_t                               input_rowbus_flit;
 
-  logic      [NUM_QUEUES-1:0]              buffer_arbiter_front_valid;
-  logic      [NUM_QUEUES-1:0]              buffer_arbiter_front_head;
-  logic      [NUM_QUEUES-1:0]              buffer_arbiter_front_tail;
-  logic      [NUM_QUEUES-1:0][  COL_W-1:0] buffer_arbiter_front_column;
+  logic      [ NUM_LISTS-1:0]              buffer_arbiter_list_valid;
+  logic      [ NUM_LISTS-1:0]              buffer_arbiter_list_tail;
   logic                                    buffer_arbiter_bypass_valid;
   int_flit_t                               buffer_arbiter_bypass_flit;
-  logic      [   NUM_VCS-1:0]              buffer_arbiter_error_tail;
+  logic      [ TILE_COLS-1:0][NUM_VCS-1:0] buffer_arbiter_error_tail;
   logic                                    buffer_arbiter_read_valid;
   int_flit_t                               buffer_arbiter_read_flit;
-  logic      [NUM_QUEUES-1:0]              arbiter_buffer_pop;
+  logic                                    arbiter_buffer_pop;
+  logic      [    LIST_W-1:0]              arbiter_buffer_pop_list;
   logic                                    arbiter_buffer_bypass;
 
   klv_input_buffer u_input_buffer (
@@ -51,21 +51,18 @@ module tb_input_buffer;
       .fault_input_flush          (1'b0),
       .front_buffer_valid         (front_buffer_valid),
       .front_buffer_flit          (front_buffer_flit),
-      .front_buffer_side          ('0),
       .front_buffer_trunc_valid   (front_buffer_trunc_valid),
       .front_buffer_trunc_vc      (front_buffer_trunc_vc),
       .buffer_front_release       (buffer_front_release),
-      .buffer_arbiter_front_valid (buffer_arbiter_front_valid),
-      .buffer_arbiter_front_head  (buffer_arbiter_front_head),
-      .buffer_arbiter_front_tail  (buffer_arbiter_front_tail),
-      .buffer_arbiter_front_column(buffer_arbiter_front_column),
-      .buffer_arbiter_front_side  (),
+      .buffer_arbiter_list_valid  (buffer_arbiter_list_valid),
+      .buffer_arbiter_list_tail   (buffer_arbiter_list_tail),
       .buffer_arbiter_bypass_valid(buffer_arbiter_bypass_valid),
       .buffer_arbiter_bypass_flit (buffer_arbiter_bypass_flit),
       .buffer_arbiter_error_tail  (buffer_arbiter_error_tail),
       .buffer_arbiter_read_valid  (buffer_arbiter_read_valid),
       .buffer_arbiter_read_flit   (buffer_arbiter_read_flit),
       .arbiter_buffer_pop         (arbiter_buffer_pop),
+      .arbiter_buffer_pop_list    (arbiter_buffer_pop_list),
       .arbiter_buffer_bypass      (arbiter_buffer_bypass)
   );
 
@@ -81,16 +78,15 @@ module tb_input_buffer;
       .clk                        (clk),
       .rst_n                      (rst_n),
       .fault_input_flush          (1'b0),
-      .buffer_arbiter_front_valid (buffer_arbiter_front_valid),
-      .buffer_arbiter_front_head  (buffer_arbiter_front_head),
-      .buffer_arbiter_front_tail  (buffer_arbiter_front_tail),
-      .buffer_arbiter_front_column(buffer_arbiter_front_column),
+      .buffer_arbiter_list_valid  (buffer_arbiter_list_valid),
+      .buffer_arbiter_list_tail   (buffer_arbiter_list_tail),
       .buffer_arbiter_bypass_valid(buffer_arbiter_bypass_valid),
       .buffer_arbiter_bypass_flit (buffer_arbiter_bypass_flit),
       .buffer_arbiter_error_tail  (buffer_arbiter_error_tail),
       .buffer_arbiter_read_valid  (buffer_arbiter_read_valid),
       .buffer_arbiter_read_flit   (buffer_arbiter_read_flit),
       .arbiter_buffer_pop         (arbiter_buffer_pop),
+      .arbiter_buffer_pop_list    (arbiter_buffer_pop_list),
       .arbiter_buffer_bypass      (arbiter_buffer_bypass),
       .cfg_class_weight           (class_weight),
       .cfg_age_threshold          (age_threshold),
@@ -106,10 +102,10 @@ module tb_input_buffer;
   always #1 clk = ~clk;
 
   // Reference state
-  packet_c queue_model            [NUM_QUEUES] [      $];
+  packet_c list_model             [ NUM_LISTS] [      $];
   packet_c front_open             [   NUM_VCS];
-  packet_c rowbus_open            [   NUM_VCS];
-  int      rowbus_seen            [   NUM_VCS];
+  packet_c rowbus_open            [NUM_INPUT_PAIRS];
+  int      rowbus_seen            [NUM_INPUT_PAIRS];
   int      held;
   int      written                [   NUM_VCS];
   int      released               [   NUM_VCS];
@@ -126,6 +122,7 @@ module tb_input_buffer;
   int      rowbuf_arrival         [ TILE_COLS] [NUM_VCS] [$];
   int      rowbuf_count           [ TILE_COLS] [NUM_VCS];
   int      drain_pointer          [ TILE_COLS];
+  bit      rowbuf_stalled         [ TILE_COLS] [NUM_VCS];
   bit      drain_enable;
   int      drain_percent;
   int      drain_delay;
@@ -140,9 +137,10 @@ module tb_input_buffer;
 
   // Coverage of a truncation in the cycle that reads the packet's last flit
   always @(posedge clk) begin
-    if (rst_n && u_input_buffer.front_buffer_trunc_valid
-        && u_input_buffer.arbiter_buffer_pop[u_input_buffer.mark_queue]
-        && u_input_buffer.mark_queue_single) begin
+    if (rst_n && front_buffer_trunc_valid && arbiter_buffer_pop
+        && (arbiter_buffer_pop_list == u_input_buffer.mark_list)
+        && (u_input_buffer.list_head_q[u_input_buffer.mark_list]
+            == u_input_buffer.list_tail_q[u_input_buffer.mark_list])) begin
       read_cycle_truncations++;
     end
   end
@@ -154,8 +152,14 @@ module tb_input_buffer;
     end
   endfunction
 
-  function automatic int queue_of(vc_t vc, sclass_t sclass);
-    return int'({vc, sclass});
+  // Lists are {column, VC, class} and pairs {column, VC}
+  function automatic int list_of(port_t port, vc_t vc, sclass_t sclass);
+    return (int'(port) % TILE_COLS) * NUM_VCS * NUM_SCLASSES + int'(vc) * NUM_SCLASSES
+        + int'(sclass);
+  endfunction
+
+  function automatic int pair_of(port_t port, vc_t vc);
+    return (int'(port) % TILE_COLS) * NUM_VCS + int'(vc);
   endfunction
 
   function automatic packet_c new_packet(vc_t vc, sclass_t sclass, int length, port_t out_port);
@@ -195,7 +199,7 @@ module tb_input_buffer;
     int_flit_t flit;
     flit = make_flit(packet);
     if (flit.head) begin
-      queue_model[queue_of(packet.vc, packet.sclass)].push_back(packet);
+      list_model[list_of(packet.out_port, packet.vc, packet.sclass)].push_back(packet);
       front_open[packet.vc] = packet;
     end
     packet.flits.push_back(flit);
@@ -263,6 +267,8 @@ module tb_input_buffer;
     int_flit_t expected;
     packet_c packet;
     vc_t vc;
+    int pair;
+    int list;
     int seen;
     int column;
     int shared_sum;
@@ -274,24 +280,27 @@ module tb_input_buffer;
 
     flit = input_rowbus_flit;
     vc   = flit.vc;
+    pair = pair_of(flit.out_port, vc);
+    list = list_of(flit.out_port, vc, flit.sclass);
     rowbus_flits++;
 
-    if (rowbus_open[vc] == null) begin
+    // Packets of one (column, VC) are contiguous, and each list is FIFO
+    if (rowbus_open[pair] == null) begin
       if (!flit.head) begin
-        fail($sformatf("VC %0d flit without a head on the row bus", vc));
+        fail($sformatf("pair %0d flit without a head on the row bus", pair));
         return;
       end
-      if (queue_model[queue_of(vc, flit.sclass)].size() == 0) begin
-        fail($sformatf("VC %0d class %0d head with no packet queued", vc, flit.sclass));
+      if (list_model[list].size() == 0) begin
+        fail($sformatf("list %0d head with no packet queued", list));
         return;
       end
-      rowbus_open[vc] = queue_model[queue_of(vc, flit.sclass)].pop_front();
-      rowbus_seen[vc] = 0;
+      rowbus_open[pair] = list_model[list].pop_front();
+      rowbus_seen[pair] = 0;
     end
 
-    packet = rowbus_open[vc];
-    seen   = rowbus_seen[vc];
-    rowbus_seen[vc]++;
+    packet = rowbus_open[pair];
+    seen   = rowbus_seen[pair];
+    rowbus_seen[pair]++;
 
     if (seen < packet.flits.size()) begin
       expected = packet.flits[seen];
@@ -331,7 +340,7 @@ module tb_input_buffer;
     end
 
     if (flit.tail) begin
-      rowbus_open[vc] = null;
+      rowbus_open[pair] = null;
       packets_done++;
     end
 
@@ -363,7 +372,7 @@ module tb_input_buffer;
         for (int step = 0; step < NUM_VCS; step++) begin
           int vc;
           vc = (drain_pointer[column] + step) % NUM_VCS;
-          if (rowbuf_arrival[column][vc].size() != 0
+          if (rowbuf_arrival[column][vc].size() != 0 && !rowbuf_stalled[column][vc]
               && rowbuf_arrival[column][vc][0] + drain_delay <= cycle) begin
             void'(rowbuf_arrival[column][vc].pop_front());
             rowbuf_count[column][vc]--;
@@ -414,11 +423,11 @@ module tb_input_buffer;
   function automatic int queued_packets();
     int count;
     count = 0;
-    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      count += queue_model[queue].size();
+    for (int list = 0; list < NUM_LISTS; list++) begin
+      count += list_model[list].size();
     end
-    for (int vc = 0; vc < NUM_VCS; vc++) begin
-      if (rowbus_open[vc] != null) begin
+    for (int pair = 0; pair < NUM_INPUT_PAIRS; pair++) begin
+      if (rowbus_open[pair] != null) begin
         count++;
       end
     end
@@ -564,6 +573,70 @@ module tb_input_buffer;
     drain_all(name);
   endtask
 
+  // Packets queued for one stalled (column, VC) never hold back the others.
+  // The stalled pair returns no credit and is blocked, as a row buffer marks
+  // a VC that cannot move. One flit per cycle goes in, the stalled pair's
+  // packets alternate with packets for the free pairs, and every free packet
+  // must be out a few cycles after its last flit was written.
+  task automatic test_stalled_pair(string name, int stall_column, vc_t stall_vc, vc_t free_vc,
+                                   bit free_other_columns, int length);
+    packet_c stalled[$];
+    packet_c free[$];
+    int      last_write;
+    int      waited;
+    drain_enable = 1'b1;
+    drain_percent = 100;
+    drain_delay = 0;
+    writes_enable = 1'b0;
+    blocked_random = 1'b0;
+    rowbuf_input_blocked = '0;
+    rowbuf_stalled[stall_column][stall_vc] = 1'b1;
+    rowbuf_input_blocked[stall_column][stall_vc] = 1'b1;
+    for (int round = 0; round < 12; round++) begin
+      packet_c packet;
+      port_t port;
+      port = random_port();
+      port[COL_W-1:0] = COL_W'(stall_column);
+      packet = new_packet(stall_vc, sclass_t'($urandom_range(3)), length, port);
+      stalled.push_back(packet);
+      for (int index = 0; index < length; index++) begin
+        tick();
+        write_next_flit(packet);
+      end
+      port = random_port();
+      if (free_other_columns) begin
+        port[COL_W-1:0] = COL_W'((stall_column + 1 + (round % (TILE_COLS - 1))) % TILE_COLS);
+      end else begin
+        port[COL_W-1:0] = COL_W'(stall_column);
+      end
+      packet = new_packet(free_vc, sclass_t'($urandom_range(3)), length, port);
+      free.push_back(packet);
+      for (int index = 0; index < length; index++) begin
+        tick();
+        write_next_flit(packet);
+      end
+    end
+    last_write = cycle;
+    waited = 0;
+    while (waited < 8) begin
+      tick();
+      waited++;
+    end
+    for (int index = 0; index < free.size(); index++) begin
+      if (list_model[list_of(free[index].out_port, free[index].vc, free[index].sclass)].size() != 0
+          || rowbus_open[pair_of(free[index].out_port, free[index].vc)] != null) begin
+        fail($sformatf("%s: free packets still queued %0d cycles after the last write", name,
+                       cycle - last_write));
+        break;
+      end
+    end
+    $display("%s: %0d free packets out within %0d cycles of the last write", name, free.size(),
+             cycle - last_write);
+    rowbuf_stalled[stall_column][stall_vc] = 1'b0;
+    rowbuf_input_blocked = '0;
+    drain_all(name);
+  endtask
+
   // Everything random
   task automatic test_random();
     writes_enable = 1'b1;
@@ -616,6 +689,7 @@ module tb_input_buffer;
       drain_pointer[column] = 0;
       for (int vc = 0; vc < NUM_VCS; vc++) begin
         rowbuf_count[column][vc] = 0;
+        rowbuf_stalled[column][vc] = 1'b0;
       end
     end
 
@@ -633,17 +707,26 @@ module tb_input_buffer;
     test_trunc_marked();
     test_trunc_error_tail();
 
-    test_burst("one VC, one column", 1, 1, 8, bubbles, flits);
+    foreach (BURST_LENGTHS[index]) begin
+      test_burst($sformatf("one VC, one column, %0d-flit packets", BURST_LENGTHS[index]), 1, 1,
+                 BURST_LENGTHS[index], bubbles, flits);
 `ifndef KLV_SMALL
-    if (bubbles != 0) begin
-      fail("burst on one VC and column has idle row-bus cycles");
-    end
+      if (bubbles != 0) begin
+        fail($sformatf("burst of %0d-flit packets on one VC and column has idle row-bus cycles",
+                       BURST_LENGTHS[index]));
+      end
 `endif
+    end
     test_burst("all VCs, all columns", NUM_VCS, TILE_COLS, 5, bubbles, flits);
 `ifndef KLV_SMALL
     if (bubbles != 0) begin
       fail("burst over all VCs and columns has idle row-bus cycles");
     end
+`endif
+
+`ifndef KLV_SMALL
+    test_stalled_pair("column queues", 0, vc_t'(0), vc_t'(0), 1'b1, TYPICAL_LENGTH);
+    test_stalled_pair("pair per VC", 3, vc_t'(0), vc_t'(1), 1'b0, TYPICAL_LENGTH);
 `endif
 
     test_random();

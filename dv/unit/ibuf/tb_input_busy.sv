@@ -18,8 +18,6 @@ module tb_input_busy;
     int      length;
     int      written;
     bit      clean_tail;
-    bit      adaptive;
-    port_t   nm_port;
     int      head_cycle;
     bit      head_out;
     bit      done;
@@ -33,24 +31,21 @@ module tb_input_busy;
   int_flit_t                               front_buffer_flit;
   logic                                    front_buffer_trunc_valid;
   vc_t                                     front_buffer_trunc_vc;
-  adapt_side_t                             front_buffer_side;
   logic      [   NUM_VCS-1:0]              buffer_front_release;
   logic      [ TILE_COLS-1:0][NUM_VCS-1:0] rowbuf_input_credit;
   logic      [ TILE_COLS-1:0][NUM_VCS-1:0] rowbuf_input_blocked;
   logic                                    input_rowbus_valid;
   int_flit_t                               input_rowbus_flit;
 
-  logic      [NUM_QUEUES-1:0]              buffer_arbiter_front_valid;
-  logic      [NUM_QUEUES-1:0]              buffer_arbiter_front_head;
-  logic      [NUM_QUEUES-1:0]              buffer_arbiter_front_tail;
-  logic      [NUM_QUEUES-1:0][  COL_W-1:0] buffer_arbiter_front_column;
-  adapt_side_t [NUM_QUEUES-1:0]            buffer_arbiter_front_side;
+  logic      [ NUM_LISTS-1:0]              buffer_arbiter_list_valid;
+  logic      [ NUM_LISTS-1:0]              buffer_arbiter_list_tail;
   logic                                    buffer_arbiter_bypass_valid;
   int_flit_t                               buffer_arbiter_bypass_flit;
-  logic      [   NUM_VCS-1:0]              buffer_arbiter_error_tail;
+  logic      [ TILE_COLS-1:0][NUM_VCS-1:0] buffer_arbiter_error_tail;
   logic                                    buffer_arbiter_read_valid;
   int_flit_t                               buffer_arbiter_read_flit;
-  logic      [NUM_QUEUES-1:0]              arbiter_buffer_pop;
+  logic                                    arbiter_buffer_pop;
+  logic      [    LIST_W-1:0]              arbiter_buffer_pop_list;
   logic                                    arbiter_buffer_bypass;
 
   logic      [ NUM_PORTS-1:0]              input_busy;
@@ -63,21 +58,18 @@ module tb_input_busy;
       .fault_input_flush          (fault_input_flush),
       .front_buffer_valid         (front_buffer_valid),
       .front_buffer_flit          (front_buffer_flit),
-      .front_buffer_side          (front_buffer_side),
       .front_buffer_trunc_valid   (front_buffer_trunc_valid),
       .front_buffer_trunc_vc      (front_buffer_trunc_vc),
       .buffer_front_release       (buffer_front_release),
-      .buffer_arbiter_front_valid (buffer_arbiter_front_valid),
-      .buffer_arbiter_front_head  (buffer_arbiter_front_head),
-      .buffer_arbiter_front_tail  (buffer_arbiter_front_tail),
-      .buffer_arbiter_front_column(buffer_arbiter_front_column),
-      .buffer_arbiter_front_side  (buffer_arbiter_front_side),
+      .buffer_arbiter_list_valid  (buffer_arbiter_list_valid),
+      .buffer_arbiter_list_tail   (buffer_arbiter_list_tail),
       .buffer_arbiter_bypass_valid(buffer_arbiter_bypass_valid),
       .buffer_arbiter_bypass_flit (buffer_arbiter_bypass_flit),
       .buffer_arbiter_error_tail  (buffer_arbiter_error_tail),
       .buffer_arbiter_read_valid  (buffer_arbiter_read_valid),
       .buffer_arbiter_read_flit   (buffer_arbiter_read_flit),
       .arbiter_buffer_pop         (arbiter_buffer_pop),
+      .arbiter_buffer_pop_list    (arbiter_buffer_pop_list),
       .arbiter_buffer_bypass      (arbiter_buffer_bypass)
   );
 
@@ -93,23 +85,24 @@ module tb_input_busy;
       .clk                        (clk),
       .rst_n                      (rst_n),
       .fault_input_flush          (fault_input_flush),
-      .buffer_arbiter_front_valid (buffer_arbiter_front_valid),
-      .buffer_arbiter_front_head  (buffer_arbiter_front_head),
-      .buffer_arbiter_front_tail  (buffer_arbiter_front_tail),
-      .buffer_arbiter_front_column(buffer_arbiter_front_column),
+      .buffer_arbiter_list_valid  (buffer_arbiter_list_valid),
+      .buffer_arbiter_list_tail   (buffer_arbiter_list_tail),
       .buffer_arbiter_bypass_valid(buffer_arbiter_bypass_valid),
       .buffer_arbiter_bypass_flit (buffer_arbiter_bypass_flit),
       .buffer_arbiter_error_tail  (buffer_arbiter_error_tail),
       .buffer_arbiter_read_valid  (buffer_arbiter_read_valid),
       .buffer_arbiter_read_flit   (buffer_arbiter_read_flit),
       .arbiter_buffer_pop         (arbiter_buffer_pop),
+      .arbiter_buffer_pop_list    (arbiter_buffer_pop_list),
       .arbiter_buffer_bypass      (arbiter_buffer_bypass),
       .cfg_class_weight           (class_weight),
       .cfg_age_threshold          (age_threshold),
+      .age_clock                  ('0),
       .rowbuf_input_credit        (rowbuf_input_credit),
       .rowbuf_input_blocked       (rowbuf_input_blocked),
       .input_rowbus_valid         (input_rowbus_valid),
-      .input_rowbus_flit          (input_rowbus_flit)
+      .input_rowbus_flit          (input_rowbus_flit),
+      .input_rowbus_stamp         ()
   );
 
   klv_input_busy u_input_busy (
@@ -119,10 +112,7 @@ module tb_input_busy;
       .front_buffer_valid(front_buffer_valid),
       .buffer_read_valid (buffer_arbiter_read_valid),
       .arbiter_bypass    (arbiter_buffer_bypass),
-      .arbiter_pop       (arbiter_buffer_pop),
       .front_buffer_flit (front_buffer_flit),
-      .front_buffer_side (front_buffer_side),
-      .buffer_front_side (buffer_arbiter_front_side),
       .buffer_read_flit  (buffer_arbiter_read_flit),
       .input_rowbus_flit (input_rowbus_flit),
       .input_rowbus_valid(input_rowbus_valid),
@@ -138,11 +128,10 @@ module tb_input_busy;
   // discards exactly the flits held when it is counted.
   packet_c packets         [int];
   packet_c front_open      [NUM_VCS];
-  bit      rowbus_open     [NUM_VCS];
-  packet_c rowbus_packet   [NUM_VCS];
+  bit      rowbus_open     [NUM_INPUT_PAIRS];
+  packet_c rowbus_packet   [NUM_INPUT_PAIRS];
   packet_c active          [$];
   int      busy_checks;
-  int      candidate_checks;
   int      held_flits      [NUM_VCS];
   int      held_complete;
   int      occupancy;
@@ -187,9 +176,6 @@ module tb_input_busy;
     packet.out_vc = vc_t'($urandom_range(NUM_VCS - 1));
     packet.written = 0;
     packet.clean_tail = 1'b0;
-    packet.adaptive = ($urandom_range(1) == 0);
-    do packet.nm_port = port_t'($urandom_range(NUM_PORTS - 1));
-    while (packet.nm_port == packet.out_port);
     packet.head_out = 1'b0;
     packet.done = 1'b0;
     packets[packet.id] = packet;
@@ -218,12 +204,6 @@ module tb_input_busy;
     if (flit.head) packet.head_cycle = cycle;
     front_open[packet.vc] = flit.tail ? null : packet;
 
-    // Body flits carry whatever the route stage held, which must not count
-    front_buffer_side.kind = flit.head ? (packet.adaptive ? ADAPT_SOURCE : ADAPT_NONE)
-                                       : adapt_kind_e'($urandom_range(2));
-    front_buffer_side.min_port = packet.out_port;
-    front_buffer_side.nm_port = flit.head ? packet.nm_port : port_t'($urandom_range(NUM_PORTS - 1));
-    front_buffer_side.inter_group = '0;
     if (flit.tail && !flit.poison) begin
       packet.clean_tail = 1'b1;
       held_complete++;
@@ -246,19 +226,21 @@ module tb_input_busy;
     packet_c packet;
     int id;
     int index;
+    int pair;
     if (!input_rowbus_valid) return;
     flit = input_rowbus_flit;
+    pair = int'(flit.out_port[COL_W-1:0]) * NUM_VCS + int'(flit.vc);
     id = int'(flit.data[31:0]);
     index = int'(flit.data[47:32]);
     rowbuf_arrival[int'(flit.out_port[COL_W-1:0])][flit.vc].push_back(cycle);
 
     if (id == 0) begin
-      if (!flit.tail || !flit.poison || !rowbus_open[flit.vc]) begin
-        fail($sformatf("VC %0d: zero-data flit that is no error tail of an open packet", flit.vc));
+      if (!flit.tail || !flit.poison || !rowbus_open[pair]) begin
+        fail($sformatf("pair %0d: zero-data flit that is no error tail of an open packet", pair));
       end
-      rowbus_open[flit.vc] = 1'b0;
-      if (rowbus_packet[flit.vc] != null) rowbus_packet[flit.vc].done = 1'b1;
-      rowbus_packet[flit.vc] = null;
+      rowbus_open[pair] = 1'b0;
+      if (rowbus_packet[pair] != null) rowbus_packet[pair].done = 1'b1;
+      rowbus_packet[pair] = null;
       return;
     end
 
@@ -280,15 +262,14 @@ module tb_input_busy;
         held_complete--;
       end
     end
-    rowbus_open[flit.vc] = !flit.tail;
+    rowbus_open[pair] = !flit.tail;
     packet.head_out = 1'b1;
-    rowbus_packet[flit.vc] = flit.tail ? null : packet;
+    rowbus_packet[pair] = flit.tail ? null : packet;
     if (flit.tail) packet.done = 1'b1;
   endtask
 
   // A packet must show in the busy bit of its port from the cycle after its head is written
-  // until its tail is on the row bus, and in that of its non-minimal candidate as well until
-  // its head is on the row bus. The busy bits are registered, so a state must have held for
+  // until its tail is on the row bus. The busy bits are registered, so a state must have held for
   // the whole cycle before the one observed.
   task automatic check_busy();
     packet_c keep[$];
@@ -301,12 +282,6 @@ module tb_input_busy;
       busy_checks++;
       if (!input_busy[packet.out_port]) begin
         fail($sformatf("packet %0d: port %0d not busy", packet.id, packet.out_port));
-      end
-      if (packet.adaptive && !packet.head_out) begin
-        candidate_checks++;
-        if (!input_busy[packet.nm_port]) begin
-          fail($sformatf("packet %0d: candidate port %0d not busy", packet.id, packet.nm_port));
-        end
       end
     end
     active = keep;
@@ -463,13 +438,13 @@ module tb_input_busy;
     for (int waited = 0; waited < CLOSE_LIMIT; waited++) begin
       bit open;
       open = 1'b0;
-      for (int v = 0; v < NUM_VCS; v++) open |= rowbus_open[v];
+      for (int pair = 0; pair < NUM_INPUT_PAIRS; pair++) open |= rowbus_open[pair];
       if (!open) break;
       tick();
     end
-    for (int v = 0; v < NUM_VCS; v++) begin
-      if (rowbus_open[v]) fail($sformatf("VC %0d: open packet not ended after the flush", v));
-      rowbus_open[v] = 1'b0;
+    for (int pair = 0; pair < NUM_INPUT_PAIRS; pair++) begin
+      if (rowbus_open[pair]) fail($sformatf("pair %0d: open packet not ended after the flush", pair));
+      rowbus_open[pair] = 1'b0;
     end
     repeat (4) tick();
   endtask
@@ -484,21 +459,21 @@ module tb_input_busy;
     flush_pending_cycles = 0;
     late_reads = 0;
     busy_checks = 0;
-    candidate_checks = 0;
     held_complete = 0;
     occupancy = 0;
     for (int v = 0; v < NUM_VCS; v++) begin
       held_flits[v] = 0;
-      rowbus_open[v] = 1'b0;
-      rowbus_packet[v] = null;
       front_open[v] = null;
+    end
+    for (int pair = 0; pair < NUM_INPUT_PAIRS; pair++) begin
+      rowbus_open[pair] = 1'b0;
+      rowbus_packet[pair] = null;
     end
     for (int column = 0; column < TILE_COLS; column++) drain_pointer[column] = 0;
 
     fault_input_flush = 1'b0;
     front_buffer_valid = 1'b0;
     front_buffer_flit = '0;
-    front_buffer_side = '0;
     front_buffer_trunc_valid = 1'b0;
     front_buffer_trunc_vc = '0;
     rowbuf_input_credit = '0;
@@ -512,11 +487,10 @@ module tb_input_busy;
     $display("%0d flushes, %0d flits and %0d complete packets discarded", flushes, flushed_flits,
              flushed_packets);
     $display("%0d reads between a flush and its count", late_reads);
-    $display("%0d busy checks, %0d of them on a non-minimal candidate", busy_checks,
-             candidate_checks);
+    $display("%0d busy checks", busy_checks);
     if (flushes != ROUNDS) fail($sformatf("%0d flush counts for %0d flushes", flushes, ROUNDS));
-    if (flushed_packets == 0 || late_reads == 0 || candidate_checks == 0) begin
-      fail("flush or candidate cases not reached");
+    if (flushed_packets == 0 || late_reads == 0) begin
+      fail("flush cases not reached");
     end
     if (errors == 0) $display("PASS tb_input_busy");
     else $display("FAIL tb_input_busy: %0d errors", errors);
