@@ -749,6 +749,43 @@ starts after a waiting packet of the same input has filled its row buffer:
 it streams at about 0.7 flits per cycle until the waiting head gets its
 column VC (``tb_switch_waiting_first``, a known failure).
 
+The column queues at the input then broke the chain at its start. An input
+whose head waits at one tile now sends to the other seven tiles, and
+``make probe`` measured 0.915 flits per port per cycle (0.916 with adaptive
+routing on, from ``uniform_random`` alone).
+
+.. list-table:: Lost cycles with column queues (0.915 flits per port per cycle)
+   :header-rows: 1
+
+   * - point
+     - moved
+     - empty
+     - causes of the other cycles
+   * - input row bus
+     - 91.5%
+     - 0.0%
+     - blocked bit 5.6%, no row-buffer credit 2.9%
+   * - row buffer
+     - 11.5%
+     - 41.8%
+     - column-buffer credit 37.0%, waiting for a column VC 9.1%, lost
+       arbitration 0.6%
+   * - column channel
+     - 11.5%
+     - 60.4%
+     - column-buffer credit 25.9%, waiting for a column VC 2.0%, lost
+       arbitration 0.3%
+   * - output
+     - 91.8%
+     - 1.3%
+     - link VC owner has nothing here 7.0%
+
+The input row bus never lacks a flit to send. What it loses is a cycle in
+which every pair with a flit is blocked or out of row-buffer credit, which
+happens when all the tiles it has packets for are backed up at once. The
+outputs lose most of the rest to an owner whose next flit is still on its
+way through the switch.
+
 Arbitration
 -----------
 
