@@ -33,35 +33,22 @@ module klv_regs_row
   logic [REPLY_DELAY-1:0] reply_due_q;
   logic [      COL_W-1:0] reply_column;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_cfg_global <= CFG_GLOBAL_RESET;
-    end else if (cfg_update) begin
-      row_cfg_global <= cfg_global;
-    end
-  end
+  klv_config_stage u_stage (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .upstream_cfg_global (cfg_global),
+      .upstream_cfg_update (cfg_update),
+      .upstream_table_write(table_write),
+      .cfg_global          (row_cfg_global),
+      .cfg_update          (row_cfg_update),
+      .table_write         (row_table_write)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_cfg_update            <= 1'b0;
-      row_table_write.valid     <= 1'b0;
       row_counter_request.valid <= 1'b0;
     end else begin
-      row_cfg_update            <= cfg_update;
-      row_table_write.valid     <= table_write.valid;
       row_counter_request.valid <= counter_request.valid;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_table_write.ingroup <= 1'b0;
-      row_table_write.index   <= '0;
-      row_table_write.data    <= '0;
-    end else if (table_write.valid) begin
-      row_table_write.ingroup <= table_write.ingroup;
-      row_table_write.index   <= table_write.index;
-      row_table_write.data    <= table_write.data;
     end
   end
 

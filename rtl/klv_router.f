@@ -31,6 +31,7 @@ rtl/klv_tile_output_checker.sv
 rtl/klv_regs_status.sv
 rtl/klv_regs.sv
 rtl/klv_regs_checker.sv
+rtl/klv_config_stage.sv
 rtl/klv_regs_row.sv
 rtl/klv_regs_fanout.sv
 rtl/klv_counter_bank.sv

@@ -16,32 +16,17 @@ module klv_tile_config
     output table_write_t table_write
 );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_global <= CFG_GLOBAL_RESET;
-    end else if (row_cfg_update) begin
-      cfg_global <= row_cfg_global;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      table_write.valid <= 1'b0;
-    end else begin
-      table_write.valid <= row_table_write.valid;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      table_write.ingroup <= 1'b0;
-      table_write.index   <= '0;
-      table_write.data    <= '0;
-    end else if (row_table_write.valid) begin
-      table_write.ingroup <= row_table_write.ingroup;
-      table_write.index   <= row_table_write.index;
-      table_write.data    <= row_table_write.data;
-    end
-  end
+  /* verilator lint_off PINCONNECTEMPTY */  // no stage follows the tile's own
+  klv_config_stage u_stage (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .upstream_cfg_global (row_cfg_global),
+      .upstream_cfg_update (row_cfg_update),
+      .upstream_table_write(row_table_write),
+      .cfg_global          (cfg_global),
+      .cfg_update          (),
+      .table_write         (table_write)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule
