@@ -58,10 +58,10 @@ module klv_formal_output
 
   logic       [   TILE_ROWS-1:0]                               alloc_buffer_read_valid;
   vc_t                                                         alloc_buffer_read_vc;
-  logic                                                        alloc_port_grant_valid_s12;
-  logic       [       ROW_W-1:0]                               alloc_port_grant_row_s12;
-  vc_t                                                         alloc_port_grant_vc_s12;
-  logic                                                        alloc_port_grant_discard_s12;
+  logic                                                        alloc_port_grant_valid_s11;
+  logic       [       ROW_W-1:0]                               alloc_port_grant_row_s11;
+  vc_t                                                         alloc_port_grant_vc_s11;
+  logic                                                        alloc_port_grant_discard_s11;
   logic       [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 alloc_colbuf_blocked;
   logic       [     NUM_VCS-1:0]                               port_alloc_credit_ok;
 
@@ -78,8 +78,8 @@ module klv_formal_output
   logic       [     NUM_VCS-1:0][ ALLOT_W-1:0]                 port_estimator_credit;
   logic       [     NUM_VCS-1:0]                               tx_credit;
 
-  logic       [     NUM_VCS-1:0]                               spend_s12;
-  logic       [     NUM_VCS-1:0]                               spend_s13_q;
+  logic       [     NUM_VCS-1:0]                               spend_s11;
+  logic       [     NUM_VCS-1:0]                               spend_s12_q;
   logic       [     NUM_VCS-1:0]                               credit_pulse_q;
   logic       [     NUM_VCS-1:0][  HOLD_W-1:0]                 held_q;
   logic       [     NUM_VCS-1:0][  HOLD_W-1:0]                 owed_q;
@@ -185,10 +185,10 @@ module klv_formal_output
       .port_alloc_credit_ok        (port_alloc_credit_ok),
       .alloc_buffer_read_valid     (alloc_buffer_read_valid),
       .alloc_buffer_read_vc        (alloc_buffer_read_vc),
-      .alloc_port_grant_valid_s12  (alloc_port_grant_valid_s12),
-      .alloc_port_grant_row_s12    (alloc_port_grant_row_s12),
-      .alloc_port_grant_vc_s12     (alloc_port_grant_vc_s12),
-      .alloc_port_grant_discard_s12(alloc_port_grant_discard_s12),
+      .alloc_port_grant_valid_s11  (alloc_port_grant_valid_s11),
+      .alloc_port_grant_row_s11    (alloc_port_grant_row_s11),
+      .alloc_port_grant_vc_s11     (alloc_port_grant_vc_s11),
+      .alloc_port_grant_discard_s11(alloc_port_grant_discard_s11),
       .alloc_colbuf_blocked        (alloc_colbuf_blocked)
   );
 
@@ -204,10 +204,10 @@ module klv_formal_output
       .port_fault_activity         (fault_activity),
       .port_fault_busy             (fault_busy),
       .tx_credit                   (tx_credit),
-      .alloc_port_grant_valid_s12  (alloc_port_grant_valid_s12),
-      .alloc_port_grant_row_s12    (alloc_port_grant_row_s12),
-      .alloc_port_grant_vc_s12     (alloc_port_grant_vc_s12),
-      .alloc_port_grant_discard_s12(alloc_port_grant_discard_s12),
+      .alloc_port_grant_valid_s11  (alloc_port_grant_valid_s11),
+      .alloc_port_grant_row_s11    (alloc_port_grant_row_s11),
+      .alloc_port_grant_vc_s11     (alloc_port_grant_vc_s11),
+      .alloc_port_grant_discard_s11(alloc_port_grant_discard_s11),
       .buffer_port_read_data       (buffer_port_read_data),
       .buffer_port_read_head       (buffer_port_read_head),
       .buffer_port_read_tail       (buffer_port_read_tail),
@@ -229,8 +229,8 @@ module klv_formal_output
     logic leave_down;
 
     assign tx_on_vc[w] = tx_valid && link_up && (tx_vc == vc_t'(w));
-    assign spend_s12[w] = alloc_port_grant_valid_s12 && !alloc_port_grant_discard_s12
-                          && (alloc_port_grant_vc_s12 == vc_t'(w));
+    assign spend_s11[w] = alloc_port_grant_valid_s11 && !alloc_port_grant_discard_s11
+                          && (alloc_port_grant_vc_s11 == vc_t'(w));
     assign arrive_down = tx_on_vc[w];
     assign leave_down = drain[w] && (held_q[w] != '0);
     assign tx_credit[w] = return_credit[w] && (owed_q[w] != '0);
@@ -259,15 +259,15 @@ module klv_formal_output
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         credit_pulse_q[w] <= 1'b0;
-        spend_s13_q[w]    <= 1'b0;
+        spend_s12_q[w]    <= 1'b0;
       end else begin
         credit_pulse_q[w] <= tx_credit[w];
-        spend_s13_q[w]    <= spend_s12[w];
+        spend_s12_q[w]    <= spend_s11[w];
       end
     end
 
     assign credit_total[w] = SUM_W'(port_estimator_credit[w]) + SUM_W'(credit_pulse_q[w])
-                             + SUM_W'(spend_s13_q[w]) + SUM_W'(tx_on_vc[w])
+                             + SUM_W'(spend_s12_q[w]) + SUM_W'(tx_on_vc[w])
                              + SUM_W'(held_q[w]) + SUM_W'(owed_q[w]);
   end
 
@@ -317,7 +317,7 @@ module klv_formal_output
     if (rst_n) begin
       read_of_front : assert ((front_read & ~front_valid_q) == '0);
       no_discard :
-      assert (LINK_TOGGLE || !alloc_port_grant_valid_s12 || !alloc_port_grant_discard_s12);
+      assert (LINK_TOGGLE || !alloc_port_grant_valid_s11 || !alloc_port_grant_discard_s11);
       body_wait_bounded : assert (LINK_TOGGLE || (body_wait_over == '0));
       tx_vc_asked : assert (!tx_valid || (tx_data[ROW_W+VC_W-1:ROW_W] == tx_vc));
     end
@@ -327,7 +327,7 @@ module klv_formal_output
     always_ff @(posedge clk) begin
       if (rst_n) begin
         spend_with_credit :
-        assert (LINK_TOGGLE || !spend_s12[w] || (port_estimator_credit[w] != '0));
+        assert (LINK_TOGGLE || !spend_s11[w] || (port_estimator_credit[w] != '0));
         credit_conserved : assert (LINK_TOGGLE || (credit_total[w] == SUM_W'(ALLOT)));
         head_opens : assert (!tx_on_vc[w] || (tx_head == !link_open_q[w]));
         one_owner :

@@ -62,7 +62,7 @@ bind klv_formal_output klv_formal_output_checker #(
     .rst_n         (rst_n),
     .front_read    (front_read),
     .front_valid   (front_valid_q),
-    .spend         (spend_s12),
+    .spend         (spend_s11),
     .credit        (port_estimator_credit),
     .credit_total  (credit_total),
     .tx_on_vc      (tx_on_vc),

@@ -35,10 +35,10 @@ module klv_output_alloc
     input  logic    [     NUM_VCS-1:0]                               port_alloc_credit_ok,
     output logic    [   TILE_ROWS-1:0]                               alloc_buffer_read_valid,
     output vc_t                                                      alloc_buffer_read_vc,
-    output logic                                                     alloc_port_grant_valid_s12,
-    output logic    [       ROW_W-1:0]                               alloc_port_grant_row_s12,
-    output vc_t                                                      alloc_port_grant_vc_s12,
-    output logic                                                     alloc_port_grant_discard_s12,
+    output logic                                                     alloc_port_grant_valid_s11,
+    output logic    [       ROW_W-1:0]                               alloc_port_grant_row_s11,
+    output vc_t                                                      alloc_port_grant_vc_s11,
+    output logic                                                     alloc_port_grant_discard_s11,
     output logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 alloc_colbuf_blocked
 );
 
@@ -500,24 +500,24 @@ module klv_output_alloc
     end
   end
 
-  // Grant register, edge 12
+  // Grant register, edge 11
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_port_grant_valid_s12 <= 1'b0;
+      alloc_port_grant_valid_s11 <= 1'b0;
     end else begin
-      alloc_port_grant_valid_s12 <= switch_valid;
+      alloc_port_grant_valid_s11 <= switch_valid;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_port_grant_row_s12     <= '0;
-      alloc_port_grant_vc_s12      <= '0;
-      alloc_port_grant_discard_s12 <= 1'b0;
+      alloc_port_grant_row_s11     <= '0;
+      alloc_port_grant_vc_s11      <= '0;
+      alloc_port_grant_discard_s11 <= 1'b0;
     end else if (switch_valid) begin
-      alloc_port_grant_row_s12     <= switch_row;
-      alloc_port_grant_vc_s12      <= switch_vc;
-      alloc_port_grant_discard_s12 <= switch_discard;
+      alloc_port_grant_row_s11     <= switch_row;
+      alloc_port_grant_vc_s11      <= switch_vc;
+      alloc_port_grant_discard_s11 <= switch_discard;
     end
   end
 

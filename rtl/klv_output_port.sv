@@ -2,8 +2,8 @@
 //
 // We keep one credit counter per link VC and tell the allocator which VCs may
 // send, counting the flit that is between the pick and the decrement. A
-// picked flit is read out of its column buffer in stage 13 and sent in stage
-// 14. A flit that sees the link down anywhere on its way out, or that belongs to
+// picked flit is read out of its column buffer at edge 12 and sent at edge
+// 13. A flit that sees the link down anywhere on its way out, or that belongs to
 // a packet cut off by the link going down, is dropped and counted instead. In
 // drain mode every VC may go, every picked flit is discarded, and packets
 // left open on the wire are closed with error tails.
@@ -21,10 +21,10 @@ module klv_output_port
     output logic                             port_fault_activity,
     output logic                             port_fault_busy,
     input  logic [  NUM_VCS-1:0]             tx_credit,
-    input  logic                             alloc_port_grant_valid_s12,
-    input  logic [    ROW_W-1:0]             alloc_port_grant_row_s12,
-    input  vc_t                              alloc_port_grant_vc_s12,
-    input  logic                             alloc_port_grant_discard_s12,
+    input  logic                             alloc_port_grant_valid_s11,
+    input  logic [    ROW_W-1:0]             alloc_port_grant_row_s11,
+    input  vc_t                              alloc_port_grant_vc_s11,
+    input  logic                             alloc_port_grant_discard_s11,
     input  logic [TILE_ROWS-1:0][FLIT_W-1:0] buffer_port_read_data,
     input  logic [TILE_ROWS-1:0]             buffer_port_read_head,
     input  logic [TILE_ROWS-1:0]             buffer_port_read_tail,
@@ -50,13 +50,13 @@ module klv_output_port
 
   assign port_estimator_credit = credit_q;
 
-  logic              flit_valid_s13_q;
-  logic              flit_discard_s13_q;
-  logic              flit_head_s13_q;
-  logic              flit_tail_s13_q;
-  logic              flit_poison_s13_q;
-  vc_t               flit_vc_s13_q;
-  logic [FLIT_W-1:0] flit_data_s13_q;
+  logic              flit_valid_s12_q;
+  logic              flit_discard_s12_q;
+  logic              flit_head_s12_q;
+  logic              flit_tail_s12_q;
+  logic              flit_poison_s12_q;
+  vc_t               flit_vc_s12_q;
+  logic [FLIT_W-1:0] flit_data_s12_q;
 
   logic                 send;
   logic                 drop;
@@ -66,8 +66,8 @@ module klv_output_port
   logic [  NUM_VCS-1:0]               pick_open_q;
   logic [  NUM_VCS-1:0]               cut_open_q;
   logic [  NUM_VCS-1:0]               wire_open_q;
-  logic                               flit_drain_s13_q;
-  logic                               grant_cut_s12;
+  logic                               flit_drain_s12_q;
+  logic                               grant_cut_s11;
   logic                               error_tail;
   vc_t                                error_tail_vc;
   logic [  NUM_VCS-1:0]               error_tail_spend;
@@ -82,12 +82,12 @@ module klv_output_port
     end
   end
 
-  // Credit counters, decremented at edge 13
+  // Credit counters, decremented at edge 12
   for (genvar w = 0; w < NUM_VCS; w++) begin : g_credit
     logic take;
 
-    assign spend[w] = alloc_port_grant_valid_s12 && !alloc_port_grant_discard_s12
-                      && !grant_cut_s12 && (alloc_port_grant_vc_s12 == vc_t'(w));
+    assign spend[w] = alloc_port_grant_valid_s11 && !alloc_port_grant_discard_s11
+                      && !grant_cut_s11 && (alloc_port_grant_vc_s11 == vc_t'(w));
     assign take = spend[w] || error_tail_spend[w];
 
     // In drain mode every VC may go, since nothing it picks is sent
@@ -120,14 +120,14 @@ module klv_output_port
   // Packets open at the pick, and the ones being discarded. A packet picked
   // in drain mode, or open at the pick while drain mode runs, is discarded up
   // to its tail even if drain mode ends first.
-  assign grant_cut_s12 = drain_q || cut_open_q[alloc_port_grant_vc_s12];
+  assign grant_cut_s11 = drain_q || cut_open_q[alloc_port_grant_vc_s11];
 
   for (genvar w = 0; w < NUM_VCS; w++) begin : g_cut
     logic pick_here;
     logic pick_tail;
 
-    assign pick_here = alloc_port_grant_valid_s12 && (alloc_port_grant_vc_s12 == vc_t'(w));
-    assign pick_tail = buffer_port_read_tail[alloc_port_grant_row_s12];
+    assign pick_here = alloc_port_grant_valid_s11 && (alloc_port_grant_vc_s11 == vc_t'(w));
+    assign pick_tail = buffer_port_read_tail[alloc_port_grant_row_s11];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -135,49 +135,49 @@ module klv_output_port
         cut_open_q[w]  <= 1'b0;
       end else if (pick_here) begin
         pick_open_q[w] <= !pick_tail;
-        cut_open_q[w]  <= !pick_tail && grant_cut_s12;
+        cut_open_q[w]  <= !pick_tail && grant_cut_s11;
       end else if (drain_q && pick_open_q[w]) begin
         cut_open_q[w] <= 1'b1;
       end
     end
   end
 
-  // Column buffer read-out, edge 13
+  // Column buffer read-out, edge 12
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flit_valid_s13_q <= 1'b0;
+      flit_valid_s12_q <= 1'b0;
     end else begin
-      flit_valid_s13_q <= alloc_port_grant_valid_s12;
+      flit_valid_s12_q <= alloc_port_grant_valid_s11;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flit_discard_s13_q <= 1'b0;
-      flit_drain_s13_q   <= 1'b0;
-      flit_head_s13_q    <= 1'b0;
-      flit_tail_s13_q    <= 1'b0;
-      flit_poison_s13_q  <= 1'b0;
-      flit_vc_s13_q      <= '0;
-    end else if (alloc_port_grant_valid_s12) begin
-      flit_discard_s13_q <= alloc_port_grant_discard_s12 || !link_up || grant_cut_s12;
-      flit_drain_s13_q   <= grant_cut_s12;
-      flit_head_s13_q    <= buffer_port_read_head[alloc_port_grant_row_s12];
-      flit_tail_s13_q    <= buffer_port_read_tail[alloc_port_grant_row_s12];
-      flit_poison_s13_q  <= buffer_port_read_poison[alloc_port_grant_row_s12];
-      flit_vc_s13_q      <= alloc_port_grant_vc_s12;
+      flit_discard_s12_q <= 1'b0;
+      flit_drain_s12_q   <= 1'b0;
+      flit_head_s12_q    <= 1'b0;
+      flit_tail_s12_q    <= 1'b0;
+      flit_poison_s12_q  <= 1'b0;
+      flit_vc_s12_q      <= '0;
+    end else if (alloc_port_grant_valid_s11) begin
+      flit_discard_s12_q <= alloc_port_grant_discard_s11 || !link_up || grant_cut_s11;
+      flit_drain_s12_q   <= grant_cut_s11;
+      flit_head_s12_q    <= buffer_port_read_head[alloc_port_grant_row_s11];
+      flit_tail_s12_q    <= buffer_port_read_tail[alloc_port_grant_row_s11];
+      flit_poison_s12_q  <= buffer_port_read_poison[alloc_port_grant_row_s11];
+      flit_vc_s12_q      <= alloc_port_grant_vc_s11;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (alloc_port_grant_valid_s12) begin
-      flit_data_s13_q <= buffer_port_read_data[alloc_port_grant_row_s12];
+    if (alloc_port_grant_valid_s11) begin
+      flit_data_s12_q <= buffer_port_read_data[alloc_port_grant_row_s11];
     end
   end
 
-  // Link output register, edge 14
-  assign send = flit_valid_s13_q && !flit_discard_s13_q && link_up;
-  assign drop = flit_valid_s13_q && !send && !flit_drain_s13_q;
+  // Link output register, edge 13
+  assign send = flit_valid_s12_q && !flit_discard_s12_q && link_up;
+  assign drop = flit_valid_s12_q && !send && !flit_drain_s12_q;
 
   // Error tails for the packets open on the wire, lowest VC first, in
   // cycles with nothing else to send. One goes out without a credit if the
@@ -201,8 +201,8 @@ module klv_output_port
         wire_open_q[w] <= 1'b0;
       end else if (!link_up) begin
         wire_open_q[w] <= 1'b0;
-      end else if (send && (flit_vc_s13_q == vc_t'(w))) begin
-        wire_open_q[w] <= !flit_tail_s13_q;
+      end else if (send && (flit_vc_s12_q == vc_t'(w))) begin
+        wire_open_q[w] <= !flit_tail_s12_q;
       end else if (error_tail && (error_tail_vc == vc_t'(w))) begin
         wire_open_q[w] <= 1'b0;
       end
@@ -224,10 +224,10 @@ module klv_output_port
       tx_poison <= 1'b0;
       tx_vc     <= '0;
     end else if (send) begin
-      tx_head   <= flit_head_s13_q;
-      tx_tail   <= flit_tail_s13_q;
-      tx_poison <= flit_poison_s13_q;
-      tx_vc     <= flit_vc_s13_q;
+      tx_head   <= flit_head_s12_q;
+      tx_tail   <= flit_tail_s12_q;
+      tx_poison <= flit_poison_s12_q;
+      tx_vc     <= flit_vc_s12_q;
     end else if (error_tail) begin
       tx_head   <= 1'b0;
       tx_tail   <= 1'b1;
@@ -238,7 +238,7 @@ module klv_output_port
 
   always_ff @(posedge clk) begin
     if (send) begin
-      tx_data <= flit_data_s13_q;
+      tx_data <= flit_data_s12_q;
     end else if (error_tail) begin
       tx_data <= '0;
     end
@@ -259,10 +259,10 @@ module klv_output_port
         end
       end
       port_fault_activity <= (|credit_in_q) || send || error_tail;
-      port_fault_busy <= buffer_port_busy || (|pick_open_q) || alloc_port_grant_valid_s12
-                         || flit_valid_s13_q || (drain_q && link_up && (|wire_open_q));
+      port_fault_busy <= buffer_port_busy || (|pick_open_q) || alloc_port_grant_valid_s11
+                         || flit_valid_s12_q || (drain_q && link_up && (|wire_open_q));
       for (int w = 0; w < NUM_VCS; w++) begin
-        drain_discard_q[w] <= flit_valid_s13_q && flit_drain_s13_q && (flit_vc_s13_q == vc_t'(w));
+        drain_discard_q[w] <= flit_valid_s12_q && flit_drain_s12_q && (flit_vc_s12_q == vc_t'(w));
       end
     end
   end
@@ -277,7 +277,7 @@ module klv_output_port
     end else begin
       for (int w = 0; w < NUM_VCS; w++) begin
         port_event_q.stall[w] <= link_up && alloc_port_waiting[w] && (credit_q[w] == '0);
-        port_event_q.link_down_discard[w] <= drop && (flit_vc_s13_q == vc_t'(w));
+        port_event_q.link_down_discard[w] <= drop && (flit_vc_s12_q == vc_t'(w));
         port_event_q.drain_discard[w] <= drain_discard_q[w];
       end
     end

@@ -49,15 +49,15 @@ module klv_tile_output
 
   localparam int META_W = $bits(column_meta_t);
 
-  logic         [TILE_ROWS-1:0]                              colch_valid_s10_q;
-  vc_t          [TILE_ROWS-1:0]                              colch_vc_s10_q;
-  logic         [TILE_ROWS-1:0]                              colch_head_s10_q;
-  logic         [TILE_ROWS-1:0]                              colch_tail_s10_q;
-  logic         [TILE_ROWS-1:0]                              colch_poison_s10_q;
-  sclass_t      [TILE_ROWS-1:0]                              colch_class_s10_q;
-  stamp_t       [TILE_ROWS-1:0]                              colch_stamp_s10_q;
+  logic         [TILE_ROWS-1:0]                              colch_valid_s9_q;
+  vc_t          [TILE_ROWS-1:0]                              colch_vc_s9_q;
+  logic         [TILE_ROWS-1:0]                              colch_head_s9_q;
+  logic         [TILE_ROWS-1:0]                              colch_tail_s9_q;
+  logic         [TILE_ROWS-1:0]                              colch_poison_s9_q;
+  sclass_t      [TILE_ROWS-1:0]                              colch_class_s9_q;
+  stamp_t       [TILE_ROWS-1:0]                              colch_stamp_s9_q;
   column_meta_t [TILE_ROWS-1:0]                              write_meta;
-  logic         [TILE_ROWS-1:0][ FLIT_W-1:0]                 colch_data_s10_q;
+  logic         [TILE_ROWS-1:0][ FLIT_W-1:0]                 colch_data_s9_q;
 
   logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_valid;
   column_meta_t [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_meta;
@@ -76,46 +76,46 @@ module klv_tile_output
   logic         [TILE_ROWS-1:0]                              read_tail;
   logic         [TILE_ROWS-1:0]                              read_poison;
 
-  logic                                                      grant_valid_s12;
-  logic         [    ROW_W-1:0]                              grant_row_s12;
-  vc_t                                                       grant_vc_s12;
-  logic                                                      grant_discard_s12;
+  logic                                                      grant_valid_s11;
+  logic         [    ROW_W-1:0]                              grant_row_s11;
+  vc_t                                                       grant_vc_s11;
+  logic                                                      grant_discard_s11;
   logic         [  NUM_VCS-1:0]                              credit_ok;
   logic                                                      alloc_link_up;
   logic         [  NUM_VCS-1:0]                              vc_waiting;
   logic                                                      buffer_busy;
 
-  // Column channel registers, edge 10
+  // Column channel registers, edge 9
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      colch_valid_s10_q <= '0;
+      colch_valid_s9_q <= '0;
     end else begin
-      colch_valid_s10_q <= colch_valid;
+      colch_valid_s9_q <= colch_valid;
     end
   end
 
   for (genvar k = 0; k < TILE_ROWS; k++) begin : g_colch
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        colch_vc_s10_q[k]     <= '0;
-        colch_head_s10_q[k]   <= 1'b0;
-        colch_tail_s10_q[k]   <= 1'b0;
-        colch_poison_s10_q[k] <= 1'b0;
-        colch_class_s10_q[k]  <= '0;
-        colch_stamp_s10_q[k]  <= '0;
+        colch_vc_s9_q[k]     <= '0;
+        colch_head_s9_q[k]   <= 1'b0;
+        colch_tail_s9_q[k]   <= 1'b0;
+        colch_poison_s9_q[k] <= 1'b0;
+        colch_class_s9_q[k]  <= '0;
+        colch_stamp_s9_q[k]  <= '0;
       end else if (colch_valid[k]) begin
-        colch_vc_s10_q[k]     <= colch_flit[k].out_vc;
-        colch_head_s10_q[k]   <= colch_flit[k].head;
-        colch_tail_s10_q[k]   <= colch_flit[k].tail;
-        colch_poison_s10_q[k] <= colch_flit[k].poison;
-        colch_class_s10_q[k]  <= colch_flit[k].sclass;
-        colch_stamp_s10_q[k]  <= colch_stamp[k];
+        colch_vc_s9_q[k]     <= colch_flit[k].out_vc;
+        colch_head_s9_q[k]   <= colch_flit[k].head;
+        colch_tail_s9_q[k]   <= colch_flit[k].tail;
+        colch_poison_s9_q[k] <= colch_flit[k].poison;
+        colch_class_s9_q[k]  <= colch_flit[k].sclass;
+        colch_stamp_s9_q[k]  <= colch_stamp[k];
       end
     end
 
     always_ff @(posedge clk) begin
       if (colch_valid[k]) begin
-        colch_data_s10_q[k] <= colch_flit[k].data;
+        colch_data_s9_q[k] <= colch_flit[k].data;
       end
     end
   end
@@ -123,11 +123,11 @@ module klv_tile_output
   // Column buffers
   for (genvar k = 0; k < TILE_ROWS; k++) begin : g_buffer
     assign write_meta[k] = '{
-            stamp: colch_stamp_s10_q[k],
-            head: colch_head_s10_q[k],
-            tail: colch_tail_s10_q[k],
-            poison: colch_poison_s10_q[k],
-            sclass: colch_class_s10_q[k]
+            stamp: colch_stamp_s9_q[k],
+            head: colch_head_s9_q[k],
+            tail: colch_tail_s9_q[k],
+            poison: colch_poison_s9_q[k],
+            sclass: colch_class_s9_q[k]
         };
 
     klv_vc_buffer #(
@@ -138,10 +138,10 @@ module klv_tile_output
     ) u_column_buffer (
         .clk        (clk),
         .rst_n      (rst_n),
-        .write_valid(colch_valid_s10_q[k]),
-        .write_queue(colch_vc_s10_q[k]),
+        .write_valid(colch_valid_s9_q[k]),
+        .write_queue(colch_vc_s9_q[k]),
         .write_meta (write_meta[k]),
-        .write_data (colch_data_s10_q[k]),
+        .write_data (colch_data_s9_q[k]),
         .front_valid(front_valid[k]),
         .front_meta (front_meta[k]),
         .read_valid (read_valid[k]),
@@ -179,7 +179,7 @@ module klv_tile_output
   // Flits waiting per link VC, and anything held, for the fault controller
   always_comb begin
     vc_waiting  = '0;
-    buffer_busy = |colch_valid_s10_q;
+    buffer_busy = |colch_valid_s9_q;
     for (int k = 0; k < TILE_ROWS; k++) begin
       vc_waiting = vc_waiting | front_valid[k];
       for (int w = 0; w < NUM_VCS; w++) begin
@@ -206,10 +206,10 @@ module klv_tile_output
       .port_alloc_credit_ok        (credit_ok),
       .alloc_buffer_read_valid     (read_valid),
       .alloc_buffer_read_vc        (read_vc),
-      .alloc_port_grant_valid_s12  (grant_valid_s12),
-      .alloc_port_grant_row_s12    (grant_row_s12),
-      .alloc_port_grant_vc_s12     (grant_vc_s12),
-      .alloc_port_grant_discard_s12(grant_discard_s12),
+      .alloc_port_grant_valid_s11  (grant_valid_s11),
+      .alloc_port_grant_row_s11    (grant_row_s11),
+      .alloc_port_grant_vc_s11     (grant_vc_s11),
+      .alloc_port_grant_discard_s11(grant_discard_s11),
       .alloc_colbuf_blocked        (colbuf_blocked)
   );
 
@@ -225,10 +225,10 @@ module klv_tile_output
       .port_fault_activity         (output_fault_activity),
       .port_fault_busy             (output_fault_busy),
       .tx_credit                   (tx_credit),
-      .alloc_port_grant_valid_s12  (grant_valid_s12),
-      .alloc_port_grant_row_s12    (grant_row_s12),
-      .alloc_port_grant_vc_s12     (grant_vc_s12),
-      .alloc_port_grant_discard_s12(grant_discard_s12),
+      .alloc_port_grant_valid_s11  (grant_valid_s11),
+      .alloc_port_grant_row_s11    (grant_row_s11),
+      .alloc_port_grant_vc_s11     (grant_vc_s11),
+      .alloc_port_grant_discard_s11(grant_discard_s11),
       .buffer_port_read_data       (read_data),
       .buffer_port_read_head       (read_head),
       .buffer_port_read_tail       (read_tail),

@@ -60,9 +60,9 @@ endmodule
 bind klv_tile_output klv_tile_output_checker u_tile_output_checker (
     .clk        (clk),
     .rst_n      (rst_n),
-    .write_valid(colch_valid_s10_q),
-    .write_vc   (colch_vc_s10_q),
-    .write_head (colch_head_s10_q),
-    .write_tail (colch_tail_s10_q),
+    .write_valid(colch_valid_s9_q),
+    .write_vc   (colch_vc_s9_q),
+    .write_head (colch_head_s9_q),
+    .write_tail (colch_tail_s9_q),
     .occupancy  (occupancy)
 );

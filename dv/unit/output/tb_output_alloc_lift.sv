@@ -57,10 +57,10 @@ module tb_output_alloc_lift;
       .port_alloc_credit_ok        ({NUM_VCS{1'b1}}),
       .alloc_buffer_read_valid     (read_valid),
       .alloc_buffer_read_vc        (read_vc),
-      .alloc_port_grant_valid_s12  (grant_valid),
-      .alloc_port_grant_row_s12    (grant_row),
-      .alloc_port_grant_vc_s12     (grant_vc),
-      .alloc_port_grant_discard_s12(grant_discard),
+      .alloc_port_grant_valid_s11  (grant_valid),
+      .alloc_port_grant_row_s11    (grant_row),
+      .alloc_port_grant_vc_s11     (grant_vc),
+      .alloc_port_grant_discard_s11(grant_discard),
       .alloc_colbuf_blocked        (blocked)
   );
 
