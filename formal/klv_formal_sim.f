@@ -4,6 +4,7 @@ rtl/klv_ram_1r1w.sv
 rtl/klv_rr_arbiter.sv
 rtl/klv_prio_arbiter.sv
 rtl/klv_wait_counter.sv
+rtl/klv_escalation_check.sv
 rtl/klv_deficit_counters.sv
 rtl/klv_deficit_counters_checker.sv
 rtl/klv_arbiter_checker.sv

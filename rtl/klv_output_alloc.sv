@@ -67,45 +67,46 @@ module klv_output_alloc
     row_t      next_owner;
   } link_vc_t;
 
-  link_vc_t [     NUM_VCS-1:0]                              link_vc_q;
+  link_vc_t [     NUM_VCS-1:0]                               link_vc_q;
 
-  logic     [     NUM_VCS-1:0]                              held;
-  row_t     [     NUM_VCS-1:0]                              owner;
-  logic     [     NUM_VCS-1:0]                              next_valid;
-  row_t     [     NUM_VCS-1:0]                              next_owner;
-  logic     [     NUM_VCS-1:0]                              owner_front_valid;
-  logic     [     NUM_VCS-1:0]                              owner_front_tail;
-  logic     [     NUM_VCS-1:0]                              send_request;
-  logic     [     NUM_VCS-1:0]                              discard_request;
-  sclass_t  [     NUM_VCS-1:0]                              owner_class;
+  logic     [     NUM_VCS-1:0]                               held;
+  row_t     [     NUM_VCS-1:0]                               owner;
+  logic     [     NUM_VCS-1:0]                               next_valid;
+  row_t     [     NUM_VCS-1:0]                               next_owner;
+  logic     [     NUM_VCS-1:0]                               owner_front_valid;
+  logic     [     NUM_VCS-1:0]                               owner_front_tail;
+  logic     [     NUM_VCS-1:0]                               send_request;
+  logic     [     NUM_VCS-1:0]                               discard_request;
+  sclass_t  [     NUM_VCS-1:0]                               owner_class;
 
   // Requester counts, escalation and class deficits
-  logic     [   TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] reqcount_q;
-  logic     [   TILE_ROWS-1:0][NUM_VCS-1:0]                 head_waiting;
-  logic     [   TILE_ROWS-1:0][NUM_VCS-1:0]                 escalated;
-  logic     [   TILE_ROWS-1:0][NUM_VCS-1:0]                 wait_escalated;
-  logic     [   TILE_ROWS-1:0][NUM_VCS-1:0]                 stamp_old;
-  logic     [   TILE_ROWS-1:0][NUM_VCS-1:0]                 column_lifted_q;
-  logic     [     NUM_VCS-1:0]                              lifted;
-  logic     [     NUM_VCS-1:0]                              owner_lifted_q;
-  logic     [   TILE_ROWS-1:0]                              row_streaming;
-  logic     [NUM_SCLASSES-1:0]                              class_waiting;
-  logic     [NUM_SCLASSES-1:0]                              class_positive;
-  logic                                                     charge_valid;
-  sclass_t                                                  charge_class;
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0][REQCOUNT_W-1:0] reqcount_q;
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 head_waiting;
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 escalated;
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 age_escalated;
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 head_leaves;
+  logic     [NUM_SCLASSES-1:0][WEIGHT_W-1:0]                 class_weight_q;
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 column_lifted_q;
+  logic     [     NUM_VCS-1:0]                               lifted;
+  logic     [     NUM_VCS-1:0]                               owner_lifted_q;
+  logic     [   TILE_ROWS-1:0]                               row_streaming;
+  logic     [NUM_SCLASSES-1:0]                               class_waiting;
+  logic     [NUM_SCLASSES-1:0]                               class_positive;
+  logic                                                      charge_valid;
+  sclass_t                                                   charge_class;
 
   // Flit tokens per link VC
-  logic     [     NUM_VCS-1:0][TOKEN_W-1:0]                 tokens_q;
-  logic     [     NUM_VCS-1:0]                              has_token;
-  logic     [     NUM_VCS-1:0]                              switch_request;
-  logic     [     NUM_VCS-1:0][        2:0]                 switch_standing;
-  logic                                                     token_reload;
+  logic     [     NUM_VCS-1:0][ TOKEN_W-1:0]                 tokens_q;
+  logic     [     NUM_VCS-1:0]                               has_token;
+  logic     [     NUM_VCS-1:0]                               switch_request;
+  logic     [     NUM_VCS-1:0][         2:0]                 switch_standing;
+  logic                                                      token_reload;
 
-  logic     [     NUM_VCS-1:0]                              switch_grant;
-  logic                                                     switch_valid;
-  vc_t                                                      switch_vc;
-  row_t                                                     switch_row;
-  logic                                                     switch_discard;
+  logic     [     NUM_VCS-1:0]                               switch_grant;
+  logic                                                      switch_valid;
+  vc_t                                                       switch_vc;
+  row_t                                                      switch_row;
+  logic                                                      switch_discard;
 
   // Owner requests
   for (genvar w = 0; w < NUM_VCS; w++) begin : g_request
@@ -139,23 +140,25 @@ module klv_output_alloc
     for (genvar w = 0; w < NUM_VCS; w++) begin : g_wait_vc
       assign head_waiting[k][w] = buffer_alloc_front_valid[k][w] && buffer_alloc_front_head[k][w];
 
+      assign head_leaves[k][w]  = alloc_buffer_read_valid[k] && switch_grant[w];
+
       /* verilator lint_off PINCONNECTEMPTY */  // the stamp came with the head
-      klv_wait_counter #(
-          .W(AGE_W)
-      ) u_wait (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .waiting  (head_waiting[k][w]),
-          .clear    (!head_waiting[k][w]),
-          .threshold(cfg_age_threshold),
-          .escalated(wait_escalated[k][w]),
-          .count    ()
+      klv_escalation_check #(
+          .STAMPED(1'b1)
+      ) u_escalation (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .waiting   (head_waiting[k][w]),
+          .clear     (!head_waiting[k][w] || head_leaves[k][w]),
+          .threshold (cfg_age_threshold),
+          .age_cutoff(age_cutoff),
+          .stamp     (buffer_alloc_front_stamp[k][w]),
+          .escalated (age_escalated[k][w]),
+          .count     ()
       );
       /* verilator lint_on PINCONNECTEMPTY */
 
-      assign stamp_old[k][w] = stamp_reached(age_cutoff, buffer_alloc_front_stamp[k][w]);
-      assign escalated[k][w] = wait_escalated[k][w]
-          || (head_waiting[k][w] && (column_lifted_q[k][w] || stamp_old[k][w]));
+      assign escalated[k][w] = age_escalated[k][w] || (head_waiting[k][w] && column_lifted_q[k][w]);
     end
   end
 
@@ -207,6 +210,15 @@ module klv_output_alloc
     end
   end
 
+  // Class weights, on a register of our own beside the deficits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_weight_q <= CFG_GLOBAL_RESET.class_weight;
+    end else begin
+      class_weight_q <= cfg_class_weight;
+    end
+  end
+
   assign charge_valid = switch_valid && !discard_request[switch_vc];
   assign charge_class = owner_class[switch_vc];
 
@@ -217,7 +229,7 @@ module klv_output_alloc
       .clk           (clk),
       .rst_n         (rst_n),
       .class_waiting (class_waiting),
-      .weight        (cfg_class_weight),
+      .weight        (class_weight_q),
       .charge_valid  (charge_valid),
       .charge_class  (charge_class),
       .class_positive(class_positive)

@@ -6,6 +6,7 @@ rtl/klv_deficit_counters_checker.sv
 rtl/klv_dwrr_arbiter.sv
 rtl/klv_arbiter_checker.sv
 rtl/klv_wait_counter.sv
+rtl/klv_escalation_check.sv
 rtl/klv_age_clock.sv
 rtl/klv_fifo.sv
 rtl/klv_fifo_checker.sv

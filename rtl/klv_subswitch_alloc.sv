@@ -56,66 +56,67 @@ module klv_subswitch_alloc
   localparam int TOKEN_W = REQCOUNT_W;
 
   // Column VC state
-  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0]                 busy_q;
-  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0][     COL_W-1:0] holder_col_q;
-  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0]                 reserved_q;
-  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0][     COL_W-1:0] reserved_col_q;
-  vc_t     [TILE_ROWS-1:0][     NUM_VCS-1:0]                 reserved_vc_q;
-  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0]                 reserved_escalated_q;
-  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0][CBUF_CNT_W-1:0] occupancy_q;
-  logic    [TILE_ROWS-1:0][  CBUF_CNT_W-1:0]                 shared_q;
-  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0]                 credit_ok;
+  logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 busy_q;
+  logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0][     COL_W-1:0] holder_col_q;
+  logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 reserved_q;
+  logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0][     COL_W-1:0] reserved_col_q;
+  vc_t     [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 reserved_vc_q;
+  logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 reserved_escalated_q;
+  logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0][CBUF_CNT_W-1:0] occupancy_q;
+  logic    [   TILE_ROWS-1:0][  CBUF_CNT_W-1:0]                 shared_q;
+  logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 credit_ok;
 
   // Per-queue view of the column VC its front wants
-  logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 target_busy;
-  logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 target_reserved;
-  logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 target_mine;
-  logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 target_displace;
-  logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 target_credit;
-  logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 switch_eligible;
-  logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 vc_waiting;
+  logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 target_busy;
+  logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 target_reserved;
+  logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 target_mine;
+  logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 target_displace;
+  logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 target_credit;
+  logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 switch_eligible;
+  logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 vc_waiting;
 
   // Switch allocation, input stage
-  logic    [TILE_COLS-1:0]                                   switch_pick_valid;
-  vc_t     [TILE_COLS-1:0]                                   switch_pick_vc;
-  logic    [TILE_COLS-1:0][       ROW_W-1:0]                 switch_pick_row;
-  logic    [TILE_COLS-1:0]                                   switch_pick_head;
-  logic    [TILE_COLS-1:0]                                   switch_pick_tail;
-  vc_t     [TILE_COLS-1:0]                                   switch_pick_out_vc;
-  sclass_t [TILE_COLS-1:0]                                   switch_pick_class;
+  logic    [   TILE_COLS-1:0]                                   switch_pick_valid;
+  vc_t     [   TILE_COLS-1:0]                                   switch_pick_vc;
+  logic    [   TILE_COLS-1:0][       ROW_W-1:0]                 switch_pick_row;
+  logic    [   TILE_COLS-1:0]                                   switch_pick_head;
+  logic    [   TILE_COLS-1:0]                                   switch_pick_tail;
+  vc_t     [   TILE_COLS-1:0]                                   switch_pick_out_vc;
+  sclass_t [   TILE_COLS-1:0]                                   switch_pick_class;
 
   // Switch allocation, output stage
-  logic    [TILE_ROWS-1:0][   TILE_COLS-1:0]                 switch_request;
-  logic    [TILE_ROWS-1:0][   TILE_COLS-1:0]                 switch_grant;
-  logic    [TILE_ROWS-1:0]                                   send_head;
-  logic    [TILE_ROWS-1:0]                                   send_tail;
-  vc_t     [TILE_ROWS-1:0]                                   send_out_vc;
-  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0]                 sent;
+  logic    [   TILE_ROWS-1:0][   TILE_COLS-1:0]                 switch_request;
+  logic    [   TILE_ROWS-1:0][   TILE_COLS-1:0]                 switch_grant;
+  logic    [   TILE_ROWS-1:0]                                   send_head;
+  logic    [   TILE_ROWS-1:0]                                   send_tail;
+  vc_t     [   TILE_ROWS-1:0]                                   send_out_vc;
+  logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 sent;
 
   // VC allocation
-  logic    [TILE_COLS-1:0]                                   vc_pick_valid;
-  vc_t     [TILE_COLS-1:0]                                   vc_pick_vc;
-  logic    [TILE_COLS-1:0][       ROW_W-1:0]                 vc_pick_row;
-  vc_t     [TILE_COLS-1:0]                                   vc_pick_out_vc;
-  logic    [TILE_COLS-1:0]                                   vc_pick_won;
-  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0][ TILE_COLS-1:0] vc_request;
-  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0][ TILE_COLS-1:0] vc_grant;
-  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0]                 vc_win;
-  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0][     COL_W-1:0] vc_win_col;
+  logic    [   TILE_COLS-1:0]                                   vc_pick_valid;
+  vc_t     [   TILE_COLS-1:0]                                   vc_pick_vc;
+  logic    [   TILE_COLS-1:0][       ROW_W-1:0]                 vc_pick_row;
+  vc_t     [   TILE_COLS-1:0]                                   vc_pick_out_vc;
+  logic    [   TILE_COLS-1:0]                                   vc_pick_won;
+  logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0][ TILE_COLS-1:0] vc_request;
+  logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0][ TILE_COLS-1:0] vc_grant;
+  logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 vc_win;
+  logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0][     COL_W-1:0] vc_win_col;
 
   // Escalation, class deficits and requester-count tokens
-  logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 head_waiting;
-  logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 escalated;
-  logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 wait_escalated;
-  logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 stamp_old;
-  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0]                 column_vc_lifted;
-  logic    [TILE_COLS-1:0][     NUM_VCS-1:0]                 queue_lifted;
-  logic    [TILE_ROWS-1:0][NUM_SCLASSES-1:0]                 class_positive;
-  sclass_t [TILE_ROWS-1:0]                                   send_class;
-  logic    [TILE_ROWS-1:0][     NUM_VCS-1:0][REQCOUNT_W-1:0] reqcount_q;
-  logic    [TILE_COLS-1:0]                                   switch_pick_lifted;
-  logic    [TILE_COLS-1:0]                                   vc_pick_escalated;
-  sclass_t [TILE_COLS-1:0]                                   vc_pick_class;
+  logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 head_waiting;
+  logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 escalated;
+  logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 head_leaves;
+  logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 switch_pick_grant;
+  logic    [NUM_SCLASSES-1:0][    WEIGHT_W-1:0]                 class_weight_q;
+  logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 column_vc_lifted;
+  logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 queue_lifted;
+  logic    [   TILE_ROWS-1:0][NUM_SCLASSES-1:0]                 class_positive;
+  sclass_t [   TILE_ROWS-1:0]                                   send_class;
+  logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0][REQCOUNT_W-1:0] reqcount_q;
+  logic    [   TILE_COLS-1:0]                                   switch_pick_lifted;
+  logic    [   TILE_COLS-1:0]                                   vc_pick_escalated;
+  sclass_t [   TILE_COLS-1:0]                                   vc_pick_class;
 
   // Row index is the port number above the column bits
   if ((1 << COL_W) != TILE_COLS || (1 << ROW_W) != TILE_ROWS) begin : g_size_check
@@ -171,24 +172,23 @@ module klv_subswitch_alloc
 
       // Wait of the head, from its stamp and at this row buffer front
       assign head_waiting[col][vc] = front_valid[col][vc] && front_head[col][vc];
+      assign head_leaves[col][vc] = read_valid[col] && switch_pick_grant[col][vc];
 
       /* verilator lint_off PINCONNECTEMPTY */  // the stamp came with the head
-      klv_wait_counter #(
-          .W(AGE_W)
-      ) u_wait (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .waiting  (head_waiting[col][vc]),
-          .clear    (!head_waiting[col][vc]),
-          .threshold(cfg_age_threshold),
-          .escalated(wait_escalated[col][vc]),
-          .count    ()
+      klv_escalation_check #(
+          .STAMPED(1'b1)
+      ) u_escalation (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .waiting   (head_waiting[col][vc]),
+          .clear     (!head_waiting[col][vc] || head_leaves[col][vc]),
+          .threshold (cfg_age_threshold),
+          .age_cutoff(age_cutoff),
+          .stamp     (front_stamp[col][vc]),
+          .escalated (escalated[col][vc]),
+          .count     ()
       );
       /* verilator lint_on PINCONNECTEMPTY */
-
-      assign stamp_old[col][vc] = stamp_reached(age_cutoff, front_stamp[col][vc]);
-      assign escalated[col][vc] = wait_escalated[col][vc]
-          || (head_waiting[col][vc] && stamp_old[col][vc]);
 
       assign queue_lifted[col][vc] = escalated[col][vc] || column_vc_lifted[row][out_vc];
     end
@@ -217,6 +217,16 @@ module klv_subswitch_alloc
     end
   end
 
+  // Class weights, taken on a register of our own because they reach every
+  // column output's deficits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_weight_q <= CFG_GLOBAL_RESET.class_weight;
+    end else begin
+      class_weight_q <= cfg_class_weight;
+    end
+  end
+
   // Class deficits per column output, charged per flit sent
   for (genvar row = 0; row < TILE_ROWS; row++) begin : g_class_deficit
     logic [NUM_SCLASSES-1:0] class_waiting;
@@ -239,7 +249,7 @@ module klv_subswitch_alloc
         .clk           (clk),
         .rst_n         (rst_n),
         .class_waiting (class_waiting),
-        .weight        (cfg_class_weight),
+        .weight        (class_weight_q),
         .charge_valid  (column_valid[row]),
         .charge_class  (send_class[row]),
         .class_positive(class_positive[row])
@@ -285,6 +295,7 @@ module klv_subswitch_alloc
       end
     end
 
+    assign switch_pick_grant[col] = pick_grant;
     assign switch_pick_lifted[col] = |(pick_grant & queue_lifted[col]);
     assign switch_pick_class[col] = pick_class;
 
