@@ -38,3 +38,9 @@ set tile_units {
   klv_vc_buffer klv_subswitch_alloc klv_crossbar klv_tile_switch
   klv_output_alloc klv_output_port klv_tile_output
 }
+
+# Primitives kept as modules of their own inside every block. ABC's run time
+# grows faster than the size of the logic it gets at once, and the subswitch
+# allocator flattened with its 88 arbiters and 64 escalation checks spent
+# about 35 minutes there. The paths and constraints timed are the same.
+set split_modules {klv_prio_arbiter klv_deficit_counters klv_escalation_check klv_popcount}
