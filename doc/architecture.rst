@@ -74,6 +74,9 @@ Units and files
        counter replies back
    * - ``klv_tile_config``
      - the tile's receiving register of the configuration and table writes
+   * - ``klv_config_stage``
+     - one register stage of the configuration and table writes, used by
+       the row registers and by ``klv_tile_config``
    * - ``klv_counter_bank``
      - the counters of one tile in a RAM, with pending counts and a retire
        scan
@@ -84,6 +87,9 @@ Units and files
        complete packets in its buffer for the flush count
    * - ``klv_age_clock``
      - the tile's stamp clock and age cutoff for whole-path escalation
+   * - ``klv_escalation_check``
+     - escalation of the head at one queue front, by its stamp or its wait
+       there, registered one cycle ahead
    * - primitives
      - ``klv_rr_arbiter``, ``klv_prio_arbiter``, ``klv_wrr_arbiter``,
        ``klv_deficit_counters``, ``klv_dwrr_arbiter``,
@@ -302,8 +308,10 @@ and:
      - from the same buffer: its front packet of VC ``w`` waits for the link
        VC
 
-The switch registers the row buses on entry and keeps only the flits for its
-own column. A column VC ``(ro, w)`` has one owner (row input, arrival VC)
+The switch registers the row buses on entry, flop to flop, and writes only
+the flits for its own column into the row buffers. The subswitch allocator
+registers ``colbuf_credit`` and ``colbuf_blocked`` on entry in the same way
+before it uses them. A column VC ``(ro, w)`` has one owner (row input, arrival VC)
 from head to tail, and the sharing rule toward the column buffer is the row
 buffer rule with ``CBUF_DEPTH``.
 
@@ -703,9 +711,10 @@ the queue front. The stamp rides beside the flit (``input_rowbus_stamp``,
 then ``colch_stamp``), is kept with the flit's metadata in the row and
 column buffers, and never enters the flit's own bits. At the row-buffer and
 column-buffer fronts a head is escalated when its stamp is at or before the
-cutoff, which is one 17-bit subtract per front. Each front also keeps its
-``klv_wait_counter``, so a head that waits ``AGE_THRESHOLD`` cycles at one
-point is escalated there whatever its stamp says. That covers a stamp that
+cutoff, which is one 17-bit subtract per front. Each front also counts the
+head's wait there, so a head that waits ``AGE_THRESHOLD`` cycles at one
+point is escalated there whatever its stamp says. Both checks of a front sit
+in one ``klv_escalation_check`` (see "Escalation check" below). That covers a stamp that
 has wrapped, which needs a wait of more than ``AGE_THRESHOLD + 65,536``
 cycles. At the input queues, where the wait starts, the 32 counters of an
 input decide alone.
@@ -743,8 +752,62 @@ of its rows (``before_q``, 64 flops), set when a row's head escalates, and
 offers only the earliest escalated row to the next-owner choice while any
 row is escalated.
 
-The counters and the cutoff compare against the threshold register
-directly, so a write takes effect on the next cycle.
+The row-bus arbiter's counters compare against the threshold register
+directly, so a write takes effect there on the next cycle. At the row-buffer
+and column-buffer fronts it takes effect one cycle later, because the
+compare there is registered (see below).
+
+Escalation check
+~~~~~~~~~~~~~~~~
+
+The escalation of one queue front is ``klv_escalation_check``. We keep its
+compares off the arbiter's path: in every cycle it compares the count the
+head will have in the next cycle with the threshold, and the head's stamp
+with the next cycle's cutoff (the cutoff plus one), and registers the
+result. The arbiter then sees ``escalated`` as that flop ANDed with
+``waiting``. The user raises ``clear`` when the next front is another head,
+that is when the front is not a waiting head or when the head leaves in this
+cycle. The count restarts, and the stamp result is dropped, so a new head
+never inherits the escalation of the one before it. A head that arrives at a
+front with a stamp already past the cutoff is therefore escalated one cycle
+after it gets there. Only the last mux depends on ``clear``, because a
+grant is often the latest signal of the cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``STAMPED``
+     - parameter
+     - 1 where heads carry a stamp; 0 leaves the wait count alone
+   * - ``waiting``
+     - in
+     - a head is at the front
+   * - ``clear``
+     - in
+     - the next front is another head, or none
+   * - ``threshold``
+     - in, ``[AGE_W-1:0]``
+     - ``AGE_THRESHOLD``
+   * - ``age_cutoff``, ``stamp``
+     - in, ``stamp_t``
+     - the tile's cutoff (``klv_age_clock``) and the head's stamp
+   * - ``escalated``
+     - out
+     - ``waiting`` and the registered result
+   * - ``count``
+     - out, ``[AGE_W-1:0]``, registered
+     - cycles the head has waited at this front, saturating
+
+With ``STAMPED`` at 1 the subswitch allocator and the output allocator use
+one per front. The row-bus arbiter needs ``count`` for the stamp it sends
+and no stamp compare, so it can use one with ``STAMPED`` at 0. Its
+``escalated`` is then exactly ``waiting`` and count at or past the threshold
+of the cycle before. ``tb_klv_escalation`` checks both forms cycle by cycle
+against a model of the rule on random waits, clears, stamps and threshold
+writes.
 
 ``make age-probe`` runs the 33-flit line of ``hotspot_age_min`` (seed
 ``hotspot_age_min_33flit_a``) with ``klv_tb_age_probe`` bound into the

@@ -10,34 +10,34 @@
 module klv_output_port
   import klv_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             link_up,
-    input  logic                             fault_drain,
-    input  logic [  NUM_VCS-1:0]             alloc_port_waiting,
-    input  logic                             buffer_port_busy,
-    output logic                             port_alloc_link_up,
-    output logic                             port_fault_starved,
-    output logic                             port_fault_activity,
-    output logic                             port_fault_busy,
-    input  logic [  NUM_VCS-1:0]             tx_credit,
-    input  logic                             alloc_port_grant_valid_s11,
-    input  logic [    ROW_W-1:0]             alloc_port_grant_row_s11,
-    input  vc_t                              alloc_port_grant_vc_s11,
-    input  logic                             alloc_port_grant_discard_s11,
-    input  logic [TILE_ROWS-1:0][FLIT_W-1:0] buffer_port_read_data,
-    input  logic [TILE_ROWS-1:0]             buffer_port_read_head,
-    input  logic [TILE_ROWS-1:0]             buffer_port_read_tail,
-    input  logic [TILE_ROWS-1:0]             buffer_port_read_poison,
-    output logic [  NUM_VCS-1:0]             port_alloc_credit_ok,
-    output out_event_t                       port_event,
-    output logic                             tx_valid,
-    output logic                             tx_head,
-    output logic                             tx_tail,
-    output logic                             tx_poison,
-    output vc_t                              tx_vc,
-    output logic [   FLIT_W-1:0]             tx_data,
-    output logic [  NUM_VCS-1:0][ALLOT_W-1:0] port_estimator_credit
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    link_up,
+    input  logic                                    fault_drain,
+    input  logic       [  NUM_VCS-1:0]              alloc_port_waiting,
+    input  logic                                    buffer_port_busy,
+    output logic                                    port_alloc_link_up,
+    output logic                                    port_fault_starved,
+    output logic                                    port_fault_activity,
+    output logic                                    port_fault_busy,
+    input  logic       [  NUM_VCS-1:0]              tx_credit,
+    input  logic                                    alloc_port_grant_valid_s11,
+    input  logic       [    ROW_W-1:0]              alloc_port_grant_row_s11,
+    input  vc_t                                     alloc_port_grant_vc_s11,
+    input  logic                                    alloc_port_grant_discard_s11,
+    input  logic       [TILE_ROWS-1:0][ FLIT_W-1:0] buffer_port_read_data,
+    input  logic       [TILE_ROWS-1:0]              buffer_port_read_head,
+    input  logic       [TILE_ROWS-1:0]              buffer_port_read_tail,
+    input  logic       [TILE_ROWS-1:0]              buffer_port_read_poison,
+    output logic       [  NUM_VCS-1:0]              port_alloc_credit_ok,
+    output out_event_t                              port_event,
+    output logic                                    tx_valid,
+    output logic                                    tx_head,
+    output logic                                    tx_tail,
+    output logic                                    tx_poison,
+    output vc_t                                     tx_vc,
+    output logic       [   FLIT_W-1:0]              tx_data,
+    output logic       [  NUM_VCS-1:0][ALLOT_W-1:0] port_estimator_credit
 );
 
   localparam int MAX_CREDITS = 256;
@@ -50,28 +50,28 @@ module klv_output_port
 
   assign port_estimator_credit = credit_q;
 
-  logic              flit_valid_s12_q;
-  logic              flit_discard_s12_q;
-  logic              flit_head_s12_q;
-  logic              flit_tail_s12_q;
-  logic              flit_poison_s12_q;
-  vc_t               flit_vc_s12_q;
-  logic [FLIT_W-1:0] flit_data_s12_q;
+  logic               flit_valid_s12_q;
+  logic               flit_discard_s12_q;
+  logic               flit_head_s12_q;
+  logic               flit_tail_s12_q;
+  logic               flit_poison_s12_q;
+  vc_t                flit_vc_s12_q;
+  logic [ FLIT_W-1:0] flit_data_s12_q;
 
-  logic                 send;
-  logic                 drop;
+  logic               send;
+  logic               drop;
 
   // Drain mode and the packets it cuts
-  logic                               drain_q;
-  logic [  NUM_VCS-1:0]               pick_open_q;
-  logic [  NUM_VCS-1:0]               cut_open_q;
-  logic [  NUM_VCS-1:0]               wire_open_q;
-  logic                               flit_drain_s12_q;
-  logic                               grant_cut_s11;
-  logic                               error_tail;
-  vc_t                                error_tail_vc;
-  logic [  NUM_VCS-1:0]               error_tail_spend;
-  logic [  NUM_VCS-1:0]               drain_discard_q;
+  logic               drain_q;
+  logic [NUM_VCS-1:0] pick_open_q;
+  logic [NUM_VCS-1:0] cut_open_q;
+  logic [NUM_VCS-1:0] wire_open_q;
+  logic               flit_drain_s12_q;
+  logic               grant_cut_s11;
+  logic               error_tail;
+  vc_t                error_tail_vc;
+  logic [NUM_VCS-1:0] error_tail_spend;
+  logic [NUM_VCS-1:0] drain_discard_q;
 
   // Credit pulses from the pins
   always_ff @(posedge clk or negedge rst_n) begin

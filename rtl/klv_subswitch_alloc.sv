@@ -65,6 +65,8 @@ module klv_subswitch_alloc
   logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0][CBUF_CNT_W-1:0] occupancy_q;
   logic    [   TILE_ROWS-1:0][  CBUF_CNT_W-1:0]                 shared_q;
   logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 credit_ok;
+  logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 colbuf_credit_q;
+  logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 colbuf_blocked_q;
 
   // Per-queue view of the column VC its front wants
   logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 target_busy;
@@ -123,11 +125,24 @@ module klv_subswitch_alloc
     $error("klv_subswitch_alloc needs power-of-two tile rows and columns");
   end
 
+  // Column buffer returns, flop to flop across the array. A credit that lands
+  // a cycle later only lengthens the loop, and a blocked bit a cycle late lets
+  // a blocked VC take at most one more shared slot.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      colbuf_credit_q  <= '0;
+      colbuf_blocked_q <= '0;
+    end else begin
+      colbuf_credit_q  <= colbuf_credit;
+      colbuf_blocked_q <= colbuf_blocked;
+    end
+  end
+
   // Column buffer credit rule
   for (genvar row = 0; row < TILE_ROWS; row++) begin : g_credit_ok
     for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
       assign credit_ok[row][vc] = (occupancy_q[row][vc] == '0)
-          || ((shared_q[row] < SHARED_LIMIT) && !colbuf_blocked[row][vc]);
+          || ((shared_q[row] < SHARED_LIMIT) && !colbuf_blocked_q[row][vc]);
     end
   end
 
@@ -523,7 +538,7 @@ module klv_subswitch_alloc
     for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
       logic credit;
 
-      assign credit = colbuf_credit[row][vc];
+      assign credit = colbuf_credit_q[row][vc];
       assign credit_frees_shared[vc] = credit && (occupancy_q[row][vc] > CREDIT_ONE);
       assign send_takes_shared[vc] = credit ? (occupancy_q[row][vc] > CREDIT_ONE)
                                             : (occupancy_q[row][vc] != '0);

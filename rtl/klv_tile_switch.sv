@@ -61,6 +61,7 @@ module klv_tile_switch
   flit_meta_t [TILE_COLS-1:0]                              entry_meta_s6_q;
   logic       [TILE_COLS-1:0][ FLIT_W-1:0]                 entry_data_s6_q;
   stamp_t     [TILE_COLS-1:0]                              entry_stamp_s6_q;
+  logic       [TILE_COLS-1:0]                              entry_write_s7;
 
   // Row buffer fronts
   logic       [TILE_COLS-1:0][NUM_VCS-1:0]                 front_valid;
@@ -93,35 +94,34 @@ module klv_tile_switch
   logic       [TILE_ROWS-1:0][NUM_VCS-1:0]                 colch_lifted_q;
 
   for (genvar col = 0; col < TILE_COLS; col++) begin : g_row_input
-    logic                                     entry_take;
     flit_meta_t                               rowbus_meta;
     logic       [NUM_VCS-1:0][RBUF_CNT_W-1:0] occupancy;
     logic       [ FLIT_W-1:0]                 read_data;
     logic       [ WORD_W-1:0]                 read_word;
     logic       [NUM_VCS-1:0][    WORD_W-1:0] front_word;
 
-    // Row bus register, own column only
-    assign entry_take  = rowbus_valid[col] && (rowbus_flit[col].out_port[COL_W-1:0] == tile_col);
+    // Row bus register. Every flit of the row lands here, flop to flop
+    // across the array, and only those for this column are written.
     assign rowbus_meta = flit_meta_t'(rowbus_flit[col][$bits(int_flit_t)-1:FLIT_W]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         entry_valid_s6_q[col] <= 1'b0;
       end else begin
-        entry_valid_s6_q[col] <= entry_take;
+        entry_valid_s6_q[col] <= rowbus_valid[col];
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         entry_meta_s6_q[col] <= '0;
-      end else if (entry_take) begin
+      end else if (rowbus_valid[col]) begin
         entry_meta_s6_q[col] <= rowbus_meta;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (entry_take) begin
+      if (rowbus_valid[col]) begin
         entry_data_s6_q[col] <= rowbus_flit[col].data;
       end
     end
@@ -129,10 +129,13 @@ module klv_tile_switch
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         entry_stamp_s6_q[col] <= '0;
-      end else if (entry_take) begin
+      end else if (rowbus_valid[col]) begin
         entry_stamp_s6_q[col] <= rowbus_stamp[col];
       end
     end
+
+    assign entry_write_s7[col] = entry_valid_s6_q[col]
+        && (entry_meta_s6_q[col].out_port[COL_W-1:0] == tile_col);
 
     // Row buffer
     klv_vc_buffer #(
@@ -144,7 +147,7 @@ module klv_tile_switch
     ) u_row_buffer (
         .clk        (clk),
         .rst_n      (rst_n),
-        .write_valid(entry_valid_s6_q[col]),
+        .write_valid(entry_write_s7[col]),
         .write_queue(entry_meta_s6_q[col].vc),
         .write_meta ({entry_stamp_s6_q[col], entry_meta_s6_q[col]}),
         .write_data (entry_data_s6_q[col]),
@@ -244,6 +247,7 @@ module klv_tile_switch
   logic [TILE_COLS-1:0]                               read_valid_s9_q;
   logic [TILE_COLS-1:0][TILE_ROWS-1:0][PACKETS_W-1:0] packets_q;
   logic [TILE_ROWS-1:0]                               busy;
+  logic [TILE_COLS-1:0][TILE_ROWS-1:0]                entering;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,9 +262,9 @@ module klv_tile_switch
       logic up;
       logic down;
 
-      assign up = rowbus_valid[col] && rowbus_flit[col].head
-                  && (rowbus_flit[col].out_port[COL_W-1:0] == tile_col)
-                  && (rowbus_flit[col].out_port[PORT_W-1:COL_W] == ROW_W'(row));
+      assign up = entry_write_s7[col] && entry_meta_s6_q[col].head
+                  && (entry_meta_s6_q[col].out_port[PORT_W-1:COL_W] == ROW_W'(row));
+      assign entering[col][row] = up;
       assign down = read_valid_s9_q[col] && read_flit_s9[col].tail
                     && (read_flit_s9[col].out_port[PORT_W-1:COL_W] == ROW_W'(row));
 
@@ -279,7 +283,7 @@ module klv_tile_switch
     busy = colch_valid;
     for (int col = 0; col < TILE_COLS; col++) begin
       for (int row = 0; row < TILE_ROWS; row++) begin
-        busy[row] = busy[row] || (packets_q[col][row] != '0);
+        busy[row] = busy[row] || (packets_q[col][row] != '0) || entering[col][row];
       end
     end
   end

@@ -1,4 +1,5 @@
-// Column VC ownership and column credit checks for the switch slice
+// Column VC ownership and column credit checks for the switch slice, against
+// the credits and blocked bits as they land in the allocator
 module klv_tile_switch_checker
   import klv_pkg::*;
 (
@@ -183,8 +184,8 @@ bind klv_tile_switch klv_tile_switch_checker u_tile_switch_checker (
     .front_tail      (front_tail),
     .front_row       (front_row),
     .front_out_vc    (front_out_vc),
-    .colbuf_credit   (colbuf_credit),
-    .colbuf_blocked  (colbuf_blocked),
+    .colbuf_credit   (u_alloc.colbuf_credit_q),
+    .colbuf_blocked  (u_alloc.colbuf_blocked_q),
     .design_occupancy(u_alloc.occupancy_q),
     .escalated       (u_alloc.escalated)
 );

@@ -51,6 +51,7 @@ module klv_vc_buffer #(
   logic                               store;
   logic                               release_slot;
   logic [     DEPTH-1:0]              free_lowest;
+  logic                               slot_free;
   logic [    SLOT_W-1:0]              write_slot;
   logic [    SLOT_W-1:0]              read_slot;
   logic [    META_W-1:0]              read_meta_q;
@@ -76,6 +77,7 @@ module klv_vc_buffer #(
 
   // Lowest free slot
   assign free_lowest = free_q & ~(free_q - DEPTH'(1));
+  assign slot_free = |free_q;
 
   always_comb begin
     write_slot = '0;
@@ -172,13 +174,15 @@ module klv_vc_buffer #(
     end
   end
 
-  // Flit data
+  // Flit data. The RAM is written on every write while a slot is free, also
+  // when the flit passes straight through, so its enable never waits for the
+  // read grant. A passed flit leaves its slot free.
   klv_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
   ) u_data_ram (
       .clk         (clk),
-      .write_enable(store),
+      .write_enable(write_valid && slot_free),
       .write_addr  (write_slot),
       .write_data  (write_data),
       .read_enable (release_slot),

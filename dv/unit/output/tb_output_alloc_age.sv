@@ -64,7 +64,7 @@ module tb_output_alloc_age;
   int     length     [TILE_ROWS] [$];
   stamp_t stamp      [TILE_ROWS] [$];
   int     sent       [TILE_ROWS];
-  int     head_order [$];
+  int     head_order [        $];
   int     errors = 0;
 
   always_comb begin
@@ -109,7 +109,7 @@ module tb_output_alloc_age;
   endtask
 
   task automatic restart();
-    rst_n = 1'b0;
+    rst_n  = 1'b0;
     lifted = '0;
     for (int k = 0; k < TILE_ROWS; k++) begin
       length[k].delete();
