@@ -533,6 +533,19 @@ a tail with nobody waiting, the owner stays parked on its VC, and a parked
 owner with nothing queued hands the VC to any row that asks. Without parking
 a row sending alone reached only 0.76 of the link in the unit testbench.
 
+The pick is registered at edge 11, and the column buffer reads the flit
+from that register at edge 12, so the buffer's free list, list heads and RAM
+address never wait for the arbiters. The buffer keeps the flit in its own
+read register, and the output port takes it from there into the link
+register at edge 13. In the cycle between the pick and the read, the picked
+flit is still at its front, so the allocator looks past it at the flit
+behind (``second_valid`` and ``second_meta`` of ``klv_vc_buffer``). For
+example, when row 2 streams on link VC 1 and its flit 5 is picked at edge 11,
+the allocator sees flit 6 as the front of that queue in the next cycle,
+while the buffer reads flit 5. The credit back to the subswitch leaves with
+the pick, one cycle before the slot frees. That is safe because a flit sent
+on that credit is written at least five cycles after the read.
+
 Throughput under uniform traffic
 --------------------------------
 
@@ -1114,10 +1127,10 @@ a register.
      - column buffer bypass, output allocation, first stage
    * - 11
      - output slice
-     - output allocation, second stage
+     - output allocation, second stage, pick register
    * - 12
      - output slice
-     - credit decrement, error tail
+     - column buffer read, credit decrement, error tail
    * - 13
      - output slice
      - link output register

@@ -2,10 +2,11 @@
 //
 // Each column buffer queue is modelled by its front only, which holds until
 // it is read and whose head flag follows from the last tail read, so every
-// queue carries well-formed packets. A flit carries its row and VC in its
-// two low data bits, which lets us check ownership on the link itself. The
-// downstream router is a buffer of ALLOT flits per VC that drains at will
-// and returns one credit per drained flit. With LINK_TOGGLE set the link may
+// queue carries well-formed packets. A queue holds one flit, so nothing
+// stands behind a front that the allocator has picked and not yet read. A
+// flit carries its row and VC in its two low data bits, which lets us check
+// ownership on the link itself. The downstream router is a buffer of ALLOT
+// flits per VC that drains at will and returns one credit per drained flit. With LINK_TOGGLE set the link may
 // drop at any cycle, the partner then forgets its buffer and open packets,
 // and only the ownership checks apply. Packets keep one service class and
 // are at most MAX_LEN flits long, and the age threshold is AGE_THRESHOLD, so
@@ -61,7 +62,9 @@ module klv_formal_output
   logic                                                        alloc_port_grant_valid_s11;
   logic       [       ROW_W-1:0]                               alloc_port_grant_row_s11;
   vc_t                                                         alloc_port_grant_vc_s11;
+  logic                                                        alloc_port_grant_tail_s11;
   logic                                                        alloc_port_grant_discard_s11;
+  logic       [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 alloc_colbuf_credit;
   logic       [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 alloc_colbuf_blocked;
   logic       [     NUM_VCS-1:0]                               port_alloc_credit_ok;
 
@@ -177,6 +180,11 @@ module klv_formal_output
       .buffer_alloc_front_class    (front_class_q),
       .buffer_alloc_occupancy      (occupancy),
       .buffer_alloc_front_stamp    ({TILE_ROWS * NUM_VCS{stamp_t'(1)}}),
+      .buffer_alloc_second_valid   ('0),
+      .buffer_alloc_second_head    ('0),
+      .buffer_alloc_second_tail    ('0),
+      .buffer_alloc_second_class   ('0),
+      .buffer_alloc_second_stamp   ({TILE_ROWS * NUM_VCS{stamp_t'(1)}}),
       .colch_alloc_reqcount        (reqcount),
       .colch_alloc_lifted          ('0),
       .cfg_class_weight            (class_weight),
@@ -188,7 +196,9 @@ module klv_formal_output
       .alloc_port_grant_valid_s11  (alloc_port_grant_valid_s11),
       .alloc_port_grant_row_s11    (alloc_port_grant_row_s11),
       .alloc_port_grant_vc_s11     (alloc_port_grant_vc_s11),
+      .alloc_port_grant_tail_s11   (alloc_port_grant_tail_s11),
       .alloc_port_grant_discard_s11(alloc_port_grant_discard_s11),
+      .alloc_colbuf_credit         (alloc_colbuf_credit),
       .alloc_colbuf_blocked        (alloc_colbuf_blocked)
   );
 
@@ -207,6 +217,7 @@ module klv_formal_output
       .alloc_port_grant_valid_s11  (alloc_port_grant_valid_s11),
       .alloc_port_grant_row_s11    (alloc_port_grant_row_s11),
       .alloc_port_grant_vc_s11     (alloc_port_grant_vc_s11),
+      .alloc_port_grant_tail_s11   (alloc_port_grant_tail_s11),
       .alloc_port_grant_discard_s11(alloc_port_grant_discard_s11),
       .buffer_port_read_data       (buffer_port_read_data),
       .buffer_port_read_head       (buffer_port_read_head),

@@ -15,6 +15,10 @@
 // tokens loaded from the owner's requester count. When the link drops with a
 // packet open on the wire, the owner keeps its VC until the rest of that
 // packet has been thrown away.
+//
+// The pick is registered and the column buffer reads the flit in the next
+// cycle, so no buffer state waits for the arbiters. For that one cycle the
+// allocator sees the flit behind a picked front in its place.
 module klv_output_alloc
   import klv_pkg::*;
 (
@@ -27,6 +31,11 @@ module klv_output_alloc
     input  sclass_t [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_front_class,
     input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0][CBUF_CNT_W-1:0] buffer_alloc_occupancy,
     input  stamp_t  [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_front_stamp,
+    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_second_valid,
+    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_second_head,
+    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_second_tail,
+    input  sclass_t [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_second_class,
+    input  stamp_t  [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_second_stamp,
     input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0][REQCOUNT_W-1:0] colch_alloc_reqcount,
     input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 colch_alloc_lifted,
     input  logic    [NUM_SCLASSES-1:0][WEIGHT_W-1:0]                 cfg_class_weight,
@@ -38,7 +47,9 @@ module klv_output_alloc
     output logic                                                     alloc_port_grant_valid_s11,
     output logic    [       ROW_W-1:0]                               alloc_port_grant_row_s11,
     output vc_t                                                      alloc_port_grant_vc_s11,
+    output logic                                                     alloc_port_grant_tail_s11,
     output logic                                                     alloc_port_grant_discard_s11,
+    output logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 alloc_colbuf_credit,
     output logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 alloc_colbuf_blocked
 );
 
@@ -108,15 +119,46 @@ module klv_output_alloc
   row_t                                                      switch_row;
   logic                                                      switch_discard;
 
+  // Fronts as the pick sees them. The flit picked in the cycle before is
+  // still at its front until the read, so that queue shows the flit behind it.
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 front_valid;
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 front_head;
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 front_tail;
+  sclass_t  [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 front_class;
+  stamp_t   [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 front_stamp;
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0][CBUF_CNT_W-1:0] occupancy;
+  logic     [   TILE_ROWS-1:0]                               pick_read;
+
+  for (genvar k = 0; k < TILE_ROWS; k++) begin : g_front
+    for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
+      logic pending;
+
+      assign pending = alloc_port_grant_valid_s11 && (alloc_port_grant_row_s11 == row_t'(k))
+          && (alloc_port_grant_vc_s11 == vc_t'(w));
+
+      assign front_valid[k][w] = pending ? buffer_alloc_second_valid[k][w]
+                                         : buffer_alloc_front_valid[k][w];
+      assign front_head[k][w] = pending ? buffer_alloc_second_head[k][w]
+                                        : buffer_alloc_front_head[k][w];
+      assign front_tail[k][w] = pending ? buffer_alloc_second_tail[k][w]
+                                        : buffer_alloc_front_tail[k][w];
+      assign front_class[k][w] = pending ? buffer_alloc_second_class[k][w]
+                                         : buffer_alloc_front_class[k][w];
+      assign front_stamp[k][w] = pending ? buffer_alloc_second_stamp[k][w]
+                                         : buffer_alloc_front_stamp[k][w];
+      assign occupancy[k][w] = buffer_alloc_occupancy[k][w] - CBUF_CNT_W'(pending);
+    end
+  end
+
   // Owner requests
   for (genvar w = 0; w < NUM_VCS; w++) begin : g_request
     assign held[w] = (link_vc_q[w].state == VC_OWNED) || (link_vc_q[w].state == VC_OPEN);
     assign owner[w] = link_vc_q[w].owner;
     assign next_valid[w] = link_vc_q[w].next_valid;
     assign next_owner[w] = link_vc_q[w].next_owner;
-    assign owner_front_valid[w] = buffer_alloc_front_valid[owner[w]][w];
-    assign owner_front_tail[w] = buffer_alloc_front_tail[owner[w]][w];
-    assign owner_class[w] = buffer_alloc_front_class[owner[w]][w];
+    assign owner_front_valid[w] = front_valid[owner[w]][w];
+    assign owner_front_tail[w] = front_tail[owner[w]][w];
+    assign owner_class[w] = front_class[owner[w]][w];
 
     assign send_request[w] = link_up && held[w] && owner_front_valid[w] && port_alloc_credit_ok[w];
     assign discard_request[w] = (link_vc_q[w].state == VC_DISCARD) && owner_front_valid[w];
@@ -138,9 +180,9 @@ module klv_output_alloc
   // head whose column VC an escalated head waits for is escalated here too.
   for (genvar k = 0; k < TILE_ROWS; k++) begin : g_wait_row
     for (genvar w = 0; w < NUM_VCS; w++) begin : g_wait_vc
-      assign head_waiting[k][w] = buffer_alloc_front_valid[k][w] && buffer_alloc_front_head[k][w];
+      assign head_waiting[k][w] = front_valid[k][w] && front_head[k][w];
 
-      assign head_leaves[k][w]  = alloc_buffer_read_valid[k] && switch_grant[w];
+      assign head_leaves[k][w]  = pick_read[k] && switch_grant[w];
 
       /* verilator lint_off PINCONNECTEMPTY */  // the stamp came with the head
       klv_escalation_check #(
@@ -152,7 +194,7 @@ module klv_output_alloc
           .clear     (!head_waiting[k][w] || head_leaves[k][w]),
           .threshold (cfg_age_threshold),
           .age_cutoff(age_cutoff),
-          .stamp     (buffer_alloc_front_stamp[k][w]),
+          .stamp     (front_stamp[k][w]),
           .escalated (age_escalated[k][w]),
           .count     ()
       );
@@ -199,7 +241,7 @@ module klv_output_alloc
     for (int k = 0; k < TILE_ROWS; k++) begin
       for (int w = 0; w < NUM_VCS; w++) begin
         if (head_waiting[k][w]) begin
-          class_waiting[buffer_alloc_front_class[k][w]] = 1'b1;
+          class_waiting[front_class[k][w]] = 1'b1;
         end
       end
     end
@@ -282,11 +324,28 @@ module klv_output_alloc
   assign switch_row     = owner[switch_vc];
   assign switch_discard = discard_request[switch_vc];
 
+  // The column buffer reads the registered pick. Its credit goes back from
+  // the pick itself, a cycle before the slot frees, because a new flit takes
+  // at least five cycles to arrive.
   for (genvar k = 0; k < TILE_ROWS; k++) begin : g_read
-    assign alloc_buffer_read_valid[k] = switch_valid && (switch_row == row_t'(k));
+    assign pick_read[k] = switch_valid && (switch_row == row_t'(k));
+    assign alloc_buffer_read_valid[k] = alloc_port_grant_valid_s11
+        && (alloc_port_grant_row_s11 == row_t'(k));
   end
 
-  assign alloc_buffer_read_vc = switch_vc;
+  assign alloc_buffer_read_vc = alloc_port_grant_vc_s11;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_colbuf_credit <= '0;
+    end else begin
+      for (int k = 0; k < TILE_ROWS; k++) begin
+        for (int w = 0; w < NUM_VCS; w++) begin
+          alloc_colbuf_credit[k][w] <= pick_read[k] && switch_grant[w];
+        end
+      end
+    end
+  end
 
   // Link VC allocation and ownership
   for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
@@ -319,8 +378,7 @@ module klv_output_alloc
       assign escalated_rows[k] = escalated[k][w];
       assign is_owner = held[w] && (owner[w] == row_t'(k));
       assign is_next = next_valid[w] && (next_owner[w] == row_t'(k));
-      assign head_request[k] = buffer_alloc_front_valid[k][w] && buffer_alloc_front_head[k][w]
-                               && !is_owner && !is_next;
+      assign head_request[k] = front_valid[k][w] && front_head[k][w] && !is_owner && !is_next;
     end
 
     // An escalated head takes the place of a next owner that is not
@@ -334,9 +392,7 @@ module klv_output_alloc
     // flit the row sends on this VC
     for (genvar k = 0; k < TILE_ROWS; k++) begin : g_standing
       assign row_weight[k] = reqcount_q[k][w];
-      assign standing[k] = {
-        escalated[k][w], class_positive[buffer_alloc_front_class[k][w]], row_positive[k]
-      };
+      assign standing[k]   = {escalated[k][w], class_positive[front_class[k][w]], row_positive[k]};
     end
 
     klv_deficit_counters #(
@@ -496,10 +552,10 @@ module klv_output_alloc
       logic alone;
       logic fill_ok;
 
-      assign alone = !row_streaming[k] && !(|(buffer_alloc_front_valid[k] & ~(NUM_VCS'(1) << w)));
-      assign fill_ok = (alone && (int'(buffer_alloc_occupancy[k][w]) < ALONE_FILL))
+      assign alone = !row_streaming[k] && !(|(front_valid[k] & ~(NUM_VCS'(1) << w)));
+      assign fill_ok = (alone && (int'(occupancy[k][w]) < ALONE_FILL))
           || (next_valid[w] && (next_owner[w] == row_t'(k))
-              && (int'(buffer_alloc_occupancy[k][w]) < NEXT_FILL));
+              && (int'(occupancy[k][w]) < NEXT_FILL));
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -525,10 +581,12 @@ module klv_output_alloc
     if (!rst_n) begin
       alloc_port_grant_row_s11     <= '0;
       alloc_port_grant_vc_s11      <= '0;
+      alloc_port_grant_tail_s11    <= 1'b0;
       alloc_port_grant_discard_s11 <= 1'b0;
     end else if (switch_valid) begin
       alloc_port_grant_row_s11     <= switch_row;
       alloc_port_grant_vc_s11      <= switch_vc;
+      alloc_port_grant_tail_s11    <= owner_front_tail[switch_vc];
       alloc_port_grant_discard_s11 <= switch_discard;
     end
   end

@@ -2,8 +2,8 @@
 //
 // We keep one credit counter per link VC and tell the allocator which VCs may
 // send, counting the flit that is between the pick and the decrement. A
-// picked flit is read out of its column buffer at edge 12 and sent at edge
-// 13. A flit that sees the link down anywhere on its way out, or that belongs to
+// picked flit is read out of its column buffer at edge 12, where the buffer's
+// own read register holds it, and sent at edge 13. A flit that sees the link down anywhere on its way out, or that belongs to
 // a packet cut off by the link going down, is dropped and counted instead. In
 // drain mode every VC may go, every picked flit is discarded, and packets
 // left open on the wire are closed with error tails.
@@ -24,6 +24,7 @@ module klv_output_port
     input  logic                                    alloc_port_grant_valid_s11,
     input  logic       [    ROW_W-1:0]              alloc_port_grant_row_s11,
     input  vc_t                                     alloc_port_grant_vc_s11,
+    input  logic                                    alloc_port_grant_tail_s11,
     input  logic                                    alloc_port_grant_discard_s11,
     input  logic       [TILE_ROWS-1:0][ FLIT_W-1:0] buffer_port_read_data,
     input  logic       [TILE_ROWS-1:0]              buffer_port_read_head,
@@ -52,11 +53,12 @@ module klv_output_port
 
   logic               flit_valid_s12_q;
   logic               flit_discard_s12_q;
-  logic               flit_head_s12_q;
-  logic               flit_tail_s12_q;
-  logic               flit_poison_s12_q;
+  logic [  ROW_W-1:0] flit_row_s12_q;
+  logic               flit_head_s13;
+  logic               flit_tail_s13;
+  logic               flit_poison_s13;
   vc_t                flit_vc_s12_q;
-  logic [ FLIT_W-1:0] flit_data_s12_q;
+  logic [ FLIT_W-1:0] flit_data_s13;
 
   logic               send;
   logic               drop;
@@ -127,7 +129,7 @@ module klv_output_port
     logic pick_tail;
 
     assign pick_here = alloc_port_grant_valid_s11 && (alloc_port_grant_vc_s11 == vc_t'(w));
-    assign pick_tail = buffer_port_read_tail[alloc_port_grant_row_s11];
+    assign pick_tail = alloc_port_grant_tail_s11;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -142,7 +144,7 @@ module klv_output_port
     end
   end
 
-  // Column buffer read-out, edge 12
+  // Pick controls, edge 12
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flit_valid_s12_q <= 1'b0;
@@ -155,25 +157,22 @@ module klv_output_port
     if (!rst_n) begin
       flit_discard_s12_q <= 1'b0;
       flit_drain_s12_q   <= 1'b0;
-      flit_head_s12_q    <= 1'b0;
-      flit_tail_s12_q    <= 1'b0;
-      flit_poison_s12_q  <= 1'b0;
+      flit_row_s12_q     <= '0;
       flit_vc_s12_q      <= '0;
     end else if (alloc_port_grant_valid_s11) begin
       flit_discard_s12_q <= alloc_port_grant_discard_s11 || !link_up || grant_cut_s11;
       flit_drain_s12_q   <= grant_cut_s11;
-      flit_head_s12_q    <= buffer_port_read_head[alloc_port_grant_row_s11];
-      flit_tail_s12_q    <= buffer_port_read_tail[alloc_port_grant_row_s11];
-      flit_poison_s12_q  <= buffer_port_read_poison[alloc_port_grant_row_s11];
+      flit_row_s12_q     <= alloc_port_grant_row_s11;
       flit_vc_s12_q      <= alloc_port_grant_vc_s11;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (alloc_port_grant_valid_s11) begin
-      flit_data_s12_q <= buffer_port_read_data[alloc_port_grant_row_s11];
-    end
-  end
+  // The column buffer reads the flit at edge 12 and keeps it in its read
+  // register, so the link register takes it from there
+  assign flit_head_s13 = buffer_port_read_head[flit_row_s12_q];
+  assign flit_tail_s13 = buffer_port_read_tail[flit_row_s12_q];
+  assign flit_poison_s13 = buffer_port_read_poison[flit_row_s12_q];
+  assign flit_data_s13 = buffer_port_read_data[flit_row_s12_q];
 
   // Link output register, edge 13
   assign send = flit_valid_s12_q && !flit_discard_s12_q && link_up;
@@ -202,7 +201,7 @@ module klv_output_port
       end else if (!link_up) begin
         wire_open_q[w] <= 1'b0;
       end else if (send && (flit_vc_s12_q == vc_t'(w))) begin
-        wire_open_q[w] <= !flit_tail_s12_q;
+        wire_open_q[w] <= !flit_tail_s13;
       end else if (error_tail && (error_tail_vc == vc_t'(w))) begin
         wire_open_q[w] <= 1'b0;
       end
@@ -224,9 +223,9 @@ module klv_output_port
       tx_poison <= 1'b0;
       tx_vc     <= '0;
     end else if (send) begin
-      tx_head   <= flit_head_s12_q;
-      tx_tail   <= flit_tail_s12_q;
-      tx_poison <= flit_poison_s12_q;
+      tx_head   <= flit_head_s13;
+      tx_tail   <= flit_tail_s13;
+      tx_poison <= flit_poison_s13;
       tx_vc     <= flit_vc_s12_q;
     end else if (error_tail) begin
       tx_head   <= 1'b0;
@@ -238,7 +237,7 @@ module klv_output_port
 
   always_ff @(posedge clk) begin
     if (send) begin
-      tx_data <= flit_data_s12_q;
+      tx_data <= flit_data_s13;
     end else if (error_tail) begin
       tx_data <= '0;
     end

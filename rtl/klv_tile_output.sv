@@ -2,8 +2,10 @@
 //
 // The R column channels are registered on entry and written into one column
 // buffer per row, queued by link VC. The allocator hands each link VC to one
-// buffer from head to tail and picks one flit per cycle, and the output port
-// sends it two cycles later against its downstream credits.
+// buffer from head to tail and picks one flit per cycle. The buffer reads the
+// registered pick in the next cycle, and the output port sends the flit from
+// the buffer's read register one cycle after that, against its downstream
+// credits.
 module klv_tile_output
   import klv_pkg::*;
 (
@@ -61,6 +63,12 @@ module klv_tile_output
 
   logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_valid;
   column_meta_t [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_meta;
+  logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_valid;
+  column_meta_t [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_meta;
+  logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_head;
+  logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_tail;
+  sclass_t      [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_class;
+  stamp_t       [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_stamp;
   logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_head;
   logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_tail;
   sclass_t      [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_class;
@@ -79,6 +87,7 @@ module klv_tile_output
   logic                                                      grant_valid_s11;
   logic         [    ROW_W-1:0]                              grant_row_s11;
   vc_t                                                       grant_vc_s11;
+  logic                                                      grant_tail_s11;
   logic                                                      grant_discard_s11;
   logic         [  NUM_VCS-1:0]                              credit_ok;
   logic                                                      alloc_link_up;
@@ -131,24 +140,27 @@ module klv_tile_output
         };
 
     klv_vc_buffer #(
-        .DEPTH     (CBUF_DEPTH),
-        .NUM_QUEUES(NUM_VCS),
-        .WIDTH     (FLIT_W),
-        .META_W    (META_W)
+        .DEPTH      (CBUF_DEPTH),
+        .NUM_QUEUES (NUM_VCS),
+        .WIDTH      (FLIT_W),
+        .META_W     (META_W),
+        .READ_BYPASS(1'b0)
     ) u_column_buffer (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .write_valid(colch_valid_s9_q[k]),
-        .write_queue(colch_vc_s9_q[k]),
-        .write_meta (write_meta[k]),
-        .write_data (colch_data_s9_q[k]),
-        .front_valid(front_valid[k]),
-        .front_meta (front_meta[k]),
-        .read_valid (read_valid[k]),
-        .read_queue (read_vc),
-        .read_data  (read_data[k]),
-        .read_meta  (read_meta[k]),
-        .occupancy  (occupancy[k])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .write_valid (colch_valid_s9_q[k]),
+        .write_queue (colch_vc_s9_q[k]),
+        .write_meta  (write_meta[k]),
+        .write_data  (colch_data_s9_q[k]),
+        .front_valid (front_valid[k]),
+        .front_meta  (front_meta[k]),
+        .second_valid(second_valid[k]),
+        .second_meta (second_meta[k]),
+        .read_valid  (read_valid[k]),
+        .read_queue  (read_vc),
+        .read_data   (read_data[k]),
+        .read_meta   (read_meta[k]),
+        .occupancy   (occupancy[k])
     );
 
     assign read_head[k]   = read_meta[k].head;
@@ -156,23 +168,14 @@ module klv_tile_output
     assign read_poison[k] = read_meta[k].poison;
 
     for (genvar w = 0; w < NUM_VCS; w++) begin : g_queue
-      assign front_head[k][w]  = front_meta[k][w].head;
-      assign front_tail[k][w]  = front_meta[k][w].tail;
-      assign front_class[k][w] = front_meta[k][w].sclass;
-      assign front_stamp[k][w] = front_meta[k][w].stamp;
-    end
-  end
-
-  // Credits back to the subswitches
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      colbuf_credit <= '0;
-    end else begin
-      for (int k = 0; k < TILE_ROWS; k++) begin
-        for (int w = 0; w < NUM_VCS; w++) begin
-          colbuf_credit[k][w] <= read_valid[k] && (read_vc == vc_t'(w));
-        end
-      end
+      assign front_head[k][w]   = front_meta[k][w].head;
+      assign front_tail[k][w]   = front_meta[k][w].tail;
+      assign front_class[k][w]  = front_meta[k][w].sclass;
+      assign front_stamp[k][w]  = front_meta[k][w].stamp;
+      assign second_head[k][w]  = second_meta[k][w].head;
+      assign second_tail[k][w]  = second_meta[k][w].tail;
+      assign second_class[k][w] = second_meta[k][w].sclass;
+      assign second_stamp[k][w] = second_meta[k][w].stamp;
     end
   end
 
@@ -198,6 +201,11 @@ module klv_tile_output
       .buffer_alloc_front_class    (front_class),
       .buffer_alloc_occupancy      (occupancy),
       .buffer_alloc_front_stamp    (front_stamp),
+      .buffer_alloc_second_valid   (second_valid),
+      .buffer_alloc_second_head    (second_head),
+      .buffer_alloc_second_tail    (second_tail),
+      .buffer_alloc_second_class   (second_class),
+      .buffer_alloc_second_stamp   (second_stamp),
       .colch_alloc_reqcount        (colch_reqcount),
       .colch_alloc_lifted          (colch_lifted),
       .cfg_class_weight            (cfg_global.class_weight),
@@ -209,7 +217,9 @@ module klv_tile_output
       .alloc_port_grant_valid_s11  (grant_valid_s11),
       .alloc_port_grant_row_s11    (grant_row_s11),
       .alloc_port_grant_vc_s11     (grant_vc_s11),
+      .alloc_port_grant_tail_s11   (grant_tail_s11),
       .alloc_port_grant_discard_s11(grant_discard_s11),
+      .alloc_colbuf_credit         (colbuf_credit),
       .alloc_colbuf_blocked        (colbuf_blocked)
   );
 
@@ -228,6 +238,7 @@ module klv_tile_output
       .alloc_port_grant_valid_s11  (grant_valid_s11),
       .alloc_port_grant_row_s11    (grant_row_s11),
       .alloc_port_grant_vc_s11     (grant_vc_s11),
+      .alloc_port_grant_tail_s11   (grant_tail_s11),
       .alloc_port_grant_discard_s11(grant_discard_s11),
       .buffer_port_read_data       (read_data),
       .buffer_port_read_head       (read_head),

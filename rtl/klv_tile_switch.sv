@@ -138,6 +138,7 @@ module klv_tile_switch
         && (entry_meta_s6_q[col].out_port[COL_W-1:0] == tile_col);
 
     // Row buffer
+    /* verilator lint_off PINCONNECTEMPTY */  // the switch reads in its pick cycle
     klv_vc_buffer #(
         .DEPTH      (RBUF_DEPTH),
         .NUM_QUEUES (NUM_VCS),
@@ -145,20 +146,23 @@ module klv_tile_switch
         .META_W     (WORD_W),
         .READ_BYPASS(1'b1)
     ) u_row_buffer (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .write_valid(entry_write_s7[col]),
-        .write_queue(entry_meta_s6_q[col].vc),
-        .write_meta ({entry_stamp_s6_q[col], entry_meta_s6_q[col]}),
-        .write_data (entry_data_s6_q[col]),
-        .front_valid(front_valid[col]),
-        .front_meta (front_word),
-        .read_valid (read_valid_s8[col]),
-        .read_queue (read_vc_s8[col]),
-        .read_data  (read_data),
-        .read_meta  (read_word),
-        .occupancy  (occupancy)
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .write_valid (entry_write_s7[col]),
+        .write_queue (entry_meta_s6_q[col].vc),
+        .write_meta  ({entry_stamp_s6_q[col], entry_meta_s6_q[col]}),
+        .write_data  (entry_data_s6_q[col]),
+        .front_valid (front_valid[col]),
+        .front_meta  (front_word),
+        .second_valid(),
+        .second_meta (),
+        .read_valid  (read_valid_s8[col]),
+        .read_queue  (read_vc_s8[col]),
+        .read_data   (read_data),
+        .read_meta   (read_word),
+        .occupancy   (occupancy)
     );
+    /* verilator lint_on PINCONNECTEMPTY */
 
     assign read_flit_s9[col]  = int_flit_t'({read_word[META_W-1:0], read_data});
     assign read_stamp_s9[col] = read_word[WORD_W-1:META_W];

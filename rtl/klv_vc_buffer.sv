@@ -8,7 +8,9 @@
 // as that queue's front in the same cycle, and if that front is also read in
 // that cycle the flit passes through a bypass register without taking a slot.
 // A user that never reads a flit in its write cycle clears READ_BYPASS, which
-// removes that register.
+// removes that register. A user that reads a cycle after its pick looks past
+// a front it has already picked at the flit behind it (second_valid,
+// second_meta).
 module klv_vc_buffer #(
     parameter  int DEPTH       = 16,
     parameter  int NUM_QUEUES  = 8,
@@ -27,6 +29,8 @@ module klv_vc_buffer #(
     input  logic [     WIDTH-1:0]              write_data,
     output logic [NUM_QUEUES-1:0]              front_valid,
     output logic [NUM_QUEUES-1:0][ META_W-1:0] front_meta,
+    output logic [NUM_QUEUES-1:0]              second_valid,
+    output logic [NUM_QUEUES-1:0][ META_W-1:0] second_meta,
     input  logic                               read_valid,
     input  logic [   QUEUE_W-1:0]              read_queue,
     output logic [     WIDTH-1:0]              read_data,
@@ -60,10 +64,13 @@ module klv_vc_buffer #(
   // Queue fronts
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_front
     assign queue_empty[q] = (count_q[q] == '0);
-    assign write_hit[q]   = write_valid && (write_queue == QUEUE_W'(q));
-    assign read_hit[q]    = read_valid && (read_queue == QUEUE_W'(q));
+    assign write_hit[q] = write_valid && (write_queue == QUEUE_W'(q));
+    assign read_hit[q] = read_valid && (read_queue == QUEUE_W'(q));
     assign front_valid[q] = !queue_empty[q] || write_hit[q];
-    assign front_meta[q]  = queue_empty[q] ? write_meta : front_meta_q[q];
+    assign front_meta[q] = queue_empty[q] ? write_meta : front_meta_q[q];
+    assign second_valid[q] = (count_q[q] > ONE) || ((count_q[q] == ONE) && write_hit[q]);
+    assign second_meta[q] = (count_q[q] == ONE) ? write_meta
+                                                : slot_meta_q[next_slot_q[first_slot_q[q]]];
   end
 
   assign occupancy = count_q;

@@ -306,8 +306,8 @@ bind klv_subswitch_alloc klv_tb_probe_subswitch u_probe (
 bind klv_output_alloc klv_tb_probe_output u_probe (
     .clk              (clk),
     .switch_valid     (switch_valid),
-    .front_valid      (buffer_alloc_front_valid),
-    .front_head       (buffer_alloc_front_head),
+    .front_valid      (front_valid),
+    .front_head       (front_head),
     .held             (held),
     .owner            (owner),
     .owner_front_valid(owner_front_valid),

@@ -21,6 +21,10 @@ module tb_output_alloc_age;
   sclass_t [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_class;
   logic    [TILE_ROWS-1:0][NUM_VCS-1:0][CBUF_CNT_W-1:0] occupancy;
   stamp_t  [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_stamp;
+  logic    [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_valid;
+  logic    [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_head;
+  logic    [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_tail;
+  stamp_t  [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_stamp;
   logic    [TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] reqcount;
   logic    [TILE_ROWS-1:0][NUM_VCS-1:0]                 lifted;
   logic    [TILE_ROWS-1:0]                              read_valid;
@@ -29,6 +33,7 @@ module tb_output_alloc_age;
   logic    [    ROW_W-1:0]                              grant_row;
   vc_t                                                  grant_vc;
   logic                                                 grant_discard;
+  logic                                                 grant_tail;
   logic    [TILE_ROWS-1:0][NUM_VCS-1:0]                 blocked;
   stamp_t                                               stamp_clock;
 
@@ -42,6 +47,11 @@ module tb_output_alloc_age;
       .buffer_alloc_front_class    (front_class),
       .buffer_alloc_occupancy      (occupancy),
       .buffer_alloc_front_stamp    (front_stamp),
+      .buffer_alloc_second_valid   (second_valid),
+      .buffer_alloc_second_head    (second_head),
+      .buffer_alloc_second_tail    (second_tail),
+      .buffer_alloc_second_class   ('0),
+      .buffer_alloc_second_stamp   (second_stamp),
       .colch_alloc_reqcount        (reqcount),
       .colch_alloc_lifted          (lifted),
       .cfg_class_weight            ({NUM_SCLASSES{WEIGHT_W'(1)}}),
@@ -53,14 +63,17 @@ module tb_output_alloc_age;
       .alloc_port_grant_valid_s11  (grant_valid),
       .alloc_port_grant_row_s11    (grant_row),
       .alloc_port_grant_vc_s11     (grant_vc),
+      .alloc_port_grant_tail_s11   (grant_tail),
       .alloc_port_grant_discard_s11(grant_discard),
+      .alloc_colbuf_credit         (),
       .alloc_colbuf_blocked        (blocked)
   );
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  // Column buffer model: queued packets of link VC 0 per row
+  // Column buffer model: queued packets of link VC 0 per row, with the flit
+  // behind the front for the cycle between a pick and its read
   int     length     [TILE_ROWS] [$];
   stamp_t stamp      [TILE_ROWS] [$];
   int     sent       [TILE_ROWS];
@@ -74,6 +87,10 @@ module tb_output_alloc_age;
     front_class = '0;
     occupancy   = '0;
     front_stamp = '0;
+    second_valid = '0;
+    second_head  = '0;
+    second_tail  = '0;
+    second_stamp = '0;
     reqcount    = '0;
     for (int k = 0; k < TILE_ROWS; k++) begin
       if (length[k].size() > 0) begin
@@ -83,6 +100,16 @@ module tb_output_alloc_age;
         front_stamp[k][0] = stamp[k][0];
         occupancy[k][0]   = CBUF_CNT_W'(1);
         reqcount[k][0]    = REQCOUNT_W'(1);
+        if (sent[k] + 1 < length[k][0]) begin
+          second_valid[k][0] = 1'b1;
+          second_tail[k][0]  = sent[k] + 2 == length[k][0];
+          second_stamp[k][0] = stamp[k][0];
+        end else if (length[k].size() > 1) begin
+          second_valid[k][0] = 1'b1;
+          second_head[k][0]  = 1'b1;
+          second_tail[k][0]  = length[k][1] == 1;
+          second_stamp[k][0] = stamp[k][1];
+        end
       end
     end
   end

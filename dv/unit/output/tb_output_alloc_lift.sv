@@ -28,6 +28,10 @@ module tb_output_alloc_lift;
   sclass_t [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_class;
   logic    [TILE_ROWS-1:0][NUM_VCS-1:0][CBUF_CNT_W-1:0] occupancy;
   stamp_t  [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_stamp;
+  logic    [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_valid;
+  logic    [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_head;
+  logic    [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_tail;
+  sclass_t [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_class;
   logic    [TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] reqcount;
   logic    [TILE_ROWS-1:0][NUM_VCS-1:0]                 lifted;
   logic    [TILE_ROWS-1:0]                              read_valid;
@@ -49,6 +53,11 @@ module tb_output_alloc_lift;
       .buffer_alloc_front_class    (front_class),
       .buffer_alloc_occupancy      (occupancy),
       .buffer_alloc_front_stamp    (front_stamp),
+      .buffer_alloc_second_valid   (second_valid),
+      .buffer_alloc_second_head    (second_head),
+      .buffer_alloc_second_tail    (second_tail),
+      .buffer_alloc_second_class   (second_class),
+      .buffer_alloc_second_stamp   (front_stamp),
       .colch_alloc_reqcount        (reqcount),
       .colch_alloc_lifted          (lifted),
       .cfg_class_weight            (ClassWeight),
@@ -60,7 +69,9 @@ module tb_output_alloc_lift;
       .alloc_port_grant_valid_s11  (grant_valid),
       .alloc_port_grant_row_s11    (grant_row),
       .alloc_port_grant_vc_s11     (grant_vc),
+      .alloc_port_grant_tail_s11   (),
       .alloc_port_grant_discard_s11(grant_discard),
+      .alloc_colbuf_credit         (),
       .alloc_colbuf_blocked        (blocked)
   );
 
@@ -68,7 +79,8 @@ module tb_output_alloc_lift;
   always #1 clk = ~clk;
 
   // Column buffer model: row 0 queues class-3 packets on VC 0, row 1 an
-  // endless class-0 stream on VC 1
+  // endless class-0 stream on VC 1, each with the flit behind its front for
+  // the cycle between a pick and its read
   int slow_length     [$];
   int slow_sent;
   int slow_tail_cycle;
@@ -83,6 +95,10 @@ module tb_output_alloc_lift;
     front_class = '0;
     occupancy   = '0;
     front_stamp = '0;
+    second_valid = '0;
+    second_head  = '0;
+    second_tail  = '0;
+    second_class = '0;
     reqcount    = '0;
     if (slow_length.size() > 0) begin
       front_valid[0][0] = 1'b1;
@@ -92,6 +108,15 @@ module tb_output_alloc_lift;
       front_stamp[0][0] = stamp_clock;
       occupancy[0][0]   = CBUF_CNT_W'(CBUF_DEPTH);
       reqcount[0][0]    = REQCOUNT_W'(1);
+      second_class[0][0] = sclass_t'(3);
+      if (slow_sent + 1 < slow_length[0]) begin
+        second_valid[0][0] = 1'b1;
+        second_tail[0][0]  = slow_sent + 2 == slow_length[0];
+      end else if (slow_length.size() > 1) begin
+        second_valid[0][0] = 1'b1;
+        second_head[0][0]  = 1'b1;
+        second_tail[0][0]  = slow_length[1] == 1;
+      end
     end
     front_valid[1][1] = 1'b1;
     front_head[1][1]  = fast_sent % LongPacket == 0;
@@ -100,6 +125,10 @@ module tb_output_alloc_lift;
     front_stamp[1][1] = stamp_clock;
     occupancy[1][1]   = CBUF_CNT_W'(CBUF_DEPTH);
     reqcount[1][1]    = REQCOUNT_W'(1);
+    second_valid[1][1] = 1'b1;
+    second_head[1][1]  = (fast_sent + 1) % LongPacket == 0;
+    second_tail[1][1]  = (fast_sent + 1) % LongPacket == LongPacket - 1;
+    second_class[1][1] = sclass_t'(0);
   end
 
   always @(posedge clk) begin
