@@ -39,8 +39,9 @@ set tile_units {
   klv_output_alloc klv_output_port klv_tile_output
 }
 
-# Primitives kept as modules of their own inside every block. ABC's run time
-# grows faster than the size of the logic it gets at once, and the subswitch
-# allocator flattened with its 88 arbiters and 64 escalation checks spent
-# about 35 minutes there. The paths and constraints timed are the same.
-set split_modules {klv_prio_arbiter klv_deficit_counters klv_escalation_check klv_popcount}
+# Primitives kept as modules of their own inside every block, so that ABC
+# maps each copy alone, because its run time grows faster than the logic it
+# gets at once. Only primitives whose outputs drive few loads are kept apart,
+# because a net that fans out across a module boundary stays unbuffered until
+# placement.
+set split_modules {klv_escalation_check klv_popcount}
