@@ -17,8 +17,10 @@ module klv_escalation_check
     input  logic               waiting,
     input  logic               clear,
     input  logic   [AGE_W-1:0] threshold,
+    /* verilator lint_off UNUSEDSIGNAL */  // read only with STAMPED set
     input  stamp_t             age_cutoff,
     input  stamp_t             stamp,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic               escalated,
     output logic   [AGE_W-1:0] count
 );
