@@ -38,10 +38,3 @@ set tile_units {
   klv_vc_buffer klv_subswitch_alloc klv_crossbar klv_tile_switch
   klv_output_alloc klv_output_port klv_tile_output
 }
-
-# Primitives kept as modules of their own inside every block, so that ABC
-# maps each copy alone, because its run time grows faster than the logic it
-# gets at once. Only primitives whose outputs drive few loads are kept apart,
-# because a net that fans out across a module boundary stays unbuffered until
-# placement.
-set split_modules {klv_escalation_check klv_popcount}

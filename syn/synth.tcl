@@ -43,10 +43,6 @@ if {$top eq "klv_tile"} {
   }
 }
 
-foreach module $split_modules {
-  setattr -mod -set keep_hierarchy 1 "$module\$*"
-}
-
 # The eight row registers of the distribution have the same inputs, and
 # merging them would leave one register driving all 64 tiles
 if {$top eq "klv_router"} {
