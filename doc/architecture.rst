@@ -767,8 +767,9 @@ row is escalated.
 
 The row-bus arbiter's counters compare against the threshold register
 directly, so a write takes effect there on the next cycle. At the row-buffer
-and column-buffer fronts it takes effect one cycle later, because the
-compare there is registered (see below).
+and column-buffer fronts it takes effect two cycles later, because each
+allocator takes the threshold on a register of its own and the compare
+there is registered (see below).
 
 Escalation check
 ~~~~~~~~~~~~~~~~

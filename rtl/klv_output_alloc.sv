@@ -97,6 +97,7 @@ module klv_output_alloc
   logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 age_escalated;
   logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 head_leaves;
   logic     [NUM_SCLASSES-1:0][WEIGHT_W-1:0]                 class_weight_q;
+  logic     [       AGE_W-1:0]                               age_threshold_q;
   logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 column_lifted_q;
   logic     [     NUM_VCS-1:0]                               lifted;
   logic     [     NUM_VCS-1:0]                               owner_lifted_q;
@@ -192,7 +193,7 @@ module klv_output_alloc
           .rst_n     (rst_n),
           .waiting   (head_waiting[k][w]),
           .clear     (!head_waiting[k][w] || head_leaves[k][w]),
-          .threshold (cfg_age_threshold),
+          .threshold (age_threshold_q),
           .age_cutoff(age_cutoff),
           .stamp     (front_stamp[k][w]),
           .escalated (age_escalated[k][w]),
@@ -252,12 +253,15 @@ module klv_output_alloc
     end
   end
 
-  // Class weights, on a register of our own beside the deficits
+  // Class weights and age threshold, on registers of our own because they
+  // reach every front and deficit of the output
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      class_weight_q <= CFG_GLOBAL_RESET.class_weight;
+      class_weight_q  <= CFG_GLOBAL_RESET.class_weight;
+      age_threshold_q <= CFG_GLOBAL_RESET.age_threshold;
     end else begin
-      class_weight_q <= cfg_class_weight;
+      class_weight_q  <= cfg_class_weight;
+      age_threshold_q <= cfg_age_threshold;
     end
   end
 

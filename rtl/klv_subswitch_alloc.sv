@@ -111,6 +111,7 @@ module klv_subswitch_alloc
   logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 head_leaves;
   logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 switch_pick_grant;
   logic    [NUM_SCLASSES-1:0][    WEIGHT_W-1:0]                 class_weight_q;
+  logic    [       AGE_W-1:0]                                   age_threshold_q;
   logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 column_vc_lifted;
   logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 queue_lifted;
   logic    [   TILE_ROWS-1:0][NUM_SCLASSES-1:0]                 class_positive;
@@ -197,7 +198,7 @@ module klv_subswitch_alloc
           .rst_n     (rst_n),
           .waiting   (head_waiting[col][vc]),
           .clear     (!head_waiting[col][vc] || head_leaves[col][vc]),
-          .threshold (cfg_age_threshold),
+          .threshold (age_threshold_q),
           .age_cutoff(age_cutoff),
           .stamp     (front_stamp[col][vc]),
           .escalated (escalated[col][vc]),
@@ -232,13 +233,15 @@ module klv_subswitch_alloc
     end
   end
 
-  // Class weights, taken on a register of our own because they reach every
-  // column output's deficits
+  // Class weights and age threshold, on registers of our own because they
+  // reach every front and column output
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      class_weight_q <= CFG_GLOBAL_RESET.class_weight;
+      class_weight_q  <= CFG_GLOBAL_RESET.class_weight;
+      age_threshold_q <= CFG_GLOBAL_RESET.age_threshold;
     end else begin
-      class_weight_q <= cfg_class_weight;
+      class_weight_q  <= cfg_class_weight;
+      age_threshold_q <= cfg_age_threshold;
     end
   end
 
