@@ -2,10 +2,11 @@
 //
 // Each column buffer queue is modelled by its front only, which holds until
 // it is read and whose head flag follows from the last tail read, so every
-// queue carries well-formed packets. A flit carries its row and VC in its
-// two low data bits, which lets us check ownership on the link itself. The
-// downstream router is a buffer of ALLOT flits per VC that drains at will
-// and returns one credit per drained flit. With LINK_TOGGLE set the link may
+// queue carries well-formed packets. A queue holds one flit, so nothing
+// stands behind a front that the allocator has picked and not yet read. A
+// flit carries its row and VC in its two low data bits, which lets us check
+// ownership on the link itself. The downstream router is a buffer of ALLOT
+// flits per VC that drains at will and returns one credit per drained flit. With LINK_TOGGLE set the link may
 // drop at any cycle, the partner then forgets its buffer and open packets,
 // and only the ownership checks apply. Packets keep one service class and
 // are at most MAX_LEN flits long, and the age threshold is AGE_THRESHOLD, so
@@ -58,10 +59,12 @@ module klv_formal_output
 
   logic       [   TILE_ROWS-1:0]                               alloc_buffer_read_valid;
   vc_t                                                         alloc_buffer_read_vc;
-  logic                                                        alloc_port_grant_valid_s12;
-  logic       [       ROW_W-1:0]                               alloc_port_grant_row_s12;
-  vc_t                                                         alloc_port_grant_vc_s12;
-  logic                                                        alloc_port_grant_discard_s12;
+  logic                                                        alloc_port_grant_valid_s11;
+  logic       [       ROW_W-1:0]                               alloc_port_grant_row_s11;
+  vc_t                                                         alloc_port_grant_vc_s11;
+  logic                                                        alloc_port_grant_tail_s11;
+  logic                                                        alloc_port_grant_discard_s11;
+  logic       [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 alloc_colbuf_credit;
   logic       [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 alloc_colbuf_blocked;
   logic       [     NUM_VCS-1:0]                               port_alloc_credit_ok;
 
@@ -78,8 +81,8 @@ module klv_formal_output
   logic       [     NUM_VCS-1:0][ ALLOT_W-1:0]                 port_estimator_credit;
   logic       [     NUM_VCS-1:0]                               tx_credit;
 
-  logic       [     NUM_VCS-1:0]                               spend_s12;
-  logic       [     NUM_VCS-1:0]                               spend_s13_q;
+  logic       [     NUM_VCS-1:0]                               spend_s11;
+  logic       [     NUM_VCS-1:0]                               spend_s12_q;
   logic       [     NUM_VCS-1:0]                               credit_pulse_q;
   logic       [     NUM_VCS-1:0][  HOLD_W-1:0]                 held_q;
   logic       [     NUM_VCS-1:0][  HOLD_W-1:0]                 owed_q;
@@ -177,6 +180,11 @@ module klv_formal_output
       .buffer_alloc_front_class    (front_class_q),
       .buffer_alloc_occupancy      (occupancy),
       .buffer_alloc_front_stamp    ({TILE_ROWS * NUM_VCS{stamp_t'(1)}}),
+      .buffer_alloc_second_valid   ('0),
+      .buffer_alloc_second_head    ('0),
+      .buffer_alloc_second_tail    ('0),
+      .buffer_alloc_second_class   ('0),
+      .buffer_alloc_second_stamp   ({TILE_ROWS * NUM_VCS{stamp_t'(1)}}),
       .colch_alloc_reqcount        (reqcount),
       .colch_alloc_lifted          ('0),
       .cfg_class_weight            (class_weight),
@@ -185,10 +193,12 @@ module klv_formal_output
       .port_alloc_credit_ok        (port_alloc_credit_ok),
       .alloc_buffer_read_valid     (alloc_buffer_read_valid),
       .alloc_buffer_read_vc        (alloc_buffer_read_vc),
-      .alloc_port_grant_valid_s12  (alloc_port_grant_valid_s12),
-      .alloc_port_grant_row_s12    (alloc_port_grant_row_s12),
-      .alloc_port_grant_vc_s12     (alloc_port_grant_vc_s12),
-      .alloc_port_grant_discard_s12(alloc_port_grant_discard_s12),
+      .alloc_port_grant_valid_s11  (alloc_port_grant_valid_s11),
+      .alloc_port_grant_row_s11    (alloc_port_grant_row_s11),
+      .alloc_port_grant_vc_s11     (alloc_port_grant_vc_s11),
+      .alloc_port_grant_tail_s11   (alloc_port_grant_tail_s11),
+      .alloc_port_grant_discard_s11(alloc_port_grant_discard_s11),
+      .alloc_colbuf_credit         (alloc_colbuf_credit),
       .alloc_colbuf_blocked        (alloc_colbuf_blocked)
   );
 
@@ -204,10 +214,11 @@ module klv_formal_output
       .port_fault_activity         (fault_activity),
       .port_fault_busy             (fault_busy),
       .tx_credit                   (tx_credit),
-      .alloc_port_grant_valid_s12  (alloc_port_grant_valid_s12),
-      .alloc_port_grant_row_s12    (alloc_port_grant_row_s12),
-      .alloc_port_grant_vc_s12     (alloc_port_grant_vc_s12),
-      .alloc_port_grant_discard_s12(alloc_port_grant_discard_s12),
+      .alloc_port_grant_valid_s11  (alloc_port_grant_valid_s11),
+      .alloc_port_grant_row_s11    (alloc_port_grant_row_s11),
+      .alloc_port_grant_vc_s11     (alloc_port_grant_vc_s11),
+      .alloc_port_grant_tail_s11   (alloc_port_grant_tail_s11),
+      .alloc_port_grant_discard_s11(alloc_port_grant_discard_s11),
       .buffer_port_read_data       (buffer_port_read_data),
       .buffer_port_read_head       (buffer_port_read_head),
       .buffer_port_read_tail       (buffer_port_read_tail),
@@ -229,8 +240,8 @@ module klv_formal_output
     logic leave_down;
 
     assign tx_on_vc[w] = tx_valid && link_up && (tx_vc == vc_t'(w));
-    assign spend_s12[w] = alloc_port_grant_valid_s12 && !alloc_port_grant_discard_s12
-                          && (alloc_port_grant_vc_s12 == vc_t'(w));
+    assign spend_s11[w] = alloc_port_grant_valid_s11 && !alloc_port_grant_discard_s11
+                          && (alloc_port_grant_vc_s11 == vc_t'(w));
     assign arrive_down = tx_on_vc[w];
     assign leave_down = drain[w] && (held_q[w] != '0);
     assign tx_credit[w] = return_credit[w] && (owed_q[w] != '0);
@@ -259,15 +270,15 @@ module klv_formal_output
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         credit_pulse_q[w] <= 1'b0;
-        spend_s13_q[w]    <= 1'b0;
+        spend_s12_q[w]    <= 1'b0;
       end else begin
         credit_pulse_q[w] <= tx_credit[w];
-        spend_s13_q[w]    <= spend_s12[w];
+        spend_s12_q[w]    <= spend_s11[w];
       end
     end
 
     assign credit_total[w] = SUM_W'(port_estimator_credit[w]) + SUM_W'(credit_pulse_q[w])
-                             + SUM_W'(spend_s13_q[w]) + SUM_W'(tx_on_vc[w])
+                             + SUM_W'(spend_s12_q[w]) + SUM_W'(tx_on_vc[w])
                              + SUM_W'(held_q[w]) + SUM_W'(owed_q[w]);
   end
 
@@ -317,7 +328,7 @@ module klv_formal_output
     if (rst_n) begin
       read_of_front : assert ((front_read & ~front_valid_q) == '0);
       no_discard :
-      assert (LINK_TOGGLE || !alloc_port_grant_valid_s12 || !alloc_port_grant_discard_s12);
+      assert (LINK_TOGGLE || !alloc_port_grant_valid_s11 || !alloc_port_grant_discard_s11);
       body_wait_bounded : assert (LINK_TOGGLE || (body_wait_over == '0));
       tx_vc_asked : assert (!tx_valid || (tx_data[ROW_W+VC_W-1:ROW_W] == tx_vc));
     end
@@ -327,7 +338,7 @@ module klv_formal_output
     always_ff @(posedge clk) begin
       if (rst_n) begin
         spend_with_credit :
-        assert (LINK_TOGGLE || !spend_s12[w] || (port_estimator_credit[w] != '0));
+        assert (LINK_TOGGLE || !spend_s11[w] || (port_estimator_credit[w] != '0));
         credit_conserved : assert (LINK_TOGGLE || (credit_total[w] == SUM_W'(ALLOT)));
         head_opens : assert (!tx_on_vc[w] || (tx_head == !link_open_q[w]));
         one_owner :

@@ -15,6 +15,10 @@
 // tokens loaded from the owner's requester count. When the link drops with a
 // packet open on the wire, the owner keeps its VC until the rest of that
 // packet has been thrown away.
+//
+// The pick is registered and the column buffer reads the flit in the next
+// cycle, so no buffer state waits for the arbiters. For that one cycle the
+// allocator sees the flit behind a picked front in its place.
 module klv_output_alloc
   import klv_pkg::*;
 (
@@ -27,6 +31,11 @@ module klv_output_alloc
     input  sclass_t [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_front_class,
     input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0][CBUF_CNT_W-1:0] buffer_alloc_occupancy,
     input  stamp_t  [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_front_stamp,
+    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_second_valid,
+    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_second_head,
+    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_second_tail,
+    input  sclass_t [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_second_class,
+    input  stamp_t  [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_second_stamp,
     input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0][REQCOUNT_W-1:0] colch_alloc_reqcount,
     input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 colch_alloc_lifted,
     input  logic    [NUM_SCLASSES-1:0][WEIGHT_W-1:0]                 cfg_class_weight,
@@ -35,10 +44,12 @@ module klv_output_alloc
     input  logic    [     NUM_VCS-1:0]                               port_alloc_credit_ok,
     output logic    [   TILE_ROWS-1:0]                               alloc_buffer_read_valid,
     output vc_t                                                      alloc_buffer_read_vc,
-    output logic                                                     alloc_port_grant_valid_s12,
-    output logic    [       ROW_W-1:0]                               alloc_port_grant_row_s12,
-    output vc_t                                                      alloc_port_grant_vc_s12,
-    output logic                                                     alloc_port_grant_discard_s12,
+    output logic                                                     alloc_port_grant_valid_s11,
+    output logic    [       ROW_W-1:0]                               alloc_port_grant_row_s11,
+    output vc_t                                                      alloc_port_grant_vc_s11,
+    output logic                                                     alloc_port_grant_tail_s11,
+    output logic                                                     alloc_port_grant_discard_s11,
+    output logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 alloc_colbuf_credit,
     output logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 alloc_colbuf_blocked
 );
 
@@ -67,45 +78,78 @@ module klv_output_alloc
     row_t      next_owner;
   } link_vc_t;
 
-  link_vc_t [     NUM_VCS-1:0]                              link_vc_q;
+  link_vc_t [     NUM_VCS-1:0]                               link_vc_q;
 
-  logic     [     NUM_VCS-1:0]                              held;
-  row_t     [     NUM_VCS-1:0]                              owner;
-  logic     [     NUM_VCS-1:0]                              next_valid;
-  row_t     [     NUM_VCS-1:0]                              next_owner;
-  logic     [     NUM_VCS-1:0]                              owner_front_valid;
-  logic     [     NUM_VCS-1:0]                              owner_front_tail;
-  logic     [     NUM_VCS-1:0]                              send_request;
-  logic     [     NUM_VCS-1:0]                              discard_request;
-  sclass_t  [     NUM_VCS-1:0]                              owner_class;
+  logic     [     NUM_VCS-1:0]                               held;
+  row_t     [     NUM_VCS-1:0]                               owner;
+  logic     [     NUM_VCS-1:0]                               next_valid;
+  row_t     [     NUM_VCS-1:0]                               next_owner;
+  logic     [     NUM_VCS-1:0]                               owner_front_valid;
+  logic     [     NUM_VCS-1:0]                               owner_front_tail;
+  logic     [     NUM_VCS-1:0]                               send_request;
+  logic     [     NUM_VCS-1:0]                               discard_request;
+  sclass_t  [     NUM_VCS-1:0]                               owner_class;
 
   // Requester counts, escalation and class deficits
-  logic     [   TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] reqcount_q;
-  logic     [   TILE_ROWS-1:0][NUM_VCS-1:0]                 head_waiting;
-  logic     [   TILE_ROWS-1:0][NUM_VCS-1:0]                 escalated;
-  logic     [   TILE_ROWS-1:0][NUM_VCS-1:0]                 wait_escalated;
-  logic     [   TILE_ROWS-1:0][NUM_VCS-1:0]                 stamp_old;
-  logic     [   TILE_ROWS-1:0][NUM_VCS-1:0]                 column_lifted_q;
-  logic     [     NUM_VCS-1:0]                              lifted;
-  logic     [     NUM_VCS-1:0]                              owner_lifted_q;
-  logic     [   TILE_ROWS-1:0]                              row_streaming;
-  logic     [NUM_SCLASSES-1:0]                              class_waiting;
-  logic     [NUM_SCLASSES-1:0]                              class_positive;
-  logic                                                     charge_valid;
-  sclass_t                                                  charge_class;
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0][REQCOUNT_W-1:0] reqcount_q;
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 head_waiting;
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 escalated;
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 age_escalated;
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 head_leaves;
+  logic     [NUM_SCLASSES-1:0][WEIGHT_W-1:0]                 class_weight_q;
+  logic     [       AGE_W-1:0]                               age_threshold_q;
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 column_lifted_q;
+  logic     [     NUM_VCS-1:0]                               lifted;
+  logic     [     NUM_VCS-1:0]                               owner_lifted_q;
+  logic     [   TILE_ROWS-1:0]                               row_streaming;
+  logic     [NUM_SCLASSES-1:0]                               class_waiting;
+  logic     [NUM_SCLASSES-1:0]                               class_positive;
+  logic                                                      charge_valid;
+  sclass_t                                                   charge_class;
 
   // Flit tokens per link VC
-  logic     [     NUM_VCS-1:0][TOKEN_W-1:0]                 tokens_q;
-  logic     [     NUM_VCS-1:0]                              has_token;
-  logic     [     NUM_VCS-1:0]                              switch_request;
-  logic     [     NUM_VCS-1:0][        2:0]                 switch_standing;
-  logic                                                     token_reload;
+  logic     [     NUM_VCS-1:0][ TOKEN_W-1:0]                 tokens_q;
+  logic     [     NUM_VCS-1:0]                               has_token;
+  logic     [     NUM_VCS-1:0]                               switch_request;
+  logic     [     NUM_VCS-1:0][         2:0]                 switch_standing;
+  logic                                                      token_reload;
 
-  logic     [     NUM_VCS-1:0]                              switch_grant;
-  logic                                                     switch_valid;
-  vc_t                                                      switch_vc;
-  row_t                                                     switch_row;
-  logic                                                     switch_discard;
+  logic     [     NUM_VCS-1:0]                               switch_grant;
+  logic                                                      switch_valid;
+  vc_t                                                       switch_vc;
+  row_t                                                      switch_row;
+  logic                                                      switch_discard;
+
+  // Fronts as the pick sees them. The flit picked in the cycle before is
+  // still at its front until the read, so that queue shows the flit behind it.
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 front_valid;
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 front_head;
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 front_tail;
+  sclass_t  [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 front_class;
+  stamp_t   [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 front_stamp;
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0][CBUF_CNT_W-1:0] occupancy;
+  logic     [   TILE_ROWS-1:0]                               pick_read;
+
+  for (genvar k = 0; k < TILE_ROWS; k++) begin : g_front
+    for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
+      logic pending;
+
+      assign pending = alloc_port_grant_valid_s11 && (alloc_port_grant_row_s11 == row_t'(k))
+          && (alloc_port_grant_vc_s11 == vc_t'(w));
+
+      assign front_valid[k][w] = pending ? buffer_alloc_second_valid[k][w]
+                                         : buffer_alloc_front_valid[k][w];
+      assign front_head[k][w] = pending ? buffer_alloc_second_head[k][w]
+                                        : buffer_alloc_front_head[k][w];
+      assign front_tail[k][w] = pending ? buffer_alloc_second_tail[k][w]
+                                        : buffer_alloc_front_tail[k][w];
+      assign front_class[k][w] = pending ? buffer_alloc_second_class[k][w]
+                                         : buffer_alloc_front_class[k][w];
+      assign front_stamp[k][w] = pending ? buffer_alloc_second_stamp[k][w]
+                                         : buffer_alloc_front_stamp[k][w];
+      assign occupancy[k][w] = buffer_alloc_occupancy[k][w] - CBUF_CNT_W'(pending);
+    end
+  end
 
   // Owner requests
   for (genvar w = 0; w < NUM_VCS; w++) begin : g_request
@@ -113,9 +157,9 @@ module klv_output_alloc
     assign owner[w] = link_vc_q[w].owner;
     assign next_valid[w] = link_vc_q[w].next_valid;
     assign next_owner[w] = link_vc_q[w].next_owner;
-    assign owner_front_valid[w] = buffer_alloc_front_valid[owner[w]][w];
-    assign owner_front_tail[w] = buffer_alloc_front_tail[owner[w]][w];
-    assign owner_class[w] = buffer_alloc_front_class[owner[w]][w];
+    assign owner_front_valid[w] = front_valid[owner[w]][w];
+    assign owner_front_tail[w] = front_tail[owner[w]][w];
+    assign owner_class[w] = front_class[owner[w]][w];
 
     assign send_request[w] = link_up && held[w] && owner_front_valid[w] && port_alloc_credit_ok[w];
     assign discard_request[w] = (link_vc_q[w].state == VC_DISCARD) && owner_front_valid[w];
@@ -137,25 +181,27 @@ module klv_output_alloc
   // head whose column VC an escalated head waits for is escalated here too.
   for (genvar k = 0; k < TILE_ROWS; k++) begin : g_wait_row
     for (genvar w = 0; w < NUM_VCS; w++) begin : g_wait_vc
-      assign head_waiting[k][w] = buffer_alloc_front_valid[k][w] && buffer_alloc_front_head[k][w];
+      assign head_waiting[k][w] = front_valid[k][w] && front_head[k][w];
+
+      assign head_leaves[k][w]  = pick_read[k] && switch_grant[w];
 
       /* verilator lint_off PINCONNECTEMPTY */  // the stamp came with the head
-      klv_wait_counter #(
-          .W(AGE_W)
-      ) u_wait (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .waiting  (head_waiting[k][w]),
-          .clear    (!head_waiting[k][w]),
-          .threshold(cfg_age_threshold),
-          .escalated(wait_escalated[k][w]),
-          .count    ()
+      klv_escalation_check #(
+          .STAMPED(1'b1)
+      ) u_escalation (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .waiting   (head_waiting[k][w]),
+          .clear     (!head_waiting[k][w] || head_leaves[k][w]),
+          .threshold (age_threshold_q),
+          .age_cutoff(age_cutoff),
+          .stamp     (front_stamp[k][w]),
+          .escalated (age_escalated[k][w]),
+          .count     ()
       );
       /* verilator lint_on PINCONNECTEMPTY */
 
-      assign stamp_old[k][w] = stamp_reached(age_cutoff, buffer_alloc_front_stamp[k][w]);
-      assign escalated[k][w] = wait_escalated[k][w]
-          || (head_waiting[k][w] && (column_lifted_q[k][w] || stamp_old[k][w]));
+      assign escalated[k][w] = age_escalated[k][w] || (head_waiting[k][w] && column_lifted_q[k][w]);
     end
   end
 
@@ -196,7 +242,7 @@ module klv_output_alloc
     for (int k = 0; k < TILE_ROWS; k++) begin
       for (int w = 0; w < NUM_VCS; w++) begin
         if (head_waiting[k][w]) begin
-          class_waiting[buffer_alloc_front_class[k][w]] = 1'b1;
+          class_waiting[front_class[k][w]] = 1'b1;
         end
       end
     end
@@ -204,6 +250,18 @@ module klv_output_alloc
       if (send_request[w]) begin
         class_waiting[owner_class[w]] = 1'b1;
       end
+    end
+  end
+
+  // Class weights and age threshold, on registers of our own because they
+  // reach every front and deficit of the output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_weight_q  <= CFG_GLOBAL_RESET.class_weight;
+      age_threshold_q <= CFG_GLOBAL_RESET.age_threshold;
+    end else begin
+      class_weight_q  <= cfg_class_weight;
+      age_threshold_q <= cfg_age_threshold;
     end
   end
 
@@ -217,7 +275,7 @@ module klv_output_alloc
       .clk           (clk),
       .rst_n         (rst_n),
       .class_waiting (class_waiting),
-      .weight        (cfg_class_weight),
+      .weight        (class_weight_q),
       .charge_valid  (charge_valid),
       .charge_class  (charge_class),
       .class_positive(class_positive)
@@ -270,11 +328,28 @@ module klv_output_alloc
   assign switch_row     = owner[switch_vc];
   assign switch_discard = discard_request[switch_vc];
 
+  // The column buffer reads the registered pick. Its credit goes back from
+  // the pick itself, a cycle before the slot frees, because a new flit takes
+  // at least five cycles to arrive.
   for (genvar k = 0; k < TILE_ROWS; k++) begin : g_read
-    assign alloc_buffer_read_valid[k] = switch_valid && (switch_row == row_t'(k));
+    assign pick_read[k] = switch_valid && (switch_row == row_t'(k));
+    assign alloc_buffer_read_valid[k] = alloc_port_grant_valid_s11
+        && (alloc_port_grant_row_s11 == row_t'(k));
   end
 
-  assign alloc_buffer_read_vc = switch_vc;
+  assign alloc_buffer_read_vc = alloc_port_grant_vc_s11;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_colbuf_credit <= '0;
+    end else begin
+      for (int k = 0; k < TILE_ROWS; k++) begin
+        for (int w = 0; w < NUM_VCS; w++) begin
+          alloc_colbuf_credit[k][w] <= pick_read[k] && switch_grant[w];
+        end
+      end
+    end
+  end
 
   // Link VC allocation and ownership
   for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
@@ -307,8 +382,7 @@ module klv_output_alloc
       assign escalated_rows[k] = escalated[k][w];
       assign is_owner = held[w] && (owner[w] == row_t'(k));
       assign is_next = next_valid[w] && (next_owner[w] == row_t'(k));
-      assign head_request[k] = buffer_alloc_front_valid[k][w] && buffer_alloc_front_head[k][w]
-                               && !is_owner && !is_next;
+      assign head_request[k] = front_valid[k][w] && front_head[k][w] && !is_owner && !is_next;
     end
 
     // An escalated head takes the place of a next owner that is not
@@ -322,9 +396,7 @@ module klv_output_alloc
     // flit the row sends on this VC
     for (genvar k = 0; k < TILE_ROWS; k++) begin : g_standing
       assign row_weight[k] = reqcount_q[k][w];
-      assign standing[k] = {
-        escalated[k][w], class_positive[buffer_alloc_front_class[k][w]], row_positive[k]
-      };
+      assign standing[k]   = {escalated[k][w], class_positive[front_class[k][w]], row_positive[k]};
     end
 
     klv_deficit_counters #(
@@ -484,10 +556,10 @@ module klv_output_alloc
       logic alone;
       logic fill_ok;
 
-      assign alone = !row_streaming[k] && !(|(buffer_alloc_front_valid[k] & ~(NUM_VCS'(1) << w)));
-      assign fill_ok = (alone && (int'(buffer_alloc_occupancy[k][w]) < ALONE_FILL))
+      assign alone = !row_streaming[k] && !(|(front_valid[k] & ~(NUM_VCS'(1) << w)));
+      assign fill_ok = (alone && (int'(occupancy[k][w]) < ALONE_FILL))
           || (next_valid[w] && (next_owner[w] == row_t'(k))
-              && (int'(buffer_alloc_occupancy[k][w]) < NEXT_FILL));
+              && (int'(occupancy[k][w]) < NEXT_FILL));
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -500,24 +572,26 @@ module klv_output_alloc
     end
   end
 
-  // Grant register, edge 12
+  // Grant register, edge 11
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_port_grant_valid_s12 <= 1'b0;
+      alloc_port_grant_valid_s11 <= 1'b0;
     end else begin
-      alloc_port_grant_valid_s12 <= switch_valid;
+      alloc_port_grant_valid_s11 <= switch_valid;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_port_grant_row_s12     <= '0;
-      alloc_port_grant_vc_s12      <= '0;
-      alloc_port_grant_discard_s12 <= 1'b0;
+      alloc_port_grant_row_s11     <= '0;
+      alloc_port_grant_vc_s11      <= '0;
+      alloc_port_grant_tail_s11    <= 1'b0;
+      alloc_port_grant_discard_s11 <= 1'b0;
     end else if (switch_valid) begin
-      alloc_port_grant_row_s12     <= switch_row;
-      alloc_port_grant_vc_s12      <= switch_vc;
-      alloc_port_grant_discard_s12 <= switch_discard;
+      alloc_port_grant_row_s11     <= switch_row;
+      alloc_port_grant_vc_s11      <= switch_vc;
+      alloc_port_grant_tail_s11    <= owner_front_tail[switch_vc];
+      alloc_port_grant_discard_s11 <= switch_discard;
     end
   end
 

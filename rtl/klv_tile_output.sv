@@ -2,8 +2,10 @@
 //
 // The R column channels are registered on entry and written into one column
 // buffer per row, queued by link VC. The allocator hands each link VC to one
-// buffer from head to tail and picks one flit per cycle, and the output port
-// sends it two cycles later against its downstream credits.
+// buffer from head to tail and picks one flit per cycle. The buffer reads the
+// registered pick in the next cycle, and the output port sends the flit from
+// the buffer's read register one cycle after that, against its downstream
+// credits.
 module klv_tile_output
   import klv_pkg::*;
 (
@@ -49,18 +51,24 @@ module klv_tile_output
 
   localparam int META_W = $bits(column_meta_t);
 
-  logic         [TILE_ROWS-1:0]                              colch_valid_s10_q;
-  vc_t          [TILE_ROWS-1:0]                              colch_vc_s10_q;
-  logic         [TILE_ROWS-1:0]                              colch_head_s10_q;
-  logic         [TILE_ROWS-1:0]                              colch_tail_s10_q;
-  logic         [TILE_ROWS-1:0]                              colch_poison_s10_q;
-  sclass_t      [TILE_ROWS-1:0]                              colch_class_s10_q;
-  stamp_t       [TILE_ROWS-1:0]                              colch_stamp_s10_q;
+  logic         [TILE_ROWS-1:0]                              colch_valid_s9_q;
+  vc_t          [TILE_ROWS-1:0]                              colch_vc_s9_q;
+  logic         [TILE_ROWS-1:0]                              colch_head_s9_q;
+  logic         [TILE_ROWS-1:0]                              colch_tail_s9_q;
+  logic         [TILE_ROWS-1:0]                              colch_poison_s9_q;
+  sclass_t      [TILE_ROWS-1:0]                              colch_class_s9_q;
+  stamp_t       [TILE_ROWS-1:0]                              colch_stamp_s9_q;
   column_meta_t [TILE_ROWS-1:0]                              write_meta;
-  logic         [TILE_ROWS-1:0][ FLIT_W-1:0]                 colch_data_s10_q;
+  logic         [TILE_ROWS-1:0][ FLIT_W-1:0]                 colch_data_s9_q;
 
   logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_valid;
   column_meta_t [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_meta;
+  logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_valid;
+  column_meta_t [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_meta;
+  logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_head;
+  logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_tail;
+  sclass_t      [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_class;
+  stamp_t       [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_stamp;
   logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_head;
   logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_tail;
   sclass_t      [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_class;
@@ -76,46 +84,47 @@ module klv_tile_output
   logic         [TILE_ROWS-1:0]                              read_tail;
   logic         [TILE_ROWS-1:0]                              read_poison;
 
-  logic                                                      grant_valid_s12;
-  logic         [    ROW_W-1:0]                              grant_row_s12;
-  vc_t                                                       grant_vc_s12;
-  logic                                                      grant_discard_s12;
+  logic                                                      grant_valid_s11;
+  logic         [    ROW_W-1:0]                              grant_row_s11;
+  vc_t                                                       grant_vc_s11;
+  logic                                                      grant_tail_s11;
+  logic                                                      grant_discard_s11;
   logic         [  NUM_VCS-1:0]                              credit_ok;
   logic                                                      alloc_link_up;
   logic         [  NUM_VCS-1:0]                              vc_waiting;
   logic                                                      buffer_busy;
 
-  // Column channel registers, edge 10
+  // Column channel registers, edge 9
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      colch_valid_s10_q <= '0;
+      colch_valid_s9_q <= '0;
     end else begin
-      colch_valid_s10_q <= colch_valid;
+      colch_valid_s9_q <= colch_valid;
     end
   end
 
   for (genvar k = 0; k < TILE_ROWS; k++) begin : g_colch
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        colch_vc_s10_q[k]     <= '0;
-        colch_head_s10_q[k]   <= 1'b0;
-        colch_tail_s10_q[k]   <= 1'b0;
-        colch_poison_s10_q[k] <= 1'b0;
-        colch_class_s10_q[k]  <= '0;
-        colch_stamp_s10_q[k]  <= '0;
+        colch_vc_s9_q[k]     <= '0;
+        colch_head_s9_q[k]   <= 1'b0;
+        colch_tail_s9_q[k]   <= 1'b0;
+        colch_poison_s9_q[k] <= 1'b0;
+        colch_class_s9_q[k]  <= '0;
+        colch_stamp_s9_q[k]  <= '0;
       end else if (colch_valid[k]) begin
-        colch_vc_s10_q[k]     <= colch_flit[k].out_vc;
-        colch_head_s10_q[k]   <= colch_flit[k].head;
-        colch_tail_s10_q[k]   <= colch_flit[k].tail;
-        colch_poison_s10_q[k] <= colch_flit[k].poison;
-        colch_class_s10_q[k]  <= colch_flit[k].sclass;
-        colch_stamp_s10_q[k]  <= colch_stamp[k];
+        colch_vc_s9_q[k]     <= colch_flit[k].out_vc;
+        colch_head_s9_q[k]   <= colch_flit[k].head;
+        colch_tail_s9_q[k]   <= colch_flit[k].tail;
+        colch_poison_s9_q[k] <= colch_flit[k].poison;
+        colch_class_s9_q[k]  <= colch_flit[k].sclass;
+        colch_stamp_s9_q[k]  <= colch_stamp[k];
       end
     end
 
     always_ff @(posedge clk) begin
       if (colch_valid[k]) begin
-        colch_data_s10_q[k] <= colch_flit[k].data;
+        colch_data_s9_q[k] <= colch_flit[k].data;
       end
     end
   end
@@ -123,32 +132,35 @@ module klv_tile_output
   // Column buffers
   for (genvar k = 0; k < TILE_ROWS; k++) begin : g_buffer
     assign write_meta[k] = '{
-            stamp: colch_stamp_s10_q[k],
-            head: colch_head_s10_q[k],
-            tail: colch_tail_s10_q[k],
-            poison: colch_poison_s10_q[k],
-            sclass: colch_class_s10_q[k]
+            stamp: colch_stamp_s9_q[k],
+            head: colch_head_s9_q[k],
+            tail: colch_tail_s9_q[k],
+            poison: colch_poison_s9_q[k],
+            sclass: colch_class_s9_q[k]
         };
 
     klv_vc_buffer #(
-        .DEPTH     (CBUF_DEPTH),
-        .NUM_QUEUES(NUM_VCS),
-        .WIDTH     (FLIT_W),
-        .META_W    (META_W)
+        .DEPTH      (CBUF_DEPTH),
+        .NUM_QUEUES (NUM_VCS),
+        .WIDTH      (FLIT_W),
+        .META_W     (META_W),
+        .READ_BYPASS(1'b0)
     ) u_column_buffer (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .write_valid(colch_valid_s10_q[k]),
-        .write_queue(colch_vc_s10_q[k]),
-        .write_meta (write_meta[k]),
-        .write_data (colch_data_s10_q[k]),
-        .front_valid(front_valid[k]),
-        .front_meta (front_meta[k]),
-        .read_valid (read_valid[k]),
-        .read_queue (read_vc),
-        .read_data  (read_data[k]),
-        .read_meta  (read_meta[k]),
-        .occupancy  (occupancy[k])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .write_valid (colch_valid_s9_q[k]),
+        .write_queue (colch_vc_s9_q[k]),
+        .write_meta  (write_meta[k]),
+        .write_data  (colch_data_s9_q[k]),
+        .front_valid (front_valid[k]),
+        .front_meta  (front_meta[k]),
+        .second_valid(second_valid[k]),
+        .second_meta (second_meta[k]),
+        .read_valid  (read_valid[k]),
+        .read_queue  (read_vc),
+        .read_data   (read_data[k]),
+        .read_meta   (read_meta[k]),
+        .occupancy   (occupancy[k])
     );
 
     assign read_head[k]   = read_meta[k].head;
@@ -156,30 +168,21 @@ module klv_tile_output
     assign read_poison[k] = read_meta[k].poison;
 
     for (genvar w = 0; w < NUM_VCS; w++) begin : g_queue
-      assign front_head[k][w]  = front_meta[k][w].head;
-      assign front_tail[k][w]  = front_meta[k][w].tail;
-      assign front_class[k][w] = front_meta[k][w].sclass;
-      assign front_stamp[k][w] = front_meta[k][w].stamp;
-    end
-  end
-
-  // Credits back to the subswitches
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      colbuf_credit <= '0;
-    end else begin
-      for (int k = 0; k < TILE_ROWS; k++) begin
-        for (int w = 0; w < NUM_VCS; w++) begin
-          colbuf_credit[k][w] <= read_valid[k] && (read_vc == vc_t'(w));
-        end
-      end
+      assign front_head[k][w]   = front_meta[k][w].head;
+      assign front_tail[k][w]   = front_meta[k][w].tail;
+      assign front_class[k][w]  = front_meta[k][w].sclass;
+      assign front_stamp[k][w]  = front_meta[k][w].stamp;
+      assign second_head[k][w]  = second_meta[k][w].head;
+      assign second_tail[k][w]  = second_meta[k][w].tail;
+      assign second_class[k][w] = second_meta[k][w].sclass;
+      assign second_stamp[k][w] = second_meta[k][w].stamp;
     end
   end
 
   // Flits waiting per link VC, and anything held, for the fault controller
   always_comb begin
     vc_waiting  = '0;
-    buffer_busy = |colch_valid_s10_q;
+    buffer_busy = |colch_valid_s9_q;
     for (int k = 0; k < TILE_ROWS; k++) begin
       vc_waiting = vc_waiting | front_valid[k];
       for (int w = 0; w < NUM_VCS; w++) begin
@@ -198,6 +201,11 @@ module klv_tile_output
       .buffer_alloc_front_class    (front_class),
       .buffer_alloc_occupancy      (occupancy),
       .buffer_alloc_front_stamp    (front_stamp),
+      .buffer_alloc_second_valid   (second_valid),
+      .buffer_alloc_second_head    (second_head),
+      .buffer_alloc_second_tail    (second_tail),
+      .buffer_alloc_second_class   (second_class),
+      .buffer_alloc_second_stamp   (second_stamp),
       .colch_alloc_reqcount        (colch_reqcount),
       .colch_alloc_lifted          (colch_lifted),
       .cfg_class_weight            (cfg_global.class_weight),
@@ -206,10 +214,12 @@ module klv_tile_output
       .port_alloc_credit_ok        (credit_ok),
       .alloc_buffer_read_valid     (read_valid),
       .alloc_buffer_read_vc        (read_vc),
-      .alloc_port_grant_valid_s12  (grant_valid_s12),
-      .alloc_port_grant_row_s12    (grant_row_s12),
-      .alloc_port_grant_vc_s12     (grant_vc_s12),
-      .alloc_port_grant_discard_s12(grant_discard_s12),
+      .alloc_port_grant_valid_s11  (grant_valid_s11),
+      .alloc_port_grant_row_s11    (grant_row_s11),
+      .alloc_port_grant_vc_s11     (grant_vc_s11),
+      .alloc_port_grant_tail_s11   (grant_tail_s11),
+      .alloc_port_grant_discard_s11(grant_discard_s11),
+      .alloc_colbuf_credit         (colbuf_credit),
       .alloc_colbuf_blocked        (colbuf_blocked)
   );
 
@@ -225,10 +235,11 @@ module klv_tile_output
       .port_fault_activity         (output_fault_activity),
       .port_fault_busy             (output_fault_busy),
       .tx_credit                   (tx_credit),
-      .alloc_port_grant_valid_s12  (grant_valid_s12),
-      .alloc_port_grant_row_s12    (grant_row_s12),
-      .alloc_port_grant_vc_s12     (grant_vc_s12),
-      .alloc_port_grant_discard_s12(grant_discard_s12),
+      .alloc_port_grant_valid_s11  (grant_valid_s11),
+      .alloc_port_grant_row_s11    (grant_row_s11),
+      .alloc_port_grant_vc_s11     (grant_vc_s11),
+      .alloc_port_grant_tail_s11   (grant_tail_s11),
+      .alloc_port_grant_discard_s11(grant_discard_s11),
       .buffer_port_read_data       (read_data),
       .buffer_port_read_head       (read_head),
       .buffer_port_read_tail       (read_tail),
