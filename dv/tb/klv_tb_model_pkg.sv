@@ -649,6 +649,14 @@ package klv_tb_model_pkg;
                                              out_vc);
   endfunction
 
+  // VC of a non-minimal exit: level 0 toward a local port at the source router, else 1
+  function automatic int model_nonminimal_vc(header_t header, int in_port, int out_port);
+    int level;
+    if (int'(m_role[in_port]) == ROLE_LOCAL) level = 1;
+    else level = (int'(m_role[out_port]) == ROLE_GLOBAL) ? 1 : 0;
+    return int'(header.mclass) * NUM_LEVELS + clamp_level(level);
+  endfunction
+
   // Head checks in their specified order, then the route
   function automatic route_t model_head(header_t header, int in_port, int in_vc, bit bank);
     return model_core::model_head(header, in_port, in_vc, bank);

@@ -17,6 +17,12 @@ package klv_tb_sb_pkg;
   localparam int EXP_POISON = 2;
   localparam int EXP_ANY = 3;
 
+  // A packet in the router when the port it was queued to went down. Its output was fixed at
+  // enqueue, so it is discarded there whole. One whose exits include other ports may have been
+  // sent to one of them instead.
+  localparam int EXP_DISCARD = 4;
+  localparam int EXP_DISCARD_OR_EXIT = 5;
+
   // Packet state
   localparam int PKT_CREATED = 0;
   localparam int PKT_QUEUED = 1;
@@ -64,6 +70,8 @@ package klv_tb_sb_pkg;
   int pkt_exp_reason[PKT_MAX];
   int pkt_exp_reason_count[PKT_MAX];
   int pkt_exp_flits[PKT_MAX];
+  int pkt_down_port[PKT_MAX];
+  int pkt_out_end_cycle[PKT_MAX];
   int pkt_out_port[PKT_MAX];
   int pkt_out_vc[PKT_MAX];
   int pkt_flits_out[PKT_MAX];
@@ -257,6 +265,7 @@ package klv_tb_sb_pkg;
       pkt_exp_reason[id] = -1;
       pkt_exp_reason_count[id] = 1;
       pkt_exp_flits[id] = pkt_flits[id];
+      pkt_down_port[id] = -1;
       if (pkt_no_head[id]) begin
         pkt_exp_kind[id] = EXP_DROP;
         pkt_exp_reason[id] = REASON_ORPHAN_FLIT;
@@ -310,6 +319,7 @@ package klv_tb_sb_pkg;
       pkt_out_vc[id] = -1;
       pkt_flits_out[id] = 0;
       pkt_out_head_cycle[id] = -1;
+      pkt_out_end_cycle[id] = -1;
       pkt_out_poison[id] = 1'b0;
       pkt_out_done[id] = 1'b0;
       pkt_done[id] = 1'b0;
@@ -330,8 +340,11 @@ package klv_tb_sb_pkg;
       pkt_flits_sent[id] = index + 1;
       if (index + 1 == pkt_flits[id]) begin
         pkt_state[id] = PKT_SENT;
-        if (pkt_exp_kind[id] == EXP_DROP || pkt_exp_kind[id] == EXP_ANY) packet_finished(id);
-        else if (pkt_out_done[id]) packet_finished(id);
+        if (pkt_exp_kind[id] inside {EXP_DROP, EXP_ANY, EXP_DISCARD, EXP_DISCARD_OR_EXIT}) begin
+          packet_finished(id);
+        end else if (pkt_out_done[id]) begin
+          packet_finished(id);
+        end
       end
     endfunction
 
@@ -364,8 +377,9 @@ package klv_tb_sb_pkg;
       open_out_id[port][vc] = 0;
       pkt_out_done[id] = 1'b1;
       pkt_out_poison[id] = poison;
+      pkt_out_end_cycle[id] = int'(cycle);
       case (pkt_exp_kind[id])
-        EXP_DELIVER: begin
+        EXP_DELIVER, EXP_DISCARD_OR_EXIT: begin
           if (poison != pkt_tail_poison[id]) begin
             sb_error($sformatf("port %0d vc %0d: unexpected poison %0d on tail of %s", port, vc,
                                poison, pkt_text(id)));
@@ -443,6 +457,11 @@ package klv_tb_sb_pkg;
         if (pkt_exp_kind[id] == EXP_DROP) begin
           sb_error($sformatf("port %0d vc %0d: dropped packet delivered, %s reason %0d", port, vc,
                              pkt_text(id), pkt_exp_reason[id]));
+          return;
+        end
+        if (pkt_exp_kind[id] == EXP_DISCARD || pkt_down_port[id] == port) begin
+          sb_error($sformatf("port %0d vc %0d: %s was queued to port %0d when it went down", port,
+                             vc, pkt_text(id), pkt_down_port[id]));
           return;
         end
         if (head_rewritten(id, data)) begin
@@ -631,6 +650,69 @@ package klv_tb_sb_pkg;
         packet_finished(id);
       end
     end
+  endfunction
+
+  // Ports a packet in the router may leave on, and the only one it may leave on
+  function automatic bit sb_may_exit(int id, int port);
+    if (pkt_exp_port[id] == port || pkt_alt_port[id] == port || pkt_legal[id][port]) return 1'b1;
+    return pkt_adaptive[id] && (m_role[port] == 2'(ROLE_LOCAL) || m_role[port] == 2'(ROLE_GLOBAL));
+  endfunction
+
+  function automatic bit sb_only_exit(int id, int port);
+    logic [NUM_PORTS-1:0] one;
+    one = '0;
+    one[port] = 1'b1;
+    if (pkt_adaptive[id] || (pkt_alt_port[id] >= 0 && pkt_alt_port[id] != port)) return 1'b0;
+    return pkt_exp_port[id] == port && (pkt_legal[id] == one || pkt_legal[id] == '0);
+  endfunction
+
+  // Output VC a packet would have taken on a port, minimal or through an intermediate group
+  function automatic int sb_exit_vc(int id, int port);
+    if (pkt_exp_port[id] == port && pkt_exp_vc[id] >= 0) return pkt_exp_vc[id];
+    if (pkt_legal[id][port]) return pkt_role_vc[id][int'(m_role[port])];
+    return model_nonminimal_vc(header_t'(pkt_header[id]), pkt_src[id], port);
+  endfunction
+
+  // A port went down, by a death or a port reset, at some cycle from since on. Packets whose
+  // head is in the router and that may leave on it take the discard outcomes above, and a
+  // packet open on its wire ends with a poisoned tail. Call once the port reads as down; heads
+  // looked up after that are the model's.
+  function automatic void sb_port_down(int port, int since);
+    int kind;
+    for (int id = 1; id < next_id; id++) begin
+      kind = pkt_exp_kind[id];
+      if (pkt_state[id] < PKT_SENDING || pkt_head_cycle[id] < 0 || pkt_no_head[id]) continue;
+      if (!(kind inside {EXP_DELIVER, EXP_POISON, EXP_DISCARD_OR_EXIT})) continue;
+      if (pkt_out_port[id] >= 0) begin
+        if (pkt_out_port[id] == port &&
+            (!pkt_out_done[id] || (pkt_out_poison[id] && pkt_out_end_cycle[id] >= since))) begin
+          pkt_exp_kind[id] = EXP_POISON;
+          pkt_exp_flits[id] = -1;
+          pkt_down_port[id] = port;
+        end
+        continue;
+      end
+      if (pkt_down_port[id] >= 0 || !sb_may_exit(id, port)) continue;
+      pkt_down_port[id] = port;
+      pkt_exp_kind[id] = sb_only_exit(id, port) ? EXP_DISCARD : EXP_DISCARD_OR_EXIT;
+      if (pkt_state[id] == PKT_SENT) packet_finished(id);
+    end
+  endfunction
+
+  // Flits of one output VC that the outcomes of sb_port_down discard at the port. Call once
+  // the router is drained.
+  function automatic int sb_down_discards(int port, int vc);
+    int total;
+    total = 0;
+    for (int id = 1; id < next_id; id++) begin
+      if (pkt_down_port[id] != port) continue;
+      if (pkt_out_port[id] == port) begin
+        if (pkt_out_vc[id] == vc) total += pkt_flits_sent[id] - pkt_flits_out[id];
+      end else if (pkt_out_port[id] < 0 && sb_exit_vc(id, port) == vc) begin
+        total += pkt_flits_sent[id];
+      end
+    end
+    return total;
   endfunction
 
   // Counts of packets still queued, after a global reset cleared the counts
