@@ -40,6 +40,10 @@
 `include "test_age_two_points.svh"
 `include "test_age_slow_owner.svh"
 `include "test_drain_adaptive.svh"
+`include "test_dr14_dead_in_column.svh"
+`include "test_dr15_vc_past_stalled.svh"
+`include "test_dr17_one_flow.svh"
+`include "test_adaptive_target_groups.svh"
 
 // Each test runs from its own process, which keeps the generated code of one test apart
 // from the others and lets the C++ build run in parallel
@@ -98,3 +102,7 @@
 `KLV_TEST(age_two_points)
 `KLV_TEST(age_slow_owner)
 `KLV_TEST(drain_adaptive)
+`KLV_TEST(dr14_dead_in_column)
+`KLV_TEST(dr15_vc_past_stalled)
+`KLV_TEST(dr17_one_flow)
+`KLV_TEST(adaptive_target_4groups)
