@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design began by engineers who had no part in
 it. They worked concrete cases through it and reported each fault with the
 case that shows it. A second review of the plan against the requirements
-added five more cases (SR rows). The table gives each case, its severity,
+added five more cases (SR rows), and a review of the column queues and the
+pipelining for 450 MHz added DR-14 to DR-18. The table gives each case, its severity,
 the fix now in the architecture and the test or run that covers it. A test
 named here is in ``dv/tests`` and runs in ``make test`` unless the row says
 otherwise.
@@ -160,6 +161,62 @@ otherwise.
      - ``latency``, ``dr13_latency``, and ``latency`` with ``+ADAPTIVE
        +LATENCY_GROUPS`` for heads that take a decision. Synthesis timing
        has not been run.
+   * - DR-14
+     - With lists per destination column, packets for a dead output share a
+       list with packets for live outputs of its column. Freeing the list
+       drops the live ones, and a drain that ignores queued packets lets one
+       leave on the port after its re-enable.
+     - high
+     - Each input counts its queued packets per output. Packets queued for a
+       dead or reset output travel on and are discarded at the output, and
+       the drain waits until every input's count for the port is zero.
+     - ``dr14_dead_in_column``: three inputs each hold packets for the dying
+       output and for a live output of its column in one list. Every live
+       packet is delivered, every flit for the dead port is a drain discard,
+       none is counted after ``DRAIN_DONE``, and the port is re-enabled at
+       once with nothing old leaving on it.
+   * - DR-15
+     - With one open packet per column, a level-0 packet without downstream
+       credit holds back every level-1 packet of its input toward that
+       column, and two routers of a group can deadlock through their level-1
+       allotments.
+     - high
+     - Serving state per column and VC, a flit pick among all open pairs
+       with a row-buffer credit, and a prefetch per column that holds only a
+       flit whose packet has its credit.
+     - ``dr15_vc_past_stalled``: a 33-flit VC-0 packet stalls toward a
+       column-3 output that returns no credit while VC-1 packets of the same
+       input go alternately to another output of that column and to the
+       other seven columns. The VC-1 flits must leave at the input's rate of
+       one per cycle, at least 0.99 over a 4,000-cycle window.
+   * - DR-16
+     - Splitting the congestion select, the two allocators and the input
+       pick adds four stages to the latency table.
+     - medium
+     - At most three stages are added on the zero-load path. Switch
+       allocation runs speculatively beside VC allocation, and credit and
+       deficit qualifiers are registered a cycle ahead.
+     - ``dr13_latency`` over every port pair, with adaptive routing off and
+       on (``dr13_on_a``).
+   * - DR-17
+     - The next packet of a locked column and VC is picked only after the
+       tail frees the lock, so a flow of 2-flit packets gets 0.67 flits per
+       cycle.
+     - medium
+     - The next packet of a locked pair is picked while the current one
+       streams, and the lock passes from the tail straight to the next head.
+     - ``dr17_one_flow``: one input sends 24 back-to-back packets of 1, 2, 8
+       and 33 flits in one flow to a free output, which must carry them at
+       one flit per cycle with no idle cycle between packets.
+   * - DR-18
+     - With 4 groups programmed, a single pre-drawn intermediate group is the
+       destination one time in three, so the adaptive gain falls near 3.
+     - low
+     - Two pre-drawn groups, drawn distinct. A head takes the first that is
+       not its destination.
+     - ``adaptive_target_4groups``: the adaptive target run with 4 groups
+       programmed must reach at least 4 times the rate with adaptive routing
+       off.
    * - SR-1
      - ``ready`` is only an output, so a router cannot see a neighbouring
        router reset, and the link hangs with stale credits at both ends.
