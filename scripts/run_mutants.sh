@@ -141,7 +141,36 @@ run_row() {
       fi
     fi
   fi
-  printf '%s\t%s\t%s\t%s\n' "$id" "$verdict" "$test" "$detail" > "$work/$id.verdict"
+
+  # A survivor in a unit with an equivalence check is proved equivalent by eqy or stays
+  # a survivor; a proof that fails or runs out of time proves nothing
+  local check
+  check="dv/mutants/$(basename "$file" .sv).eqy"
+  if [[ "$verdict" == survived && -f "$check" ]]; then
+    local root proof
+    root=$PWD
+    proof="$copy/equivalence"
+    mkdir -p "$proof"
+    ln -sfn "$root" "$proof/gold"
+    ln -sfn "$(cd "$copy" && pwd)" "$proof/gate"
+    (cd "$proof" && timeout "${MUTANT_EQY_LIMIT:-1800}" eqy -f -j 1 -d run "$root/$check") \
+      > "$copy/eqy.log" 2>&1
+    if grep -q "Successfully proved designs equivalent" "$proof/run/logfile.txt" 2> /dev/null; then
+      verdict=equivalent
+      detail="$detail, eqy $check"
+    else
+      detail="$detail, not proved by eqy $check"
+    fi
+  fi
+
+  # CPU time of the copy, build and run, from this shell's finished children
+  local cpu
+  times > "$work/$id.times"
+  cpu=$(tail -1 "$work/$id.times" | awk '{
+    total = 0
+    for (i = 1; i <= 2; i++) { split($i, part, /[ms]/); total += part[1] * 60 + part[2] }
+    printf "%.0f", total }')
+  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$verdict" "$test" "$detail" "$cpu" > "$work/$id.verdict"
 }
 export -f run_row
 
@@ -157,13 +186,13 @@ rows | while IFS=$'\t' read -r id file line old new test text; do
     "$text" "$work" "$out"
 done | xargs -0 -n 9 -P "$rows_at_once" bash -c 'run_row "$@"' _
 
-# Verdicts: killed passes; a survivor passes only when shown equivalent or waived in the
+# Verdicts: killed and proved equivalent pass; a survivor passes only when waived in the
 # waiver table; a row whose line is gone or that does not build has left the table
 cat "$work"/M*.verdict > "$work/results.tsv" 2> /dev/null
 passed=0
 failed=0
 left=0
-while IFS=$'\t' read -r id verdict test detail; do
+while IFS=$'\t' read -r id verdict test detail cpu; do
   waiver=""
   waiver_status=""
   if [[ -f "$waivers" ]]; then
@@ -171,7 +200,7 @@ while IFS=$'\t' read -r id verdict test detail; do
     waiver_status=$(awk -F'\t' -v id="$id" '$1 == id { print toupper($2) }' "$waivers")
   fi
   case "$verdict" in
-    killed) status=PASS ;;
+    killed | equivalent) status=PASS ;;
     survived) status=${waiver_status:-FAIL} ;;
     line-gone | build-error) status=LEFT ;;
     *) status=FAIL ;;
@@ -183,7 +212,7 @@ while IFS=$'\t' read -r id verdict test detail; do
   esac
   printf 'mutant_%s %s %s %s %s\n' "$id" "$test" "$status" "$verdict" "$detail${waiver:+ ($waiver)}" \
     > "$out/mutant_$id.result"
-  printf '%-4s %-12s %-10s %-20s %s\n' "$id" "$verdict" "$status" "$test" "$detail"
+  printf '%-4s %-12s %-10s %-20s %6s s CPU  %s\n' "$id" "$verdict" "$status" "$test" "$cpu" "$detail"
 done < "$work/results.tsv"
 echo "$passed killed, $left left the table or shown equivalent or waived, $failed failed"
 [[ $failed -eq 0 ]]
