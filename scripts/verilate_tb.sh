@@ -13,10 +13,13 @@ MAKEFLAGS=-n "${VERILATOR:-verilator}" "$@" -Mdir "$mdir"
 
 # Tile library without the testbench. Every tile instance is a model of its own, so each
 # would hold its own copy of the scoreboard's packet tables (about 40 MB a tile). Only the
-# testbench files that bind into units of the tile stay.
+# testbench files that bind into units of the tile stay. A file bound into the router or
+# the testbench top is left out too, because its package imports would bring the tables
+# back (the age probe took a simulation to 2.4 GB).
 args="$mdir/Vklv_tile__hierMkArgs.f"
 while IFS= read -r line; do
-  if [[ "$line" == dv/tb/*.sv ]] && ! grep -q '^bind ' "$line"; then
+  if [[ "$line" == dv/tb/*.sv ]] &&
+      ! grep -oP '^bind\s+\K\w+' "$line" | grep -qvxE "klv_router|$top"; then
     continue
   fi
   printf '%s\n' "$line"
