@@ -125,11 +125,11 @@ formal-sim:
 # CI, see the README for its cost
 COV_BUILD    := $(BUILD)/coverage
 COV_BIN      := $(COV_BUILD)/tb/V$(TB_TOP)
-COV_FLAGS    := --coverage-line --coverage-user +define+KLV_COVERAGE
+COV_FLAGS    := --coverage-line --coverage-user +define+KLV_COVERAGE dv/coverage/coverage.vlt
 
 coverage-tb: $(COV_BIN)
 
-$(COV_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh)
+$(COV_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh) dv/coverage/coverage.vlt
 	mkdir -p $(COV_BUILD)/tb
 	VERILATOR=$(VERILATOR) scripts/verilate_tb.sh $(COV_BUILD)/tb $(TB_TOP) $(TB_FLAGS) $(COV_FLAGS) \
 	  -f $(RTL_F) -f $(TB_F) > $(COV_BUILD)/tb/build.log 2>&1 || { tail -50 $(COV_BUILD)/tb/build.log; exit 1; }

@@ -20,21 +20,21 @@ fail() {
 [[ -f "$exclusions" ]] || fail "missing exclusion file $exclusions"
 command -v verilator_coverage > /dev/null 2>&1 || fail "verilator_coverage is not on PATH"
 
-# At most four full-size runs at once, fewer if memory is short. A coverage run takes
-# 3.3 GB, against 63 MB without coverage.
+# At most four full-size runs at once, fewer if memory is short. A coverage run takes about
+# 0.86 GB, most of it Verilator's record of each tile's line points.
+run_mb="${KLV_COV_RUN_MB:-1000}"
 available_kb=$(awk '/MemAvailable/ {print $2}' /proc/meminfo)
-memory_jobs=$((available_kb / (3500 * 1024)))
+memory_jobs=$((available_kb / (run_mb * 1024)))
 ((memory_jobs < 1)) && memory_jobs=1
 ((jobs > memory_jobs)) && jobs=$memory_jobs
 ((jobs > 4)) && jobs=4
 
-# The 100,000-cycle hotspot lines take 10 to 20 minutes each and are left out, except
-# those whose test name matches the extended regular expression KLV_COV_HOTSPOT
-# (for example "." for all), which run after the others
+# Every line of the list runs. KLV_COV_SKIP, an extended regular expression of test names,
+# leaves lines out for a quicker look, and the report names each of them.
 rm -rf "$out/runs" "$out/annotated"
 mkdir -p "$out/runs"
 grep -v '^\s*#' "$list" | awk 'NF >= 2' > "$out/runs/all.list"
-awk -v pick="${KLV_COV_HOTSPOT:-}" '$1 !~ /^hotspot_/ || (pick != "" && $1 ~ pick)' \
+awk -v skip="${KLV_COV_SKIP:-}" 'skip == "" || $1 !~ skip' \
   "$out/runs/all.list" > "$out/runs/selected.list"
 left_out=$(($(wc -l < "$out/runs/all.list") - $(wc -l < "$out/runs/selected.list")))
 
@@ -45,7 +45,7 @@ run_one() {
   local start=$SECONDS
   # Coverage counters slow the run, so the list's wall-clock limit is doubled
   local measure=()
-  [[ -x /usr/bin/time ]] && measure=(/usr/bin/time -f %M -o "$out/runs/$name.kb")
+  [[ -x /usr/bin/time ]] && measure=(/usr/bin/time -f "%M %U %S" -o "$out/runs/$name.usage")
   timeout $((limit * 2)) "${measure[@]}" "$bin" "+TEST=$test" "+SEED=$seed" "$@" +verilator+rand+reset+2 \
     "+verilator+seed+$(printf '%s' "$seed" | cksum | cut -d' ' -f1 | cut -c1-9)" \
     "+verilator+coverage+file+$out/runs/$name.dat" > "$out/runs/$name.log" 2>&1
@@ -60,11 +60,10 @@ run_one() {
 }
 export -f run_one
 
-echo "run_coverage: $(wc -l < "$out/runs/selected.list") runs, $jobs at a time, $left_out hotspot runs left out"
+echo "run_coverage: $(wc -l < "$out/runs/selected.list") runs, $jobs at a time, $left_out left out"
 start=$SECONDS
 # The runs with the longest expected times start first, so that they do not set the wall
-# time alone, and hotspot runs, when asked for, come last. A line without a run time
-# counts as a minute, as in make regress.
+# time alone. A line without a run time counts as a minute, as in make regress.
 awk '{
     limit = 900; expected = 60; extra = ""
     for (i = 3; i <= NF; i++) {
@@ -73,7 +72,7 @@ awk '{
       else if ($i ~ /^[0-9]+$/) limit = $i
       else { print "run_coverage: cannot read list line: " $0 > "/dev/stderr"; bad = 1 }
     }
-    print ($1 ~ /^hotspot_/ ? 0 : expected), NR, $1, $2, limit extra
+    print expected, NR, $1, $2, limit extra
   }
   END { exit bad }' "$out/runs/selected.list" > "$out/runs/order.txt" || fail "unreadable list line"
 sort -k1,1nr -k2,2n "$out/runs/order.txt" | cut -d' ' -f3- |
@@ -85,7 +84,11 @@ missing=0
 while read -r test seed _; do
   name="${test}__${seed}"
   read -r _ _ verdict wall < "$out/runs/$name.result"
-  echo "  $verdict $test $seed ($wall s)"
+  usage=""
+  if [[ -s "$out/runs/$name.usage" ]]; then
+    usage=$(tail -1 "$out/runs/$name.usage" | awk '{ printf ", %.0f s CPU, %.0f MB", $2 + $3, $1 / 1024 }')
+  fi
+  echo "  $verdict $test $seed ($wall s$usage)"
   if [[ ! -s "$out/runs/$name.dat" ]]; then
     echo "  no coverage data from $test $seed"
     missing=$((missing + 1))
@@ -170,7 +173,7 @@ gawk -v target="$target" -v report="$out/report.txt" '
     printf "excluded: %d lines, %d branch points\n", excluded_lines, excluded_branches > report
     printf "files under %d%%:%s\n", target, (under == "" ? " none" : under) > report
     if (unreasoned) exit 1
-    exit !(line_total > 0 && 100 * line_hit >= target * line_total && 100 * branch_hit >= target * branch_total)
+    exit !(line_total > 0 && under == "")
   }
 ' "$exclusions" "$out/code.info" "$out/code.dat"
 code_ok=$?
@@ -205,16 +208,21 @@ cover_ok=$?
 cat "$out/cover_points.txt"
 
 failed=$(grep -lv ' PASS ' "$out"/runs/*.result | wc -l)
-echo "runs: $(ls "$out"/runs/*.result | wc -l), test failures among them: $failed, hotspot runs left out: $left_out"
-if ls "$out"/runs/*.kb > /dev/null 2>&1; then
-  echo "largest run: $(sort -n "$out"/runs/*.kb | tail -1 | awk '{printf "%.1f GB", $1 / 1048576}')"
+echo "runs: $(ls "$out"/runs/*.result | wc -l), test failures among them: $failed, left out: $left_out"
+awk 'NF >= 2' "$list" | grep -v '^\s*#' | while read -r test seed _; do
+  grep -q "^$test $seed\b" "$out/runs/selected.list" || echo "  left out by KLV_COV_SKIP: $test $seed"
+done
+if ls "$out"/runs/*.usage > /dev/null 2>&1; then
+  tail -qn1 "$out"/runs/*.usage | awk '
+    { cpu += $2 + $3; if ($1 > peak) peak = $1 }
+    END { printf "largest run: %.0f MB, CPU time of all runs: %.0f s\n", peak / 1024, cpu }'
 fi
 echo "annotated sources: $out/annotated"
 if ((missing > 0)); then
   fail "$missing runs left no coverage data"
 fi
 if ((code_ok != 0 || cover_ok != 0)); then
-  echo "coverage: FAIL (line and branch target $target%, every cover point hit)"
+  echo "coverage: FAIL (line and branch target $target% in every file, every cover point hit)"
   exit 1
 fi
 echo "coverage: PASS"
