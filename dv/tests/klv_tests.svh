@@ -40,6 +40,7 @@
 `include "test_age_two_points.svh"
 `include "test_age_slow_owner.svh"
 `include "test_drain_adaptive.svh"
+`include "test_stalled_output.svh"
 
 // Each test runs from its own process, which keeps the generated code of one test apart
 // from the others and lets the C++ build run in parallel
@@ -98,3 +99,4 @@
 `KLV_TEST(age_two_points)
 `KLV_TEST(age_slow_owner)
 `KLV_TEST(drain_adaptive)
+`KLV_TEST(stalled_output)
