@@ -44,6 +44,7 @@
 `include "test_dr15_vc_past_stalled.svh"
 `include "test_dr17_one_flow.svh"
 `include "test_adaptive_target_groups.svh"
+`include "test_stalled_output.svh"
 
 // Each test runs from its own process, which keeps the generated code of one test apart
 // from the others and lets the C++ build run in parallel
@@ -106,3 +107,4 @@
 `KLV_TEST(dr15_vc_past_stalled)
 `KLV_TEST(dr17_one_flow)
 `KLV_TEST(adaptive_target_4groups)
+`KLV_TEST(stalled_output)
