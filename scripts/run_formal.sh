@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Runs the prove and cover task of every SymbiYosys file under formal/
+# Runs every task of every SymbiYosys file under formal/
 # Usage: run_formal.sh OUT JOBS [TALLY_DIR]
 set -u
 out="$(realpath -m "${1:-build/formal}")"
@@ -30,11 +30,16 @@ tally_line() {
   return 0
 }
 
+# Task names from the [tasks] section of a file
+sby_tasks() {
+  awk '/^\[tasks\]/ { inside = 1; next } /^\[/ { inside = 0 } inside && NF { print $1 }' "$1"
+}
+
 [[ -n "$tally" ]] && mkdir -p "$tally" && rm -f "$tally"/formal_klv_*
 if ! command -v sby > /dev/null; then
   echo "formal: sby not found"
   for sby in formal/*.sby; do
-    for task in prove cover; do
+    for task in $(sby_tasks "$sby"); do
       tally_line "$(basename "$sby" .sby)" "$task" NOTOOL 0
     done
   done
@@ -42,14 +47,14 @@ if ! command -v sby > /dev/null; then
 fi
 rm -f "$out"/*.result
 for sby in formal/*.sby; do
-  for task in prove cover; do
+  for task in $(sby_tasks "$sby"); do
     echo "$(basename "$sby" .sby) $task"
   done
 done | xargs -P "$jobs" -L 1 bash -c 'run_task "$2" "$3" "$0" "$1"' "$out" "$limit"
 
 status=0
 for sby in formal/*.sby; do
-  for task in prove cover; do
+  for task in $(sby_tasks "$sby"); do
     result="$out/$(basename "$sby" .sby)_$task.result"
     if [[ ! -f "$result" ]]; then
       echo "$(basename "$sby" .sby) $task NORESULT"
