@@ -10,22 +10,23 @@ mkdir -p "$out"
 
 run_task() {
   local name="$1" task="$2" out="$3" limit="$4"
-  local verdict elapsed
+  local verdict elapsed cpu
   (cd formal && timeout "$limit" sby -f "$name.sby" "$task" -d "$out/${name}_$task") \
     > "$out/${name}_$task.log" 2>&1
   verdict=$(grep -o 'DONE ([A-Z]*' "$out/${name}_$task.log" | tail -1 | cut -d'(' -f2)
   elapsed=$(grep -o 'Elapsed clock time.*' "$out/${name}_$task.log" | tail -1 | sed 's/.*(\([0-9]*\))/\1/')
-  echo "$name $task ${verdict:-TIMEOUT} ${elapsed:-$limit}s" > "$out/${name}_$task.result"
+  cpu=$(grep -o 'Elapsed process time.*' "$out/${name}_$task.log" | tail -1 | sed 's/.*(\([0-9]*\))/\1/')
+  echo "$name $task ${verdict:-TIMEOUT} ${elapsed:-$limit}s ${cpu:-0}s" > "$out/${name}_$task.result"
 }
 export -f run_task
 
 # Each task leaves a line for the closing tally; only a proved or fully covered task passes
 tally_line() {
-  local name="$1" task="$2" verdict="$3" elapsed="$4"
+  local name="$1" task="$2" verdict="$3" elapsed="$4" cpu="${5:-0s}"
   [[ -n "$tally" ]] || return 0
   local status=FAIL
   [[ "$verdict" == PASS ]] && status=PASS
-  echo "formal_$name $task $status ${elapsed%s} s $verdict" > "$tally/formal_${name}__$task.result"
+  echo "formal_$name $task $status ${elapsed%s} s $verdict, ${cpu%s} s CPU" > "$tally/formal_${name}__$task.result"
   [[ -f "$out/${name}_$task.log" ]] && cp "$out/${name}_$task.log" "$tally/formal_${name}__$task.log"
   return 0
 }
@@ -63,8 +64,8 @@ for sby in formal/*.sby; do
       continue
     fi
     cat "$result"
-    read -r _ _ verdict elapsed < "$result"
-    tally_line "$(basename "$sby" .sby)" "$task" "$verdict" "$elapsed"
+    read -r _ _ verdict elapsed cpu < "$result"
+    tally_line "$(basename "$sby" .sby)" "$task" "$verdict" "$elapsed" "$cpu"
     grep -q " PASS " "$result" || status=1
   done
 done
