@@ -1,4 +1,4 @@
-# Switch slice: tracked flit, column VC owners, row and column buffer credits (bounded, depth 10)
+# Switch slice: tracked flit, column VC owners, row and column buffer credits (bounded, depth 12)
 
 [tasks]
 bmc
@@ -6,7 +6,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 10
+bmc: depth 12
 cover: mode cover
 cover: depth 24
 
