@@ -1064,21 +1064,29 @@ Three edges are spare against the limit of 16.
 Formal proofs
 -------------
 
-The invariants are proved with SymbiYosys on the reduced build
-(``KLV_SMALL``: 2 x 2 tiles, two VCs, four-flit buffers). We prove units, not
-the whole router, with a harness around each unit in ``formal/``. A harness
-drives the unit from free inputs, legalises them itself (a write waits for a
-free slot, a column buffer front holds until it is read), and keeps small
-monitor state machines, so every property is one expression over registered
-state. The only assumption is a reset in the first cycle, after which
-``rst_n`` stays high; it is held by ``klv_formal_reset``, which every
-harness instantiates. The data is carried and never computed, so it is cut
-to a few symbolic bits.
+The invariants are checked with SymbiYosys on the reduced build
+(``KLV_SMALL``: 2 x 2 tiles, two VCs, four-flit buffers). Units are proved
+with a harness around each unit in ``formal/``, and the switch slice and the
+whole reduced router are checked as well, bounded. A harness drives its unit
+from free inputs, legalises them itself (a write waits for a free slot, a
+column buffer front holds until it is read, a link partner sends only on a
+held credit), and keeps small monitor state machines, so every property is
+one expression over registered state. The only assumption is a reset in the
+first cycle, after which ``rst_n`` stays high; it is held by
+``klv_formal_reset``, which every harness instantiates. The data is carried
+and never computed, so the unit harnesses cut it to a few symbolic bits. The
+switch and router harnesses keep the package's 128-bit flit (no define
+narrows it). They drive only the bits that a property reads and hold the
+rest at zero, and the bit-level model that ``abc`` works on drops every flop
+bit that no property reads.
 
-Every proof is unbounded (``abc pdr``), and each file also has a cover task
-(``smtbmc yices``, depth 24) that shows the monitors can reach their
-interesting states, for example a tracked flit leaving or a VC waiting on an
-empty credit counter.
+The unit proofs are unbounded (``abc pdr``). The switch slice and the router
+are bounded model checks (``abc bmc3``) at the depth that fits the ten
+minutes of CPU that one CI task may take, because their unbounded proofs did
+not converge in that time. A bounded check proves nothing past its depth.
+Each file also has a cover task (``smtbmc yices``) that shows the monitors
+reach their interesting states within its depth, for example a tracked flit
+leaving or a VC waiting on an empty credit counter.
 
 .. list-table::
    :header-rows: 1
@@ -1113,9 +1121,41 @@ empty credit counter.
      - as above, with ``link_up`` free
      - The link ownership checks above, with the link dropping at any cycle.
        The partner clears its open packets when the link drops.
+   * - ``klv_formal_subswitch``
+     - ``klv_subswitch_alloc``, 2 row inputs x 2 arrival VCs, 2 column
+       outputs x 2 VCs, 4-flit column buffers, class weights 8:4:2:1, age
+       threshold 4, free stamps and queue depths
+     - A head takes a column VC only while no packet holds it, and every
+       other flit on that VC comes from the row input and arrival VC of its
+       head. A row input gets at most one grant, reads exactly when granted
+       and only a valid front, and the grant is on the column of the
+       front's row. A flit goes only into its VC's reserved slot or, while
+       that VC is not blocked, into a free shared slot, and no column buffer
+       holds more than 4 flits.
+   * - ``klv_formal_switch``
+     - ``klv_tile_switch`` as tile (0, 0): row buffers, allocator and
+       crossbar, row-bus senders that keep the row-bus credit rule and also
+       send flits for the other column, free column-buffer reads and blocked
+       bits; bounded, depth 12
+     - A tracked flit leaves on the column channel of its row exactly once,
+       intact, at the position its row input and arrival VC predict. On the
+       channel a column VC has one owner from head to tail. A row-buffer
+       credit comes back exactly one cycle before its flit leaves, at most
+       one flit of a row input leaves per cycle, and the sender's count
+       always equals what the slice holds for it. Column buffers keep the
+       sharing rule (checked against the counts and blocked bits the
+       switch saw at its grant) and never overflow.
+   * - ``klv_formal_router``
+     - ``klv_router`` with four upstream and four downstream link partners
+       and one APB write; bounded, depth 22
+     - See "Router harness" below.
 
 ``make formal`` gave these results (wall time with three proofs at once on
-the 8-core machine while other builds ran):
+the 8-core machine while other builds ran). The subswitch, switch and
+router rows come from the tasks of ``make formal-prove``
+(``scripts/run_formal.sh``), run at most two at a time at a machine load of
+25 to 50, so their wall times are long. The CPU time beside them is the figure
+that sets the CI budget:
 
 .. list-table::
    :header-rows: 1
@@ -1135,6 +1175,15 @@ the 8-core machine while other builds ran):
    * - ``klv_formal_output_link``
      - proved, 32 s
      - every cover reached
+   * - ``klv_formal_subswitch``
+     - proved, 53 s (20 s CPU)
+     - every cover reached
+   * - ``klv_formal_switch``
+     - no failure to depth 12, 113 s (86 s CPU)
+     - every cover reached
+   * - ``klv_formal_router``
+     - no failure to depth 22, 235 s (183 s CPU)
+     - every cover reached, 615 s (190 s CPU)
 
 The body-flit bound was NUM_VCS - 1 lost picks while the output picked
 flits by plain round robin. With class deficits and requester tokens a
@@ -1169,20 +1218,118 @@ flit, a duplicate or a swap shifts the queue, so some choice of tracked
 flits sees the wrong data. The second flit is picked while the first waits,
 which covers the order of the two.
 
+The switch harness uses the same method for one flit per row input and
+arrival VC, counted from the row bus to the column channel. The crossbar
+keeps the order of each row input, so the slice is one queue per row input
+and arrival VC from outside.
+
+The switch slice is built from parts that are proved alone: its row buffers
+are ``klv_vc_buffer`` at the size of ``klv_formal_vc_buffer``, and its
+column VC ownership and column credits come from ``klv_subswitch_alloc``,
+which ``klv_formal_subswitch`` proves unbounded. The bounded switch check
+ties them together through the crossbar and the returns to the inputs.
+
+Router harness
+~~~~~~~~~~~~~~
+
+The router harness makes one APB write after reset, ``PORT_ROLE`` = 0x55,
+so that all four ports are terminal ports. A head presented from the cycle
+in which that write's ``apb_pready`` is high is routed by its terminal field.
+Earlier heads, and heads whose terminal field is 4 to 7, are dropped as
+unroutable. Each upstream partner keeps the link rules of the interface
+specification: it sends only on a held credit, one packet at a time per VC,
+1 or 2 flits with the length field and message class that the header
+states, and ``partner_ready`` is always high. Each downstream partner grants
+up to 2 credits per VC at will and frees its buffer at will. Every flit
+carries a tag in the reserved header bits from bit 61 up (the same bits of
+body flits): source port, VC, a packet parity bit, the flit index, one free
+data bit, and two marker bits that only the tracked packet and the second
+packet of its flow set. The solver picks the tracked packet at its head, and
+picks the second among the later packets of the same port and VC, which the
+partner sends with the tracked packet's header. The harness reads the row buses, column channels, their
+credits and the input reason events inside ``klv_router`` in one block at
+its top, so the checks follow those signals when the units around them
+change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - what it states
+   * - ``tracked_leaves_intact``, ``tracked_on_one_port``
+     - Every flit of the tracked packet that leaves does so on the port its
+       terminal field names, on its VC, in index order, with head and tail
+       where they belong, without poison and with its data, and none leaves
+       after the tail. An unroutable tracked packet never leaves.
+   * - ``tracked_drop_counted``
+     - An unroutable tracked head is counted at its input with reason
+       unroutable 4 cycles after it is presented.
+   * - ``flow_in_order``
+     - No flit of the second packet of an ordered flow leaves before the
+       tail of the first.
+   * - ``column_head_on_free_vc``, ``column_one_owner``
+     - On every column channel a head comes only on a free column VC, and
+       every other flit carries the tag of the packet that holds it.
+   * - ``link_head_on_free_vc``, ``link_one_owner``
+     - The same on every link VC at the pins.
+   * - ``row_buses_fit``, ``row_credits_for_flits``
+     - For every input, tile and VC, a row-buffer credit comes back only for
+       a flit sent, and the flits sent and not credited stay within 4 and
+       the shared pool within 2.
+   * - ``column_buffers_fit``, ``column_credits_for_flits``
+     - The same for every subswitch and column buffer.
+   * - ``input_credit_bound``
+     - Per port and VC, the credits the partner holds plus the flits of
+       routable packets still in the input port stay within the allotment
+       (2 at reset).
+   * - ``output_credit_held``
+     - The router sends on a link VC only while the partner has granted it a
+       credit.
+
+The write takes effect at step 10 after reset. From then on the first flit
+reaches a row bus at step 15, a column channel at step 18 and the pins at
+step 23 (the cover task and the Verilator run agree on the first two).
+Within depth 22 the check therefore covers the drops at the input, the input
+credit bound, the row-buffer loops and the first flits on the column
+channels. The checks at the pins (the tracked packet leaving, flow order,
+link ownership and output credits) are not reached by the bound and rest on
+the Verilator run. The cover task shows an input drop, a head on a row bus
+and a flit on a column channel within 20 steps.
+
 Each property is also a concurrent assertion in the harness's checker
 (``klv_formal_*_checker.sv``, bound into the harness). ``make formal-sim``
-runs all four harnesses, with their checkers and the RTL checkers, for 20,000
-random cycles in Verilator.
+runs all seven harnesses, with their checkers and every RTL checker, the
+reduced router's included, for 20,000 random cycles in Verilator. The
+harness checkers are not part of the full-size testbench. There the RTL
+checker of the switch slice (``klv_tile_switch_checker``) asserts column VC
+ownership, the column sharing rule and the column credit counts in every
+tile with ``--assert``, and the scoreboard checks delivery, data and order
+per packet.
 
 The proofs leave out the following:
 
-* The input port, the input buffer's 32 queues and the switch slice have no
-  proof yet, so exclusive ownership on the column channel, per-queue order
-  through the input buffer and drop accounting at the input are covered only
-  by simulation.
+* The input port has no unit proof. Its lists, free list, reservation,
+  allotment and column queues get their proofs once the column-queue
+  rewrite of the input port is in, because the present unit is about to be
+  replaced. Per-queue order through the input buffer and drop accounting at
+  the input are covered by the bounded router check and by simulation.
+* The router check is bounded at depth 22 and does not reach the pins (see
+  "Router harness"). Its last step took about 2.7 times as long as the one
+  before, and at that growth depth 24, the first that reaches the pins, is
+  expected to pass the ten-minute limit. Its partners keep the link up, send no poison and no
+  malformed packet, and send packets of at most 2 flits. There is no port
+  reset, link death, drain, table, adaptive routing or APB access after the
+  first write. "Exactly once" is checked as at most once, intact and in
+  order. That the tracked packet leaves at all is not checked.
+* The switch check is bounded at depth 12. Each of its last steps took about
+  five times as long as the one before, so depth 13 is expected to pass the
+  ten-minute limit. Within
+  the bound the tracked flit leaves and a column buffer fills (its cover
+  task), but longer sequences rest on the unit proofs above and on
+  simulation.
 * The buffer proof takes ``klv_vc_buffer`` alone with the read bypass on. It
-  does not cover the row and column buffers' reserved-slot rules or their
-  callers' writes.
+  does not cover the row and column buffers' reserved-slot rules, which the
+  switch and subswitch checks take up.
 * The output proofs hold the credit checks only with the link up, because
   the partner's credit state after a link drop is the link protocol's
   business. They count dropped flits nowhere, and they do not prove that a

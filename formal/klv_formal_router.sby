@@ -1,4 +1,4 @@
-# Reduced router with link partners: tracked packet, flow order, column and link VC owners, credits on every loop (bounded, depth 20)
+# Reduced router with link partners: tracked packet, flow order, column and link VC owners, credits on every loop (bounded, depth 22)
 
 [tasks]
 bmc
@@ -6,7 +6,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 22
 cover: mode cover
 cover: depth 20
 
