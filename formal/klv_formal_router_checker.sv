@@ -115,7 +115,7 @@ bind klv_formal_router klv_formal_router_checker #(
     .tx_first_ok     (tx_first_ok),
     .first_routable  (first_routable_q),
     .drop_due        (drop_due_q[DROP_DELAY-1]),
-    .drop_counted    (reason_event[first_source_q][REASON_UNROUTABLE]),
+    .drop_counted    (reason_event[first_source_q][klv_pkg::REASON_UNROUTABLE]),
     .tx_second       (tx_second),
     .first_ordered   (first_ordered_q),
     .first_closed    (first_closed_q),
