@@ -26,12 +26,13 @@ TB_OPT       := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 TB_OBJCACHE  ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
-.PHONY: all lint lint-full lint-small elab elab-full elab-small test tb unit mutants mutants-top \
-        regress probe age-probe synth formal formal-prove formal-sim coverage coverage-tb clean
+.PHONY: all lint lint-full lint-small lint-layout elab elab-full elab-small test tb unit mutants mutants-top \
+        regress probe age-probe synth pnr gate gate-x gate-rtl formal formal-prove formal-sim coverage \
+        coverage-tb clean
 
 all: lint elab test
 
-lint: lint-full lint-small
+lint: lint-full lint-small lint-layout
 
 # Verilator flattens all 64 tiles and takes over ten minutes on the full top, so the
 # full build is linted by Verilator at tile level and by slang whole; the top's wiring
@@ -43,6 +44,14 @@ lint-full:
 lint-small:
 	$(VERILATOR_LINT) +define+KLV_SMALL -f $(RTL_F)
 	$(SLANG) --top $(TOP) -D KLV_SMALL -f $(RTL_F) --quiet
+
+# The layout build, with the input buffer in macros as make pnr synthesizes it
+LAYOUT_DEFINES := KLV_SMALL KLV_LAYOUT KLV_ASAP7_MACROS
+MACRO_MODELS_F := rtl/asap7/klv_asap7_models.f
+
+lint-layout:
+	$(VERILATOR_LINT) $(addprefix +define+,$(LAYOUT_DEFINES)) -f $(RTL_F) -f $(MACRO_MODELS_F)
+	$(SLANG) --top $(TOP) $(addprefix -D ,$(LAYOUT_DEFINES)) -f $(RTL_F) -f $(MACRO_MODELS_F) --quiet
 
 elab: elab-small elab-full
 
@@ -96,6 +105,52 @@ mutants-top:
 
 synth:
 	scripts/synth.sh $(BUILD)/synth
+
+# Layout of the reduced router with the input buffer in macros, from a clean flow
+# folder each time (outside CI). The flow's make gets none of this make's flags.
+PNR_WORK     := $(BUILD)/pnr
+PNR_CONFIG   := $(abspath syn/pnr/config.mk)
+
+pnr:
+	@[[ -n "$(FLOW_HOME)" && -f "$(FLOW_HOME)/Makefile" ]] || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
+	rm -rf $(PNR_WORK)/logs $(PNR_WORK)/objects $(PNR_WORK)/reports $(PNR_WORK)/results
+	mkdir -p $(PNR_WORK)
+	env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(PNR_CONFIG) NUM_CORES=$(JOBS) > $(PNR_WORK)/flow.log 2>&1 || \
+	  { tail -40 $(PNR_WORK)/flow.log; exit 1; }
+	scripts/pnr_report.py $(PNR_WORK)
+
+# Gate level: the routed netlist of make pnr in Icarus with the platform's cell
+# models and our macro models, once through reset from X with idle links and once
+# with packets on every route. gate-rtl runs the same testbench on the RTL.
+GATE_NETLIST ?= $(PNR_WORK)/results/asap7/klv_router/base/6_final.v
+GATE_CELLS   := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_TB      := dv/gate/klv_gate_tb.sv
+GATE_VVP     := $(BUILD)/gate/klv_gate_tb.vvp
+
+$(GATE_VVP): $(wildcard $(GATE_NETLIST)) $(GATE_TB)
+	@[[ -f "$(GATE_NETLIST)" ]] || { echo "gate: no netlist $(GATE_NETLIST), run make pnr" >&2; exit 1; }
+	mkdir -p $(BUILD)/gate
+	iverilog -g2012 -o $@ -s klv_gate_tb $(GATE_CELLS) -f $(MACRO_MODELS_F) \
+	  $(GATE_NETLIST) $(GATE_TB) > $(BUILD)/gate/build.log 2>&1 || { tail -30 $(BUILD)/gate/build.log; exit 1; }
+
+gate: $(GATE_VVP)
+	vvp -n $(GATE_VVP) > $(BUILD)/gate/routes.log 2>&1; tail -3 $(BUILD)/gate/routes.log
+	grep -q '^gate_routes: PASS' $(BUILD)/gate/routes.log
+
+gate-x: $(GATE_VVP)
+	vvp -n $(GATE_VVP) +x_only > $(BUILD)/gate/reset_x.log 2>&1; tail -3 $(BUILD)/gate/reset_x.log
+	grep -q '^gate_reset_x: PASS' $(BUILD)/gate/reset_x.log
+
+gate-rtl:
+	mkdir -p $(BUILD)/gate_rtl
+	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+	  +define+KLV_SMALL +define+KLV_LAYOUT --top-module klv_gate_tb -Mdir $(BUILD)/gate_rtl -j $(JOBS) \
+	  -f $(RTL_F) $(GATE_TB) > $(BUILD)/gate_rtl/build.log 2>&1 || { tail -30 $(BUILD)/gate_rtl/build.log; exit 1; }
+	$(BUILD)/gate_rtl/Vklv_gate_tb +verilator+rand+reset+2 > $(BUILD)/gate_rtl/routes.log 2>&1; \
+	  tail -3 $(BUILD)/gate_rtl/routes.log
+	grep -q '^gate_routes: PASS' $(BUILD)/gate_rtl/routes.log
 
 # Proofs run three at a time, so the slowest sets the wall time. The same
 # properties, as concurrent assertions, get a random run in Verilator. Every proof

@@ -7,7 +7,13 @@ package klv_pkg;
   localparam int TILE_COLS = 2;
   localparam int NUM_VCS = 2;
   localparam int FLIT_W = 128;
+`ifdef KLV_LAYOUT
+  // The layout build deepens the input buffer past the RAM wrapper's
+  // 4,096-bit threshold, so that the buffer is placed and routed as macros
+  localparam int IBUF_DEPTH = 32;
+`else
   localparam int IBUF_DEPTH = 4;
+`endif
   localparam int RBUF_DEPTH = 4;
   localparam int CBUF_DEPTH = 4;
   localparam int GROUP_TABLE_DEPTH = 16;
