@@ -118,7 +118,7 @@ pnr:
 	env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) NUM_CORES=$(JOBS) > $(PNR_WORK)/flow.log 2>&1 || \
 	  { tail -40 $(PNR_WORK)/flow.log; exit 1; }
-	scripts/pnr_report.py $(PNR_WORK)
+	scripts/pnr_report.py $(PNR_WORK) klv_input_port
 
 # Gate level: the routed netlist of make pnr in Icarus with the platform's cell
 # models and our macro models, once through reset from X with idle links and once

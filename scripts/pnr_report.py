@@ -20,10 +20,10 @@ def read(path):
 
 
 def main():
-    if len(sys.argv) != 2:
-        fail("usage: pnr_report.py FLOW_WORK_DIR")
-    work = Path(sys.argv[1])
-    reports = work / "reports/asap7/klv_router/base"
+    if len(sys.argv) != 3:
+        fail("usage: pnr_report.py FLOW_WORK_DIR DESIGN")
+    design = sys.argv[2]
+    reports = Path(sys.argv[1]) / "reports/asap7" / design / "base"
     misses = []
 
     # Per-corner slack and unrouted nets, from the signoff hook
@@ -73,7 +73,7 @@ def main():
         if abs(flow_slack[check] - worst) > 1.0:
             fail(f"{check} slack {flow_slack[check]} in 6_finish.rpt against {worst} per corner")
 
-    print("Layout of klv_router (KLV_SMALL, KLV_LAYOUT), ASAP7, 2222 ps")
+    print(f"Layout of {design} (KLV_SMALL, KLV_LAYOUT), ASAP7, 2222 ps")
     print(f"{'check':<24}{'WC':>10}{'BC':>10}")
     for check in CHECKS:
         print(f"{'worst ' + check + ' slack ps':<24}"

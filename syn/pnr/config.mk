@@ -3,15 +3,18 @@
 
 KLV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../..)
 
+# The reduced router is far past what routes here, so the layout is of its
+# input port, the unit that holds the macros. Gate-level runs synthesize the
+# whole router with DESIGN_NAME=klv_router.
 export PLATFORM        = asap7
-export DESIGN_NAME     = klv_router
-export DESIGN_NICKNAME = klv_router
+export DESIGN_NAME     ?= klv_input_port
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 # Sources, without the bound checkers that only simulation reads
 KLV_FILE_LISTS := $(KLV_ROOT)/rtl/klv_router.f $(KLV_ROOT)/rtl/klv_prims.f
 export VERILOG_FILES   := $(addprefix $(KLV_ROOT)/,$(filter-out -f %.f %_checker.sv,$(shell cat $(KLV_FILE_LISTS))))
 export VERILOG_DEFINES = -D KLV_SMALL -D KLV_LAYOUT -D KLV_ASAP7_MACROS
-export SDC_FILE        = $(KLV_ROOT)/syn/pnr/klv_router.sdc
+export SDC_FILE        = $(KLV_ROOT)/syn/pnr/klv_layout.sdc
 
 # Per-corner slack and unrouted nets for scripts/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(KLV_ROOT)/syn/pnr/signoff.tcl
@@ -35,6 +38,6 @@ export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
-export PLACE_DENSITY    = 0.60
+export PLACE_DENSITY     = 0.60

@@ -1,0 +1,62 @@
+# Kelvin-RTR layout constraints, 450 MHz, for the router and its units (units in ps)
+
+set clock_period 2222
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 10 [get_clocks clk]
+
+set data_inputs [all_inputs -no_clocks]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 3.898 [all_outputs]
+
+proc ports_of {direction patterns} {
+  set ports {}
+  foreach port [get_ports -quiet $patterns] {
+    if {[get_property $port direction] eq $direction} {
+      lappend ports $port
+    }
+  }
+  return $ports
+}
+
+# Maximum delays, as in syn/klv.sdc
+#
+# Ports between units inside a tile get a quarter of the cycle on each side.
+# Link and APB pins leave a third of the cycle on each side for the pad and
+# the package. Wires across the tile array are registered at both ends and
+# get 60 % of the cycle.
+set_input_delay -max 555 -clock clk $data_inputs
+set_output_delay -max 555 -clock clk [all_outputs]
+
+set link_patterns {rx_* tx_* ready* partner_ready* apb_* irq*}
+set array_patterns {*rowbus_* *rowbuf_* *colch_* *colbuf_* cfg_* table_write*
+  counter_select* *counter_value* reason_event*}
+foreach {patterns delay} [list $link_patterns 740 $array_patterns 1333] {
+  set inputs [ports_of input $patterns]
+  set outputs [ports_of output $patterns]
+  if {[llength $inputs] > 0} {
+    set_input_delay -max $delay -clock clk $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -max $delay -clock clk $outputs
+  }
+}
+
+# Minimum delays, the same on every port
+#
+# An input changes no earlier than the fastest clock-to-output of the flop
+# that launches it. The negative minimum output delay is the hold time of the
+# capturing flop plus the clock skew to it.
+set_input_delay -min 50 -clock clk $data_inputs
+set_output_delay -min -20 -clock clk [all_outputs]
+
+# Exception, reset: rst_n asserts asynchronously and is released through the
+# reset synchronizer, whose outputs are timed as recovery and removal
+set_false_path -from [get_ports rst_n]
+
+# Exception, static inputs: tile_row, tile_col and port_id are tied to
+# constants at each tile instance and never change
+set static_ports [get_ports -quiet {tile_row* tile_col* port_id*}]
+if {[llength $static_ports] > 0} {
+  set_false_path -from $static_ports
+}
