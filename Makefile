@@ -106,42 +106,54 @@ mutants-top:
 synth:
 	scripts/synth.sh $(BUILD)/synth
 
-# Layout of the reduced router with the input buffer in macros, from a clean flow
-# folder each time (outside CI). The flow's make gets none of this make's flags.
+# Layout of the layout build's input port, the unit with the input buffer macros,
+# from a clean flow folder each time (outside CI). The flow's make gets none of this
+# make's flags.
 PNR_WORK     := $(BUILD)/pnr
 PNR_CONFIG   := $(abspath syn/pnr/config.mk)
+PNR_DESIGN   := klv_input_port
 
 pnr:
 	@[[ -n "$(FLOW_HOME)" && -f "$(FLOW_HOME)/Makefile" ]] || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
 	rm -rf $(PNR_WORK)/logs $(PNR_WORK)/objects $(PNR_WORK)/reports $(PNR_WORK)/results
 	mkdir -p $(PNR_WORK)
 	env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(PNR_CONFIG) NUM_CORES=$(JOBS) > $(PNR_WORK)/flow.log 2>&1 || \
-	  { tail -40 $(PNR_WORK)/flow.log; exit 1; }
-	scripts/pnr_report.py $(PNR_WORK) klv_input_port
+	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(PNR_DESIGN) NUM_CORES=$(JOBS) \
+	  > $(PNR_WORK)/flow.log 2>&1 || { tail -40 $(PNR_WORK)/flow.log; exit 1; }
+	scripts/pnr_report.py $(PNR_WORK) $(PNR_DESIGN)
 
-# Gate level: the routed netlist of make pnr in Icarus with the platform's cell
-# models and our macro models, once through reset from X with idle links and once
-# with packets on every route. gate-rtl runs the same testbench on the RTL.
-GATE_NETLIST ?= $(PNR_WORK)/results/asap7/klv_router/base/6_final.v
+# Gate level: the whole reduced router synthesized by the flow as in make pnr, in
+# Icarus with the platform's cell models and our macro models, once through reset
+# from X with idle links and once with packets on every route. GATE_NETLIST can
+# name another netlist of the layout build. gate-rtl runs the testbench on the RTL.
+GATE_WORK    := $(BUILD)/gate
+GATE_SYNTH   := $(GATE_WORK)/flow/results/asap7/klv_router/base/1_2_yosys.v
+GATE_NETLIST ?= $(GATE_SYNTH)
 GATE_CELLS   := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_TB      := dv/gate/klv_gate_tb.sv
-GATE_VVP     := $(BUILD)/gate/klv_gate_tb.vvp
+GATE_VVP     := $(GATE_WORK)/klv_gate_tb.vvp
 
-$(GATE_VVP): $(wildcard $(GATE_NETLIST)) $(GATE_TB)
-	@[[ -f "$(GATE_NETLIST)" ]] || { echo "gate: no netlist $(GATE_NETLIST), run make pnr" >&2; exit 1; }
-	mkdir -p $(BUILD)/gate
+$(GATE_SYNTH): $(shell cat $(RTL_F) rtl/klv_prims.f 2>/dev/null | grep -v '^[-+#]') $(PNR_CONFIG) syn/pnr/klv_layout.sdc
+	@[[ -n "$(FLOW_HOME)" && -f "$(FLOW_HOME)/Makefile" ]] || { echo "gate: FLOW_HOME is not set" >&2; exit 1; }
+	rm -rf $(GATE_WORK)/flow
+	mkdir -p $(GATE_WORK)/flow
+	env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -C $(GATE_WORK)/flow -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=klv_router NUM_CORES=$(JOBS) synth \
+	  > $(GATE_WORK)/synth.log 2>&1 || { tail -40 $(GATE_WORK)/synth.log; exit 1; }
+
+$(GATE_VVP): $(GATE_NETLIST) $(GATE_TB)
+	mkdir -p $(GATE_WORK)
 	iverilog -g2012 -o $@ -s klv_gate_tb $(GATE_CELLS) -f $(MACRO_MODELS_F) \
-	  $(GATE_NETLIST) $(GATE_TB) > $(BUILD)/gate/build.log 2>&1 || { tail -30 $(BUILD)/gate/build.log; exit 1; }
+	  $(GATE_NETLIST) $(GATE_TB) > $(GATE_WORK)/build.log 2>&1 || { tail -30 $(GATE_WORK)/build.log; exit 1; }
 
 gate: $(GATE_VVP)
-	vvp -n $(GATE_VVP) > $(BUILD)/gate/routes.log 2>&1; tail -3 $(BUILD)/gate/routes.log
-	grep -q '^gate_routes: PASS' $(BUILD)/gate/routes.log
+	vvp -n $(GATE_VVP) > $(GATE_WORK)/routes.log 2>&1; tail -3 $(GATE_WORK)/routes.log
+	grep -q '^gate_routes: PASS' $(GATE_WORK)/routes.log
 
 gate-x: $(GATE_VVP)
-	vvp -n $(GATE_VVP) +x_only > $(BUILD)/gate/reset_x.log 2>&1; tail -3 $(BUILD)/gate/reset_x.log
-	grep -q '^gate_reset_x: PASS' $(BUILD)/gate/reset_x.log
+	vvp -n $(GATE_VVP) +x_only > $(GATE_WORK)/reset_x.log 2>&1; tail -3 $(GATE_WORK)/reset_x.log
+	grep -q '^gate_reset_x: PASS' $(GATE_WORK)/reset_x.log
 
 gate-rtl:
 	mkdir -p $(BUILD)/gate_rtl

@@ -23,14 +23,15 @@ proc ports_of {direction patterns} {
 #
 # Ports between units inside a tile get a quarter of the cycle on each side.
 # Link and APB pins leave a third of the cycle on each side for the pad and
-# the package. Wires across the tile array are registered at both ends and
-# get 60 % of the cycle.
+# the package. Row buses and column channels cross the tile array, are
+# registered at both ends and get 60 % of the cycle. Configuration, table
+# writes and counters also cross the array, but a unit takes them from the
+# tile's own registers, so at a unit's ports they get the quarter cycle.
 set_input_delay -max 555 -clock clk $data_inputs
 set_output_delay -max 555 -clock clk [all_outputs]
 
 set link_patterns {rx_* tx_* ready* partner_ready* apb_* irq*}
-set array_patterns {*rowbus_* *rowbuf_* *colch_* *colbuf_* cfg_* table_write*
-  counter_select* *counter_value* reason_event*}
+set array_patterns {*rowbus_* *rowbuf_* *colch_* *colbuf_*}
 foreach {patterns delay} [list $link_patterns 740 $array_patterns 1333] {
   set inputs [ports_of input $patterns]
   set outputs [ports_of output $patterns]
