@@ -14,6 +14,9 @@ module klv_tb_watchdog
   int total_cycles = 0;
   bit enable = 1'b1;
 
+  // A shorter cycle limit stops a long run early, to profile it
+  initial void'($value$plusargs("CYCLE_LIMIT=%d", cycle_limit));
+
   always_ff @(posedge clk) begin
     total_cycles++;
     if (|rx_valid || |tx_valid || outstanding == 0) idle_cycles = 0;
