@@ -26,10 +26,12 @@ if [[ "$tally" != only ]]; then
 
   mkdir -p "$out"
 
-  # A 64-port simulation peaks at about 70 MB; the parallel runs are still capped by free
-  # memory, at 256 MB a run
+  # A 64-port simulation peaks at about 70 MB, and about 0.9 GB with coverage points; the
+  # parallel runs are still capped by free memory, at 256 MB or 1 GB a run
+  run_mb=256
+  grep -qs '^VM_COVERAGE = 1' "$(dirname "$bin")"/*_classes.mk && run_mb=1024
   available_kb=$(awk '/MemAvailable/ {print $2}' /proc/meminfo)
-  memory_jobs=$(( available_kb / (256 * 1024) ))
+  memory_jobs=$(( available_kb / (run_mb * 1024) ))
   (( memory_jobs < 1 )) && memory_jobs=1
   (( jobs > memory_jobs )) && jobs=$memory_jobs
 
@@ -45,7 +47,10 @@ if [[ "$tally" != only ]]; then
     local log="$out/${test}__${seed}.log"
     local start=$SECONDS
     local TIMEFORMAT='%U %S'
-    { time timeout "$limit" stdbuf -oL "$bin" "+TEST=$test" "+SEED=$seed" "$@" +verilator+rand+reset+2 "+verilator+seed+$(printf '%s' "$seed" | cksum | cut -d' ' -f1 | cut -c1-9)" > "$log" 2>&1; } 2> "$out/${test}__${seed}.time"
+    # A coverage build writes its points beside the log, and any other build ignores the file
+    { time timeout "$limit" stdbuf -oL "$bin" "+TEST=$test" "+SEED=$seed" "$@" +verilator+rand+reset+2 \
+        "+verilator+seed+$(printf '%s' "$seed" | cksum | cut -d' ' -f1 | cut -c1-9)" \
+        "+verilator+coverage+file+$out/${test}__${seed}.dat" > "$log" 2>&1; } 2> "$out/${test}__${seed}.time"
     local rc=$?
     local cpu
     cpu=$(awk '{ printf "%.0f", $1 + $2 }' "$out/${test}__${seed}.time")
