@@ -1,0 +1,217 @@
+Verification
+============
+
+Continuous integration
+----------------------
+
+CI runs ``bash .ci/run`` in a fresh clone, as root with an empty ``HOME``.
+It installs its Debian packages (one ``apt-get update``, then ``apt-get
+install``), checks that Verilator, slang, Yosys and SymbiYosys are on the
+path, and runs the steps of ``make lint elab test formal mutants-top``. A
+run must pass within 100 minutes on two cores (``taskset -c 0,1`` with
+``CI_JOBS=2``) and within 120 minutes on an 8-core machine of this kind.
+``CI_JOBS`` sets the parallel jobs of every step and defaults to ``nproc``.
+
+On two cores the wall time is close to the summed CPU time over two, so the
+order of the steps matters only in that both cores stay busy and the long
+runs start early. The proofs and the 64-port testbench build start first.
+Lint, elaboration, the unit testbenches and their mutant rows run beside
+them at ``nice -n 10``, and the build at ``nice -n 5``. The regression
+starts on the built testbench at once, longest line first, with ``make
+mutants-top`` beside it at ``nice -n 5``. Proofs and simulations have
+wall-clock limits and run at the normal priority, so each simulation keeps
+most of a core. The unit runs are niced with their builds, but each takes
+seconds of CPU against a limit of 600 or 900 s.
+
+The last line is the tally over unit tests, mutant rows, proof tasks and
+regression tests, ``N passed, N failed``, printed once every step has
+finished (``RUN_TESTS_TALLY`` in ``scripts/run_tests.sh`` splits the runs
+from the tally). A step that leaves no result, a proof that fails or is
+left undecided at its limit, and a wall-clock time-out all count as
+failures. A test listed in ``dv/tests/cases/known_failures.list`` is run and
+reported but does not fail CI. Before the tally ``.ci/run`` prints the CPU
+time of each step and of the whole run (``ci: cpu``).
+
+Builds
+~~~~~~
+
+The unit testbenches run for a few seconds each, so they are built at
+``-O0`` through ccache. A mutant build differs from the clean one in one
+line and takes most of its objects from that cache.
+
+The 64-port testbench is built in three parts by ``scripts/verilate_tb.sh``.
+Verilator writes the tile once (``hier_block`` in ``dv/tb/sim.vlt``), then
+the top, and one make compiles the tile library and the top side by side.
+The generated makefiles would compile the simulation code at ``-Os``, which
+took 1.3 to 8 times as long per file as ``-O1``, so ``make tb`` passes
+``-O1`` for the simulation code and ``-O0`` for the construction code,
+which runs once.
+
+The script also changes how the tile is evaluated. The wrapper that
+Verilator writes around the tile library evaluates the tile again whenever
+any tile input changes, and tile outputs reach other tiles' inputs through
+the top, so every tile was evaluated eight times per clock cycle. We hand
+the tile all its inputs at each rising edge of ``clk`` and each edge of
+``rst_n``, evaluate it once and take all its outputs. At the falling edge
+the tile gets only ``clk`` and ``partner_ready`` and hands back
+``rx_credit`` alone, the one output that is not a flop. The build fails if
+the tile's input-change code drives any other output, or if the wrapper or
+the library does not have the expected form. The tile is also verilated
+without the testbench packages, because each of the 64 tile instances is a
+model of its own and held its own copy of the scoreboard's packet tables
+(2.4 GB a run, against 67 MB without).
+
+Regression lists
+~~~~~~~~~~~~~~~~
+
+Every line of ``dv/tests/cases/regression.list`` names a test and a seed,
+then a wall-clock limit in seconds, an expected run time (``~N`` seconds)
+and any plusargs. ``scripts/run_tests.sh`` starts the lines longest first
+by their expected run time, so that no long run starts late. The expected
+run time is the line's CPU time in the measurement below, and the limit is
+five times that plus 120 s, rounded up to 10 s. A line without figures gets
+900 s and counts as one minute. A hang is caught by the testbench's cycle
+watchdog, not by the wall clock. The unit runs get 600 s and the mutant runs
+900 s, because they run niced beside the regression. The proofs get 2,400 s
+each in CI (``FORMAL_TIMEOUT``).
+
+The CI list holds one line for every test that measures a target of the
+requirements or covers a row of the design review, with its full window.
+The long tests are split over several lines, each a run of its own from
+reset. ``framing_errors`` takes its cases from five files in
+``dv/tests/cases/``, one line per file through ``+FRAMING_CASES``. The two
+age tests run their 8-flit and 33-flit phases as separate lines through
+``+HOTSPOT_FLITS``, and each phase still measures 50,000 cycles. The share
+tests keep their one window of 100,000 cycles. Two adaptive-on lines stay in
+CI because a figure or a review row names them, ``uniform_on_a`` and
+``dr13_on_a``. The second seeds and the adaptive-on copies of the other
+tests check again what the first lines check, so they are in
+``dv/tests/cases/regression_extra.list``, which ``make regress-extra`` runs
+outside CI.
+
+Every run is given ``+verilator+coverage+file+`` with a data file beside its
+log. A build without coverage points ignores it. A testbench built with
+them leaves one data file per line, which the coverage report can merge
+without running the list again.
+
+Coverage in CI
+~~~~~~~~~~~~~~
+
+CI does not run ``make coverage``, so the coverage target is not checked
+in CI. The coverage build is a second 64-port build with its own objects,
+and its report needs every line of the list run on it. The counters also
+halve the simulation speed. We built ``tb_tile_switch``, which
+holds the row buffers and the subswitch of one tile, at ``-O1`` with and
+without ``--coverage-line --coverage-user`` and ran seeds 1 to 8 of each in
+turn: 3.70 s of CPU without the counters and 7.84 s with them. Most of the
+difference is in the clocked logic itself, not in setting up or writing the
+counters. At that ratio the list alone would take about 14,000 s of CPU on
+the coverage build, against about 6,900 s on the plain one, so coverage
+fits in neither way of running it on two cores: a second pass over the list,
+or the regression run once on a build with the counters. The estimate in
+the next section leaves no room for either.
+
+CPU time of each step
+~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the CPU time (user and system) of each step of a
+clean-clone ``bash .ci/run`` with ``CI_JOBS=2`` under ``taskset -c 0,1``,
+from its ``ci: cpu`` lines and its result files. It ran on the tree before
+the column queues, the pipelined switch and the layout build, with the two
+cores shared for part of the run with a synthesis. The run had not ended
+when the table was taken, so a step still running is given as far as it
+had got.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - CPU s
+   * - 64-port testbench build, empty ccache
+     - 854
+   * - ``make lint``
+     - 29
+   * - ``make elab``
+     - 21
+   * - ``make formal``
+     - 223
+   * - unit testbenches, 20 builds and runs
+     - 634
+   * - unit mutant rows, 10 measured when the table was taken
+     - 110, 3 to 16 each
+   * - ``make mutants-top``
+     - 1,158 (M06 108, M09 935, M16 114)
+   * - regression, the 4 share lines measured
+     - 727 to 778 each
+
+For the current tree we expect about 11,100 s in all. The testbench build
+grows with the new input and switch RTL to about 950 s, the proofs to at
+most 900 s, the unit testbenches to about 750 s with the joint input-buffer
+testbench, and the unit mutant rows to about 400 s with the eight new rows
+and their equivalence checks. The top-level mutant rows stay at about
+1,160 s, most of it M09, whose change in ``klv_regs`` lands in 9 of the 85
+files of the testbench top, among them the largest (6.8 MB), so that a
+fifth of the top is compiled again. The regression takes about 6,900 s: the
+four share lines about 3,000 s, the four age lines about 1,700 s and the 54
+short lines about 2,200 s. On two cores with both kept busy that is about
+93 minutes, inside the limit of 100 but with little margin.
+
+Simulation speed
+~~~~~~~~~~~~~~~~
+
+A 64-port simulation spends nearly all its time in the tile library. We
+sampled ``hotspot_fair`` with ``perf record -e cpu-clock`` for 200 s of
+wall time (45,000 samples) on the testbench built by the clean-clone run
+of the tree before the column queues:
+
+.. list-table::
+   :header-rows: 1
+
+   * - where
+     - share of samples
+   * - the tile's clocked logic (``nba_sequent``, ``nba_comb``)
+     - 79.9%
+   * - sampling for the tile's assertions (``eval_sample``)
+     - 5.3%
+   * - testbench top, link partners, scoreboard and model
+     - 5.4%
+   * - calls into the tile library with their port copies
+     - 3.4%
+   * - the tile's input-change triggers
+     - 3.1%
+   * - C library, kernel and other tile code
+     - 2.9%
+
+The clocked logic is a few dozen straight-line functions of up to 36,000
+lines each. They run for all 64 tiles on every rising edge, whether a tile
+moves flits or not, and no one of them takes more than 9% of the samples.
+The hottest has no loop or array copy to speak of, so there is no single
+construct to fix, and the testbench code is not worth moving from every
+cycle to events. A share line (``hotspot_fair``, ``hotspot_classes``) took
+775 to 778 s of CPU in the clean-clone run below, under 8 ms per cycle of
+the whole router.
+
+``-O2`` in place of ``-O1`` was measured on a unit testbench, because a
+64-port build took over an hour on the loaded machine. ``tb_tile_switch``,
+which holds the row buffers and the subswitch of one tile, was built both
+ways and run with seeds 1 to 8 in turn: 3.15 s of CPU at ``-O1`` and
+3.08 s at ``-O2``, which is within the spread between runs, while the build
+took 231 s of CPU at ``-O1`` and 456 s at ``-O2``. ``-O2`` therefore stays
+off, for the tile library as for the rest.
+
+These were not tried:
+
+- GCC profile-guided optimization of the tile library. It needs a second
+  compile of the library and a training run in every clean build, and with
+  ``-O2`` giving nothing measurable we expect no gain that pays for them on
+  two cores.
+- ``--x-assign fast``. The RTL has no X assignments and the tile's clocked
+  code calls no random function, so it would change nothing.
+  ``--x-initial unique`` stays, because the tests start from random state.
+- Leaving out the assertions. They run in every test (``--assert``).
+- ``--threads``. Threads shorten one run but add CPU time, and CI already
+  runs one simulation per core.
+
+``+CYCLE_LIMIT=N`` lowers the testbench watchdog's cycle limit, so that a
+long line can be cut short for a profile. The run then ends with the
+watchdog's error, never with a pass.
