@@ -105,8 +105,8 @@ holds the row buffers and the subswitch of one tile, at ``-O1`` with and
 without ``--coverage-line --coverage-user`` and ran seeds 1 to 8 of each in
 turn: 3.70 s of CPU without the counters and 7.84 s with them. Most of the
 difference is in the clocked logic itself, not in setting up or writing the
-counters. At that ratio the list alone would take about 14,000 s of CPU on
-the coverage build, against about 6,900 s on the plain one, so coverage
+counters. At that ratio the list alone would take about 17,000 s of CPU on
+the coverage build, against about 8,300 s on the plain one, so coverage
 fits in neither way of running it on two cores: a second pass over the list,
 or the regression run once on a build with the counters. The estimate in
 the next section leaves no room for either.
@@ -137,24 +137,31 @@ had got.
      - 223
    * - unit testbenches, 20 builds and runs
      - 634
-   * - unit mutant rows, 10 measured when the table was taken
-     - 110, 3 to 16 each
+   * - unit mutant rows, 18 measured when the table was taken
+     - 312, 0 to 104 each
    * - ``make mutants-top``
      - 1,158 (M06 108, M09 935, M16 114)
    * - regression, the 4 share lines measured
      - 727 to 778 each
+   * - regression, the 4 age lines measured
+     - 375 to 418 each
+   * - regression, 14 short lines measured
+     - 61 to 87 each, 1,107 in all
 
-For the current tree we expect about 11,100 s in all. The testbench build
-grows with the new input and switch RTL to about 950 s, the proofs to at
-most 900 s, the unit testbenches to about 750 s with the joint input-buffer
-testbench, and the unit mutant rows to about 400 s with the eight new rows
-and their equivalence checks. The top-level mutant rows stay at about
-1,160 s, most of it M09, whose change in ``klv_regs`` lands in 9 of the 85
-files of the testbench top, among them the largest (6.8 MB), so that a
-fifth of the top is compiled again. The regression takes about 6,900 s: the
-four share lines about 3,000 s, the four age lines about 1,700 s and the 54
-short lines about 2,200 s. On two cores with both kept busy that is about
-93 minutes, inside the limit of 100 but with little margin.
+For the current tree we expect about 12,500 s in all, which is about
+104 minutes on two cores with both kept busy, over the limit of 100. The
+regression takes about 8,300 s: the four share lines about 3,000 s, the four
+age lines about 1,600 s and the 54 short lines about 3,700 s, taking for
+each line its CPU time in the table's run, else its ``~N`` figure, else
+80 s (the lines without figures had used 61 to 89 s of CPU when an earlier
+run stopped them). The testbench build grows with the new input and switch
+RTL to about 950 s, the proofs to at most 900 s, the unit testbenches to
+about 750 s with the joint input-buffer testbench, and the unit mutant rows
+to about 400 s with the eight new rows and their equivalence checks. The
+top-level mutant rows stay at about 1,160 s, most of it M09. Its change in
+``klv_regs`` lands in 9 of the 85 files of the testbench top, among them
+the largest (6.8 MB), so that about a third of the top's source is compiled
+again.
 
 Simulation speed
 ~~~~~~~~~~~~~~~~
