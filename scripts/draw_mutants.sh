@@ -70,11 +70,14 @@ draw() {
 # A row's catching test is its unit testbench where the file has one, else a top-level test
 test_for() {
   case "$1" in
-    *input_buffer*) echo tb_input_buffer ;;
+    *input_buffer* | *rowbus_arbiter*) echo tb_input_buffer ;;
+    *input_busy*) echo tb_input_busy ;;
     *input_front*) echo tb_klv_input_front ;;
+    *input_port* | *adaptive_unit*) echo tb_klv_adaptive_port ;;
     *vc_buffer*) echo tb_vc_buffer ;;
-    *subswitch_alloc* | *tile_switch*) echo tb_tile_switch ;;
-    *output_alloc*) echo tb_tile_output ;;
+    *subswitch_alloc* | *tile_switch* | *crossbar*) echo tb_tile_switch ;;
+    *output_alloc* | *tile_output* | *output_port*) echo tb_tile_output ;;
+    *escalation_check* | *age_clock*) echo tb_klv_escalation ;;
     *ram_1r1w* | *ram_1rw* | *klv_fifo*) echo tb_klv_fifo_ram ;;
     *lfsr* | *popcount* | *reset_sync*) echo tb_klv_misc ;;
     *dwrr_arbiter* | *deficit_counters*) echo tb_klv_dwrr ;;
