@@ -202,7 +202,8 @@ COV_FLAGS    := --coverage-line --coverage-user +define+KLV_COVERAGE dv/coverage
 
 coverage-tb: $(COV_BIN)
 
-$(COV_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh) dv/coverage/coverage.vlt
+$(COV_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh) dv/coverage/coverage.vlt \
+    scripts/share_tile_coverage.sh
 	mkdir -p $(COV_BUILD)/tb
 	VERILATOR=$(VERILATOR) scripts/verilate_tb.sh $(COV_BUILD)/tb $(TB_TOP) $(TB_FLAGS) $(COV_FLAGS) \
 	  -f $(RTL_F) -f $(TB_F) > $(COV_BUILD)/tb/build.log 2>&1 || { tail -50 $(COV_BUILD)/tb/build.log; exit 1; }
@@ -212,6 +213,7 @@ $(COV_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildc
 	[[ $$(grep -c '^ *delete handlep__V;$$' $(COV_BUILD)/tb/Vklv_tile/klv_tile.cpp) -eq 1 ]] || \
 	  { echo "coverage-tb: the tile library's final call has changed form" >&2; exit 1; }
 	sed -i '/^ *delete handlep__V;$$/d' $(COV_BUILD)/tb/Vklv_tile/klv_tile.cpp
+	scripts/share_tile_coverage.sh $(COV_BUILD)/tb/Vklv_tile
 	$(MAKE) -C $(COV_BUILD)/tb -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) \
 	  >> $(COV_BUILD)/tb/build.log 2>&1 || { tail -50 $(COV_BUILD)/tb/build.log; exit 1; }
 
