@@ -60,24 +60,39 @@ run_one() {
 }
 export -f run_one
 
-echo "run_coverage: $(wc -l < "$out/runs/selected.list") runs, $jobs at a time, $left_out left out"
-start=$SECONDS
-# The runs with the longest expected times start first, so that they do not set the wall
-# time alone. A line without a run time counts as a minute, as in make regress.
-awk '{
-    limit = 900; expected = 60; extra = ""
-    for (i = 3; i <= NF; i++) {
-      if ($i ~ /^\+/) extra = extra " " $i
-      else if ($i ~ /^~[0-9]+$/) expected = substr($i, 2)
-      else if ($i ~ /^[0-9]+$/) limit = $i
-      else { print "run_coverage: cannot read list line: " $0 > "/dev/stderr"; bad = 1 }
+# KLV_COV_RESULTS names the result folder of a regression already run on this build, as in
+# CI, whose data files and verdicts are taken instead of running the list again
+if [[ -n "${KLV_COV_RESULTS:-}" ]]; then
+  echo "run_coverage: data of $(wc -l < "$out/runs/selected.list") runs from $KLV_COV_RESULTS, $left_out left out"
+  while read -r test seed _; do
+    name="${test}__${seed}"
+    [[ -s "$KLV_COV_RESULTS/$name.dat" ]] && ln -sfn "$(realpath "$KLV_COV_RESULTS/$name.dat")" "$out/runs/$name.dat"
+    if [[ -s "$KLV_COV_RESULTS/$name.result" ]]; then
+      head -1 "$KLV_COV_RESULTS/$name.result" | cut -d' ' -f1-4 > "$out/runs/$name.result"
+    else
+      echo "$test $seed NORESULT 0" > "$out/runs/$name.result"
+    fi
+  done < "$out/runs/selected.list"
+else
+  echo "run_coverage: $(wc -l < "$out/runs/selected.list") runs, $jobs at a time, $left_out left out"
+  start=$SECONDS
+  # The runs with the longest expected times start first, so that they do not set the wall
+  # time alone. A line without a run time counts as a minute, as in make regress.
+  awk '{
+      limit = 900; expected = 60; extra = ""
+      for (i = 3; i <= NF; i++) {
+        if ($i ~ /^\+/) extra = extra " " $i
+        else if ($i ~ /^~[0-9]+$/) expected = substr($i, 2)
+        else if ($i ~ /^[0-9]+$/) limit = $i
+        else { print "run_coverage: cannot read list line: " $0 > "/dev/stderr"; bad = 1 }
+      }
+      print expected, NR, $1, $2, limit extra
     }
-    print expected, NR, $1, $2, limit extra
-  }
-  END { exit bad }' "$out/runs/selected.list" > "$out/runs/order.txt" || fail "unreadable list line"
-sort -k1,1nr -k2,2n "$out/runs/order.txt" | cut -d' ' -f3- |
-  xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"' "$bin" "$out"
-echo "run_coverage: runs took $((SECONDS - start)) s"
+    END { exit bad }' "$out/runs/selected.list" > "$out/runs/order.txt" || fail "unreadable list line"
+  sort -k1,1nr -k2,2n "$out/runs/order.txt" | cut -d' ' -f3- |
+    xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"' "$bin" "$out"
+  echo "run_coverage: runs took $((SECONDS - start)) s"
+fi
 
 # Every run must leave its data file; a run that failed its test still counts its points
 missing=0
