@@ -23,8 +23,10 @@ fi
 export CCACHE_DIR="${CCACHE_DIR:-$PWD/build/ccache}"
 command -v ccache > /dev/null 2>&1 && export OBJCACHE=ccache
 
+# MUTANT_ROWS, an extended regular expression of row ids, runs those rows alone
 rows() {
   grep '^M' "$table" | while IFS=$'\t' read -r id file line kind old new test text; do
+    [[ "$id" =~ ^(${MUTANT_ROWS:-.*})$ ]] || continue
     if [[ "$scope" == unit && "$test" == tb_* ]] || [[ "$scope" == top && "$test" != tb_* ]]; then
       printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test" "$text"
     fi
@@ -53,9 +55,18 @@ if [[ "$scope" == unit ]]; then
       exit 1
     fi
   done
-  cycles=$(for name in "${names[@]}"; do grep -h "^UNIT_CYCLES" "$clean/unit_${name}"__*.log; done |
-    awk '$2 > max { max = $2 } END { print max + 0 }')
-  export UNIT_MAX_CYCLES=$((3 * cycles + 10000))
+  # Each testbench's own clean cycle count sets its watchdog, so that a mutant that hangs a
+  # short testbench stops on cycles long before the wall clock
+  for name in "${names[@]}"; do
+    cycles=$(grep -h "^UNIT_CYCLES" "$clean/unit_${name}"__*.log | awk '$2 > max { max = $2 } END { print max + 0 }')
+    if ((cycles == 0)); then
+      echo "run_mutants: $name printed no cycle count in its clean run" >&2
+      echo "0 passed, 1 failed"
+      exit 1
+    fi
+    printf '%s %s\n' "$name" $((3 * cycles + 10000))
+  done > "$work/cycle_limits"
+  export MUTANT_CYCLE_LIMITS="$work/cycle_limits"
   # Mutant runs are niced beside the regression in CI, where they get about a tenth of a
   # core, and a mutant that hangs runs up to its cycle cap
   export UNIT_WALL_LIMIT=900
@@ -95,9 +106,10 @@ run_row() {
     detail="$file:$found"
 
     if [[ "$test" == tb_* ]]; then
-      local bench
+      local bench limit
       bench=$(ls dv/unit/*/"$test".sv)
-      (cd "$copy" && scripts/run_unit.sh build/unit 1 "$bench") > /dev/null 2>&1
+      limit=$(awk -v name="$test" '$1 == name { print $2 }' "$MUTANT_CYCLE_LIMITS")
+      (cd "$copy" && UNIT_MAX_CYCLES="$limit" scripts/run_unit.sh build/unit 1 "$bench") > /dev/null 2>&1
       # Each build variant of the testbench gives its own outcome; one kill is enough
       local log outcomes=""
       for log in "$copy"/build/unit/unit_*.log; do
