@@ -110,3 +110,48 @@ eqy proves it. Otherwise a survivor needs a new test, or a line in
 ``make mutants`` runs the rows with a unit testbench and is part of
 ``make test``. ``make mutants-top`` runs the others, each on a 64-port
 testbench built with the mutant in it.
+
+Mutant results
+~~~~~~~~~~~~~~
+
+The unit rows were run by ``scripts/run_mutants.sh unit`` on this tree, two
+rows at a time on a machine at a load of 25 to 32. The CPU time of a row is
+that of its copy, build, run and any eqy check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - result
+     - rows
+   * - killed by a check
+     - M01, M04, M05, M07, M08, M10, M11, M13, M22, M23, M25, M27, M29,
+       M33, M35, M36, M37, M38, M40, M41, M42 (3 to 94 s of CPU each)
+   * - killed by the cycle watchdog
+     - M26 (the extra generate pass of the row inputs in ``klv_tile_switch``
+       hangs the switch, and ``tb_tile_switch`` stopped at 46,951 cycles)
+   * - proved equivalent by eqy
+     - M21, M24 (``klv_input_front``), M31 (``klv_wrr_arbiter``), M32
+       (``klv_fault_ctrl``)
+   * - waived
+     - M19 and M34, each an extra loop pass that only writes an element
+       past the end of an array (``dv/mutants/waivers.tsv``)
+   * - left, does not build
+     - M18 (the macro build of ``klv_ram_1r1w``), M30 (the width check of
+       ``klv_lfsr`` rejects the 32-bit LFSR of ``tb_klv_misc``)
+   * - left, line gone
+     - M02, M03, M12, M14, M15, M17 (the input buffer was rewritten for
+       the column queues), M20 (the counter read-back left ``klv_regs``),
+       M28 (the macro choice moved into ``klv_pkg``)
+
+That leaves 33 live rows. M26 first ran into the 900 s wall-clock limit,
+because the watchdog was then set from the longest clean run of any unit
+testbench (about 1,038,000 cycles of ``tb_input_buffer``) and
+``tb_tile_switch`` needs 12,317. Each testbench now gets three times its own
+clean count plus 10,000 cycles.
+
+The rows caught by top-level tests are M06 and M39 (``routing``), and M09
+and M16 (``allotment_sum``). M06, M09 and M16 were tried on the unit
+testbench of their file first and survived there (``tb_klv_input_front``
+for the route unit, ``tb_klv_regs`` for the register block), so they keep
+their top-level test. Their lines still read as drawn.
