@@ -126,7 +126,7 @@ that of its copy, build, run and any eqy check.
      - rows
    * - killed by a check
      - M01, M04, M05, M07, M08, M10, M11, M13, M22, M23, M25, M27, M29,
-       M33, M35, M36, M37, M38, M40, M41, M42 (3 to 94 s of CPU each)
+       M33, M35, M36, M37, M38, M39, M40, M41, M42 (3 to 94 s of CPU each)
    * - killed by the cycle watchdog
      - M26 (the extra generate pass of the row inputs in ``klv_tile_switch``
        hangs the switch, and ``tb_tile_switch`` stopped at 46,951 cycles)
@@ -150,8 +150,11 @@ testbench (about 1,038,000 cycles of ``tb_input_buffer``) and
 ``tb_tile_switch`` needs 12,317. Each testbench now gets three times its own
 clean count plus 10,000 cycles.
 
-The rows caught by top-level tests are M06 and M39 (``routing``), and M09
-and M16 (``allotment_sum``). M06, M09 and M16 were tried on the unit
-testbench of their file first and survived there (``tb_klv_input_front``
-for the route unit, ``tb_klv_regs`` for the register block), so they keep
-their top-level test. Their lines still read as drawn.
+The rows caught by top-level tests are M06 (``routing``), and M09 and M16
+(``allotment_sum``). Each was tried on the unit testbench of its file first
+and survived there (``tb_klv_input_front`` for the route unit,
+``tb_klv_regs`` for the register block), so they keep their top-level test.
+M39 of the same draw, also in the route unit, was killed by
+``tb_klv_input_front`` (2,360 route writes against 2,339 in the model), so
+it names that testbench. The lines of M06, M09 and M16 still read as drawn,
+but ``make mutants-top`` was not run on this tree.
