@@ -79,6 +79,19 @@ The tile library's final call deletes its model, but the generated ``main()``
 writes the coverage data after the final blocks, so the coverage rule also
 removes that delete and fails if it is not found exactly once.
 
+Coverage results
+~~~~~~~~~~~~~~~~
+
+This tree has no full-size coverage figures. Its coverage build, with the
+shared tile counters, waited for one of the machine's slots for heavy builds
+from 13:38 and had not started when the work on it stopped, so neither the
+build's cost nor a run's memory at full size was measured, and no line of
+the regression list ran on it. The last figures, on an older tree and on 44
+lines of the list, were 99.7% of lines and 99.0% of branches in total, with
+``queue_escalated``, ``column_head_escalated``, ``blocked_vc_in_row_buffer``
+and ``buffer_full`` never hit. The column queues and the pipelined
+allocators have no cover points of their own yet.
+
 Mutants
 -------
 
