@@ -157,6 +157,14 @@ that of its copy, build, run and any eqy check.
        the column queues), M20 (the counter read-back left ``klv_regs``),
        M28 (the macro choice moved into ``klv_pkg``)
 
+   * - survived, not proved
+     - M43, an extra generate pass of the escalation order in
+       ``klv_output_alloc`` that only writes ``before_q[TILE_ROWS]``, past
+       the end of the array. Its eqy check had proved 3,904 of 11,542
+       partitions and failed none when this was written, but is expected to
+       stop at its 1,800 s limit as M19's did. Both waivers are taken, so
+       this row fails ``make mutants`` until eqy proves it in time.
+
 That leaves 33 live rows. M26 first ran into the 900 s wall-clock limit,
 because the watchdog was then set from the longest clean run of any unit
 testbench (about 1,038,000 cycles of ``tb_input_buffer``) and
