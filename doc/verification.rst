@@ -61,10 +61,11 @@ Two things made up that figure.
   file bound into the router or the testbench top out of the tile library,
   which removed that part for every build.
 * Every model registers every coverage point of the tile with the coverage
-  context. A full-size tile has 28,569 points and registers each twice (its
-  own counter and the symbol table's), 57,143 registrations of 288 bytes
-  each, so the 64 tiles held about 1.05 GB of point records whose counts are
-  added per source line in the end anyway.
+  context. A full-size tile has about 28,600 points and registers each
+  twice (its own counter and the symbol table's), about 57,100
+  registrations of 288 bytes each (a record of 33 key and 33 value indices
+  and a counter pointer), so the 64 tiles held about 1.05 GB of point
+  records whose counts are added per source line in the end anyway.
 
 ``scripts/share_tile_coverage.sh`` therefore edits the generated tile
 library after verilation: the counter arrays become static members, so every
