@@ -130,7 +130,9 @@ Mutant results
 
 The unit rows were run by ``scripts/run_mutants.sh unit`` on this tree, two
 rows at a time on a machine at a load of 25 to 32. The CPU time of a row is
-that of its copy, build, run and any eqy check.
+that of its copy, build, run and any eqy check. The whole run, with the
+clean runs of the 13 catching testbenches (455 s), took 1,677 s of CPU and
+80 minutes of wall time, and 515 MB at most.
 
 .. list-table::
    :header-rows: 1
@@ -161,9 +163,9 @@ that of its copy, build, run and any eqy check.
    * - survived, not proved
      - M43, an extra generate pass of the escalation order in
        ``klv_output_alloc`` that only writes ``before_q[TILE_ROWS]``, past
-       the end of the array. Its eqy check had proved 3,904 of 11,542
-       partitions and failed none when this was written, but is expected to
-       stop at its 1,800 s limit as M19's did. Both waivers are taken, so
+       the end of the array. Its eqy check proved 4,194 of the 11,542
+       partitions, failed none, and stopped at its 1,800 s limit as M19's
+       did. Both waivers are taken, so
        this row fails ``make mutants`` until eqy proves it in time.
 
 That leaves 33 live rows. M26 first ran into the 900 s wall-clock limit,
