@@ -165,8 +165,8 @@ clean runs of the 13 catching testbenches (455 s), took 1,677 s of CPU and
        ``klv_output_alloc`` that only writes ``before_q[TILE_ROWS]``, past
        the end of the array. Its eqy check proved 4,194 of the 11,542
        partitions, failed none, and stopped at its 1,800 s limit as M19's
-       did. Both waivers are taken, so
-       this row fails ``make mutants`` until eqy proves it in time.
+       did. Both waivers are taken, so this row fails ``make mutants``
+       until eqy proves it in time.
 
 That leaves 33 live rows. M26 first ran into the 900 s wall-clock limit,
 because the watchdog was then set from the longest clean run of any unit
