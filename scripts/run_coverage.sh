@@ -20,8 +20,8 @@ fail() {
 [[ -f "$exclusions" ]] || fail "missing exclusion file $exclusions"
 command -v verilator_coverage > /dev/null 2>&1 || fail "verilator_coverage is not on PATH"
 
-# At most four full-size runs at once, fewer if memory is short. A coverage run takes about
-# 0.86 GB, most of it Verilator's record of each tile's line points.
+# At most four full-size runs at once, fewer if memory is short. A run is planned at 1 GB
+# until it is measured with the tile's coverage points registered once.
 run_mb="${KLV_COV_RUN_MB:-1000}"
 available_kb=$(awk '/MemAvailable/ {print $2}' /proc/meminfo)
 memory_jobs=$((available_kb / (run_mb * 1024)))
