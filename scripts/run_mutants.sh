@@ -7,7 +7,7 @@ cd "$(dirname "$0")/.."
 scope="${1:-unit}"
 out="${2:-build/mutants/results}"
 table=dv/mutants/mutants.tsv
-waivers=dv/mutants/waivers.tsv
+export waivers=dv/mutants/waivers.tsv
 work="${MUTANT_WORK:-build/mutants}"
 jobs="${JOBS:-2}"
 export MUTANT_WINDOW=200
@@ -157,10 +157,12 @@ run_row() {
   fi
 
   # A survivor in a unit with an equivalence check is proved equivalent by eqy or stays
-  # a survivor; a proof that fails or runs out of time proves nothing
+  # a survivor; a proof that fails or runs out of time proves nothing. A waived row is
+  # not checked again, because its proof did not finish in any limit CI can give it.
   local check
   check="dv/mutants/$(basename "$file" .sv).eqy"
-  if [[ "$verdict" == survived && -f "$check" ]]; then
+  if [[ "$verdict" == survived && -f "$check" ]] &&
+      ! awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$waivers" 2> /dev/null; then
     local root proof
     root=$PWD
     proof="$copy/equivalence"
