@@ -8,12 +8,32 @@ export TMPDIR=/tmp
 
 tile_units=$(tclsh <<< 'source syn/config.tcl; puts $tile_units')
 
-synthesize() {
+# Each block is read and its flops mapped in one process, then ABC maps the
+# gates of every module as a job of its own, longest first, and the block is
+# joined again. The netlist is the one a single process writes.
+jobs=${SYNTH_JOBS:-3}
+
+prepare() {
   local top=$1
   shift
-  KLV_SYN_TOP=$top KLV_SYN_OUT=$out KLV_SYN_BLACKBOXES="$*" \
+  KLV_SYN_STAGE=prepare KLV_SYN_TOP=$top KLV_SYN_OUT=$out KLV_SYN_BLACKBOXES="$*" \
     yosys -q -l "$out/$top.log" -c syn/synth.tcl > /dev/null
 }
+
+finish() {
+  local top=$1
+  shift
+  KLV_SYN_STAGE=finish KLV_SYN_TOP=$top KLV_SYN_OUT=$out KLV_SYN_BLACKBOXES="$*" \
+    yosys -q -l "$out/$top.finish.log" -c syn/synth.tcl > /dev/null
+}
+
+map_part() {
+  local top=$1 part=$2
+  KLV_SYN_STAGE=map KLV_SYN_TOP=$top KLV_SYN_OUT=$out KLV_SYN_PART=$part \
+    yosys -q -l "$out/$top.parts/$part.log" -c syn/synth.tcl > /dev/null
+}
+export -f map_part
+export out
 
 time_netlist() {
   local netlist=$1 blocks=$2 model=$3 libs=$4
@@ -24,11 +44,26 @@ time_netlist() {
 
 # The top is read with the tile and the register block as blackboxes, and
 # timed against the timing models written from their own netlists
-synthesize klv_tile &
+prepare klv_tile &
 tile_job=$!
-synthesize klv_regs &
+prepare klv_regs &
 regs_job=$!
-synthesize klv_router klv_tile klv_regs
+prepare klv_router klv_tile klv_regs
+wait $tile_job
+wait $regs_job
+
+for top in klv_tile klv_regs klv_router; do
+  while read -r part module; do
+    echo "$(stat -c %s "$out/$top.parts/$part.il") $top $part"
+  done < "$out/$top.parts/parts.txt"
+done | sort -rn | awk '{ print $2, $3 }' |
+  xargs -P "$jobs" -L 1 bash -c 'map_part "$0" "$1" || { echo "synth: ABC failed on $0 $1" >&2; exit 255; }'
+
+finish klv_tile &
+tile_job=$!
+finish klv_regs &
+regs_job=$!
+finish klv_router klv_tile klv_regs
 wait $tile_job
 wait $regs_job
 
