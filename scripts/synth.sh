@@ -27,13 +27,36 @@ finish() {
     yosys -q -l "$out/$top.finish.log" -c syn/synth.tcl > /dev/null
 }
 
+# A mapped part is kept in a cache under the digest of everything the map
+# stage reads, so a run on an unchanged module copies it instead of running
+# ABC again. The digest takes in the part, the interfaces of the whole block,
+# the scripts, the libraries and the Yosys version.
+cache=${SYNTH_CACHE:-$out.cache}
+mkdir -p "$cache"
+tool_digest=$( {
+  cat syn/synth.tcl syn/config.tcl "$FLOW_HOME/scripts/abc_speed.script"
+  tclsh <<< 'source syn/config.tcl; puts [join [concat $cell_libs $macro_libs] "\n"]' | xargs cat
+  yosys -V
+} | sha256sum | cut -d' ' -f1)
+
 map_part() {
   local top=$1 part=$2
+  local parts=$out/$top.parts
+  local digest
+  digest=$(cat "$parts/parts.il" "$parts/$part.il" <(echo "$tool_digest") | sha256sum | cut -d' ' -f1)
+  if [ -f "$cache/$digest.il" ]; then
+    cp "$cache/$digest.il" "$parts/$part.mapped.il"
+    echo "$top $part cached $digest" >> "$out/map.log"
+    return 0
+  fi
   KLV_SYN_STAGE=map KLV_SYN_TOP=$top KLV_SYN_OUT=$out KLV_SYN_PART=$part \
-    yosys -q -l "$out/$top.parts/$part.log" -c syn/synth.tcl > /dev/null
+    yosys -q -l "$parts/$part.log" -c syn/synth.tcl > /dev/null || return 1
+  cp "$parts/$part.mapped.il" "$cache/$digest.il.tmp.$$"
+  mv "$cache/$digest.il.tmp.$$" "$cache/$digest.il"
+  echo "$top $part mapped $digest" >> "$out/map.log"
 }
 export -f map_part
-export out
+export out cache tool_digest
 
 time_netlist() {
   local netlist=$1 blocks=$2 model=$3 libs=$4
@@ -52,6 +75,7 @@ prepare klv_router klv_tile klv_regs
 wait $tile_job
 wait $regs_job
 
+rm -f "$out/map.log"
 for top in klv_tile klv_regs klv_router; do
   while read -r part module; do
     echo "$(stat -c %s "$out/$top.parts/$part.il") $top $part"
