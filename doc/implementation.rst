@@ -131,7 +131,7 @@ unit, with each ``map`` run by itself on a machine shared with simulations:
      - flop-to-flop slack (ps)
    * - platform ``abc_speed.script`` (five rounds of ``&syn2``, ``&if -g``,
        ``&synch2``, ``&nf`` after the first mapping)
-     - not finished in this session
+     - stopped unfinished
      - not measured
      - not measured
      - not measured
@@ -142,8 +142,9 @@ unit, with each ``map`` run by itself on a machine shared with simulations:
      - -51.8
 
 The prepare stage of the unit took 153 s. The platform script's run started
-after the first one, on a machine with more jobs than cores, and had not
-finished when this was written. Without its figures on the same input we
+after the first one, on a machine with a load of about 30 on six cores, and
+was stopped after 7.5 minutes (4.5 minutes of CPU) because it could not
+finish in the time left. Without its figures on the same input we
 cannot show that the first mapping alone keeps the timing, so ``make
 synth`` keeps the platform script. In the last complete run the platform
 script spent about 35 minutes on this unit, on older RTL, so the first
