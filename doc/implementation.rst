@@ -68,7 +68,7 @@ single process. ``scripts/synth.sh`` splits each block into three stages of
      - joins the mapped parts and writes the netlist and the cell
        statistics
    * - ``whole`` (default)
-     - every step in one process, as before
+     - every step in one process, as for a unit alone
 
 The script prepares the three blocks side by side, then runs the map jobs of
 all of them, largest part first, ``SYNTH_JOBS`` at a time (3 unless set),
