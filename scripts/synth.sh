@@ -9,7 +9,7 @@ export TMPDIR=/tmp
 tile_units=$(tclsh <<< 'source syn/config.tcl; puts $tile_units')
 
 # Each block is read and its flops mapped in one process, then ABC maps the
-# gates of every module as a job of its own, longest first, and the block is
+# gates of every module as a job of its own, largest first, and the block is
 # joined again. The netlist is the one a single process writes.
 jobs=${SYNTH_JOBS:-3}
 
