@@ -162,9 +162,9 @@ configuration register and whole-path escalation) had its register block
 and top netlists written and was mapping the tile's subswitch allocator
 when this was written. In that run ABC took about a minute on each column
 buffer and two minutes on the crossbar, and was still on the subswitch
-allocator after 42 minutes (21 minutes of CPU). Its register block netlist,
-timed with
-``syn/sta.tcl``, gives exactly the figures of the table below.
+allocator after 42 minutes (21 minutes of CPU). Its register block
+netlist, timed with ``syn/sta.tcl``, gives exactly the figures of the table
+below.
 
 The table is the one ``make synth`` printed in its last complete run, on the
 RTL before whole-path escalation and the tile's configuration register
