@@ -179,8 +179,9 @@ module klv_gate_tb;
   int last_id[NUM_PORTS][NUM_PORTS][NUM_VCS][4];
   int received_packets = 0;
 
-  // Control outputs must be known from two cycles into reset onwards, and
-  // the flit fields whenever valid is set
+  // Control outputs must be known from two cycles into reset onwards. The
+  // flit fields other than data are reset too, so they are held to the same
+  // rule whether or not tx_valid is set.
   always @(negedge clk) begin
     if (x_check_on) begin
       if ((^{rx_credit, ready, tx_valid, apb_pready, apb_pslverr, irq}) === 1'bx) begin
@@ -194,11 +195,9 @@ module klv_gate_tb;
               irq
               ));
       end
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (tx_valid[port] === 1'b1 &&
-            (^{tx_head[port], tx_tail[port], tx_poison[port], tx_vc[port]}) === 1'bx) begin
-          error($sformatf("unknown head, tail, poison or vc on output %0d", port));
-        end
+      if ((^{tx_head, tx_tail, tx_poison, tx_vc}) === 1'bx) begin
+        error($sformatf("unknown flit field: tx_head %b tx_tail %b tx_poison %b tx_vc %b",
+                        tx_head, tx_tail, tx_poison, tx_vc));
       end
     end
   end
