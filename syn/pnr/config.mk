@@ -41,3 +41,8 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY     = 0.60
+
+# Setup repair works on the worst tenth of the failing endpoints. While the
+# row-bus arbiter's pick misses by over 500 ps, repairing every endpoint at
+# each stage keeps the clock-tree step alone busy for more than half an hour.
+export TNS_END_PERCENT = 10
