@@ -1610,123 +1610,3 @@ A tile holds 218 macros and the router 13,952. The in-group tables (64 x 7)
 and every other array are flops. The row and column buffers use only half the
 depth of the 32-word macro, because 12 small macros still take less area than
 the eight 64 x 64 macros that would fit the depth better.
-
-Layout and gate-level checks
-----------------------------
-
-``make pnr`` takes the reduced build through the stock OpenROAD flow on ASAP7,
-from ``syn/pnr/config.mk`` and the constraints in ``syn/pnr/klv_layout.sdc``.
-The flow's synthesis of the whole reduced router gives 231,607 cells, 42,047
-of them flops, which is far past the 30,000 or so cells that route in an hour
-on our 24 GB machines. Most of that is the 137-bit flit path. The row and
-column buffers stay in flops at four flits, and every pipeline register and
-crossbar leg carries a whole flit. ``FLIT_W`` cannot go below the 128-bit
-header, and one tile is still a quarter of the router. We therefore lay the
-router out unit by unit. The unit laid out today is the input port
-(``klv_input_port``), because it holds the input buffer macros. The switch
-slice, the output slice and the register block have no layout run yet.
-
-The layout build is the reduced build with ``KLV_LAYOUT`` defined as well.
-``KLV_LAYOUT`` only deepens the input buffer from 4 to 32 flits, so that its
-32 x 137-bit array passes the RAM wrapper's 4,096-bit threshold and is built
-from three ``fakeregfile_32x46`` macros. Register values that follow
-``IBUF_DEPTH`` (``PARAMS``, and the reset values of ``ALLOTMENT`` and
-``DS_ALLOTMENT``) follow it, so an input grants 16 credits per VC instead of
-2. ``make lint`` checks this build too (``lint-layout``).
-
-.. list-table::
-   :header-rows: 1
-
-   * - design
-     - used for
-     - cells
-     - flops
-     - macros
-   * - ``klv_router``, layout build
-     - gate-level checks
-     - 231,607
-     - 42,047
-     - 12
-   * - ``klv_input_port``, layout build
-     - ``make pnr``
-     - 20,904
-     - 3,156
-     - 3
-
-Constraints
-~~~~~~~~~~~
-
-The layout constraints follow ``syn/klv.sdc``: a 2,222 ps clock with 50 ps of
-setup uncertainty, plus 10 ps of hold uncertainty, and the same maximum delay
-for each group of ports. Every input also gets a minimum delay of 50 ps, the
-fastest clock-to-output of the flop that launches it, and every output a
-minimum delay of -20 ps, the hold time of the capturing flop plus the skew to
-it.
-
-.. list-table::
-   :header-rows: 1
-
-   * - ports
-     - maximum delay (ps)
-     - minimum delay (ps)
-   * - between units inside a tile, including configuration, table writes and
-       counters
-     - 555
-     - 50 in, -20 out
-   * - link and APB pins (``rx_*``, ``tx_*``, ``ready``, ``partner_ready``,
-       ``apb_*``, ``irq``)
-     - 740
-     - 50 in, -20 out
-   * - row buses and column channels (``*rowbus_*``, ``*rowbuf_*``,
-       ``*colch_*``, ``*colbuf_*``)
-     - 1,333
-     - 50 in, -20 out
-
-Configuration, table writes and counters get 1,333 ps at the tile's ports in
-``syn/klv.sdc``, but every unit takes them from the tile's own register
-(``klv_tile_config``), so at a unit's ports they get the unit budget. The
-flow buffers the reset tree, so reset recovery and removal are timed here.
-Only ``rst_n`` itself, which asserts asynchronously, and the static inputs
-``port_id``, ``tile_row`` and ``tile_col`` are false paths.
-
-What make pnr checks
-~~~~~~~~~~~~~~~~~~~~
-
-At the end of the flow's final report, ``syn/pnr/signoff.tcl`` writes the
-worst setup and hold slack at each corner (``WC`` and ``BC``) and every
-signal net with two or more pins and no wire to ``6_klv_signoff.rpt``.
-``scripts/pnr_report.py`` then reads that report, the detailed router's
-``5_route_drc.rpt`` and the flow's ``6_finish.rpt``. It fails on an unrouted
-net, a router DRC violation, negative setup or hold slack at either corner,
-a missing report, a line it cannot parse, or a worst slack in
-``6_finish.rpt`` that disagrees with the per-corner figures.
-
-Gate level
-~~~~~~~~~~
-
-A gate-level test is a top-level test, so it runs on the whole reduced router
-in the layout build, which the flow can synthesize although it cannot route
-it. ``make gate`` and ``make gate-x`` run the flow's synthesis step with the
-same configuration (``DESIGN_NAME=klv_router``) and simulate its netlist
-(``1_2_yosys.v``) in Icarus with the platform's RVT cell models and
-``empty.v``, and with our macro models in ``rtl/asap7``. Both use the
-directed testbench ``dv/gate/klv_gate_tb.sv``, and ``make gate-rtl`` runs
-the same testbench on the RTL in Verilator.
-
-``gate_reset_x`` (``make gate-x``) starts from unknown state, holds reset for
-ten cycles with every data input unknown, and checks that ``rx_credit``,
-``ready``, ``tx_valid``, ``apb_pready``, ``apb_pslverr`` and ``irq`` are known
-from the second cycle of reset to 400 cycles after ``ready`` rises, and that
-``tx_head``, ``tx_tail``, ``tx_poison`` and ``tx_vc`` are known whenever
-``tx_valid`` is set.
-
-``gate_routes`` (``make gate``) checks ``ID`` and ``PARAMS``, makes ports 0
-and 1 terminal ports and ports 2 and 3 local ports, writes in-group entries 1
-and 2 (to ports 2 and 3) and swaps the bank. It then sends 26 packets of 1 to
-33 flits from every input: terminal inputs to both terminal ports and to
-routers 1 and 2 of the group, and local inputs to the terminal ports. The
-expected output of each packet comes from the routing rules of the interface
-specification. The testbench checks that every packet leaves once, on its
-output and on VC ``mclass``, with its data, head, tail and poison intact, that
-flows keep their order, that no flit leaves without a downstream credit, and
-that at the end every input has granted back exactly its ``ALLOTMENT``.

@@ -43,6 +43,6 @@ export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY     = 0.60
 
 # Setup repair works on the worst tenth of the failing endpoints. While the
-# row-bus arbiter's pick misses by over 500 ps, repairing every endpoint at
-# each stage keeps the clock-tree step alone busy for more than half an hour.
+# row-bus arbiter's pick misses by over 500 ps, repairing every endpoint kept
+# the clock-tree step busy for a quarter of an hour for about 25 ps.
 export TNS_END_PERCENT = 10
