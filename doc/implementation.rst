@@ -201,5 +201,6 @@ that at the end every input has granted back exactly its ``ALLOTMENT``. The X ch
 
 ``make gate-rtl`` passes on this tree: 26 of 26 packets in 324 cycles, with
 a 32-flit input buffer. ``make gate`` and ``make gate-x`` have not been run
-on this tree, because the flow's synthesis of the reduced router had not
-finished when the figures above were taken.
+on this tree, because the flow's synthesis of the reduced router was
+stopped unfinished, still in technology mapping after 40 minutes on a
+heavily loaded machine.
