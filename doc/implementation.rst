@@ -124,27 +124,34 @@ above and then with setup repair turned off (``SETUP_SLACK_MARGIN=-700`` on
 the command line), because the setup misses below are in the RTL and the
 repair only used up time. It reached global routing before it was stopped, so
 there are no routed, DRC or signoff figures for it. The figures below come
-from the flow's logs of that run, at the slow corner unless stated.
+from the flow's reports of that run. Setup is at the slow corner and hold at
+both corners.
 
 .. list-table::
    :header-rows: 1
 
    * - point in the flow
      - worst setup slack (ps)
-     - failing setup endpoints
+     - setup violations
      - worst hold slack (ps)
-   * - after synthesis, ideal clock, no wires
+   * - after synthesis, ideal clock, no wires (OpenSTA on ``1_synth.odb``)
      - -787
      - 596
      - not timed
-   * - clock tree built, before repair
-     - -551
-     - 573
-     - -216 (1,028 endpoints)
-   * - after hold repair (2,714 buffers, +6.9 % area)
-     - not repaired
-     - not counted
-     - +0.003
+   * - after detailed placement (``3_detailed_place.rpt``)
+     - -837
+     - not reported
+     - not timed
+   * - clock tree built, 2,714 hold buffers (+6.9 % area), no setup repair
+       (``4_cts_final.rpt``)
+     - -681
+     - 581
+     - 0.00, no violation
+
+The clock-tree step's limited setup repair, in the attempts that were
+stopped, reached -548 ps at best; that design was not kept. After the clock
+tree the worst flop-to-flop path meets setup by 32 ps, so every setup
+violation starts at an input port.
 
 The worst setup paths start at the row-buffer blocked bits
 (``rowbuf_input_blocked``, which get the 1,333 ps array budget) and at the
