@@ -148,8 +148,8 @@ both corners.
      - 581
      - 0.00, no violation
 
-The clock-tree step's limited setup repair, in the attempts that were
-stopped, reached -548 ps at best; that design was not kept. After the clock
+The clock-tree step's setup repair, full in the first attempt and limited
+in the second, reached -548 ps at best in both before they were stopped; that design was not kept. After the clock
 tree the worst flop-to-flop path meets setup by 32 ps, so every setup
 violation starts at an input port.
 
@@ -164,7 +164,8 @@ the class weights in flops first, and keeps each slot's successor tail beside
 its link, has no setup violation after synthesis in the same check (worst
 flop-to-flop slack +329 ps). It has not been laid out.
 
-The hold misses are on inputs that go straight into flops, such as the
+Before the hold repair, 1,028 endpoints missed hold by up to 216 ps. The
+misses are on inputs that go straight into flops, such as the
 configuration registers of the input front and the route unit. They come
 from the 50 ps minimum input delay against a clock tree of four buffer levels
 at the capturing flop. The launching flop in the neighbouring unit sits
