@@ -67,6 +67,9 @@ module klv_formal_subswitch
   logic    [   TILE_ROWS-1:0][  NUM_VCS-1:0]                 column_send;
   logic    [   TILE_ROWS-1:0][  NUM_VCS-1:0]                 colbuf_credit;
   logic    [   TILE_ROWS-1:0][    SUM_W-1:0]                 column_total;
+  logic    [   TILE_ROWS-1:0][  NUM_VCS-1:0][    SUM_W-1:0]   column_seen;
+  logic    [   TILE_ROWS-1:0][  NUM_VCS-1:0]                 colbuf_credit_q;
+  logic    [   TILE_ROWS-1:0][  NUM_VCS-1:0]                 colbuf_blocked_q;
   logic    [   TILE_ROWS-1:0][    SUM_W-1:0]                 column_shared;
   logic    [   TILE_ROWS-1:0]                                head_ok;
   logic    [   TILE_ROWS-1:0]                                owner_ok;
@@ -168,21 +171,24 @@ module klv_formal_subswitch
         || ((column_owner_col_q[row][grant_out_vc[row]] == source)
             && (column_owner_vc_q[row][grant_out_vc[row]] == grant_in_vc[row]));
 
+    // The allocator takes credits and blocked bits through a register, so
+    // at a grant it still counts the credit returned in the cycle before
     always_comb begin
       column_total[row]  = '0;
       column_shared[row] = '0;
       for (int w = 0; w < NUM_VCS; w++) begin
+        column_seen[row][w] = SUM_W'(column_count_q[row][w]) + SUM_W'(colbuf_credit_q[row][w]);
         column_total[row] = column_total[row] + SUM_W'(column_count_q[row][w]);
-        if (column_count_q[row][w] > CBUF_CNT_W'(1)) begin
-          column_shared[row] = column_shared[row] + SUM_W'(column_count_q[row][w] - CBUF_CNT_W'(1));
+        if (column_seen[row][w] > SUM_W'(1)) begin
+          column_shared[row] = column_shared[row] + column_seen[row][w] - SUM_W'(1);
         end
       end
     end
 
     // The reserved slot, or a shared slot for a VC that is not blocked
     assign credit_ok[row] = !column_valid[row]
-        || (column_count_q[row][grant_out_vc[row]] == '0)
-        || ((column_shared[row] < SUM_W'(CB_SHARED)) && !column_blocked[row][grant_out_vc[row]]);
+        || (column_seen[row][grant_out_vc[row]] == '0)
+        || ((column_shared[row] < SUM_W'(CB_SHARED)) && !colbuf_blocked_q[row][grant_out_vc[row]]);
 
     for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
       assign column_send[row][w]   = column_valid[row] && (grant_out_vc[row] == vc_t'(w));
@@ -208,6 +214,16 @@ module klv_formal_subswitch
           column_owner_vc_q[row][w]  <= grant_in_vc[row];
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      colbuf_credit_q  <= '0;
+      colbuf_blocked_q <= '0;
+    end else begin
+      colbuf_credit_q  <= colbuf_credit;
+      colbuf_blocked_q <= column_blocked;
     end
   end
 
@@ -237,6 +253,17 @@ module klv_formal_subswitch
         body_from_owner : assert (owner_ok[row]);
         send_with_credit : assert (credit_ok[row]);
         column_buffer_fits : assert (column_total[row] <= SUM_W'(CBUF_DEPTH));
+        shared_lemma : assert (SUM_W'(u_alloc.shared_q[row]) == column_shared[row]);
+      end
+    end
+
+    // Strengthening for the unbounded proof: the allocator's counts are the
+    // model's with the registered credit added back
+    for (genvar w = 0; w < NUM_VCS; w++) begin : g_lemma
+      always_ff @(posedge clk) begin
+        if (rst_n) begin
+          occupancy_lemma : assert (SUM_W'(u_alloc.occupancy_q[row][w]) == column_seen[row][w]);
+        end
       end
     end
   end

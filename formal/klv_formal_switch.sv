@@ -83,8 +83,10 @@ module klv_formal_switch
   logic         [TILE_ROWS-1:0][   NUM_VCS-1:0]                 colbuf_credit;
   logic         [TILE_ROWS-1:0][   NUM_VCS-1:0]                 colbuf_credit_q;
   logic         [TILE_ROWS-1:0][   NUM_VCS-1:0]                 colbuf_credit_q2;
+  logic         [TILE_ROWS-1:0][   NUM_VCS-1:0]                 colbuf_credit_q3;
   logic         [TILE_ROWS-1:0][   NUM_VCS-1:0]                 colbuf_blocked_q;
   logic         [TILE_ROWS-1:0][   NUM_VCS-1:0]                 colbuf_blocked_q2;
+  logic         [TILE_ROWS-1:0][   NUM_VCS-1:0]                 colbuf_blocked_q3;
   logic         [TILE_ROWS-1:0][   NUM_VCS-1:0][CBUF_CNT_W-1:0] column_count_q;
   logic         [TILE_ROWS-1:0][   NUM_VCS-1:0]                 column_arrive;
   logic         [TILE_ROWS-1:0][CBUF_CNT_W+1:0]                 column_total;
@@ -263,9 +265,11 @@ module klv_formal_switch
         end
       end
 
-      // The switch saw this count at its grant, two cycles before the arrival
+      // The switch saw this count at its grant, two cycles before the
+      // arrival, with the credits of the three cycles before still in flight
       assign grant_count[row][w] = (CBUF_CNT_W + 2)'(column_count_q[row][w])
-          + (CBUF_CNT_W + 2)'(colbuf_credit_q[row][w]) + (CBUF_CNT_W + 2)'(colbuf_credit_q2[row][w]);
+          + (CBUF_CNT_W + 2)'(colbuf_credit_q[row][w]) + (CBUF_CNT_W + 2)'(colbuf_credit_q2[row][w])
+          + (CBUF_CNT_W + 2)'(colbuf_credit_q3[row][w]);
     end
 
     always_comb begin
@@ -288,7 +292,7 @@ module klv_formal_switch
     // in the shared pool, both as the switch saw them at its grant
     assign column_rule_kept[row] = !colch_valid[row]
         || (grant_count[row][colch_flit[row].out_vc] == '0)
-        || (!colbuf_blocked_q2[row][colch_flit[row].out_vc]
+        || (!colbuf_blocked_q3[row][colch_flit[row].out_vc]
             && (grant_shared[row] < (CBUF_CNT_W + 2)'(CB_SHARED)));
   end
 
@@ -296,13 +300,17 @@ module klv_formal_switch
     if (!rst_n) begin
       colbuf_credit_q   <= '0;
       colbuf_credit_q2  <= '0;
+      colbuf_credit_q3  <= '0;
       colbuf_blocked_q  <= '0;
       colbuf_blocked_q2 <= '0;
+      colbuf_blocked_q3 <= '0;
     end else begin
       colbuf_credit_q   <= colbuf_credit;
       colbuf_credit_q2  <= colbuf_credit_q;
+      colbuf_credit_q3  <= colbuf_credit_q2;
       colbuf_blocked_q  <= column_blocked;
       colbuf_blocked_q2 <= colbuf_blocked_q;
+      colbuf_blocked_q3 <= colbuf_blocked_q2;
     end
   end
 
