@@ -1,0 +1,25 @@
+# Input front: every flit written or counted as dropped, credits, allotment and reservations (unbounded)
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 20
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -D FORMAL -D KLV_SMALL --top klv_formal_input_front klv_pkg.sv klv_rr_arbiter.sv klv_input_front.sv klv_formal_reset.sv klv_formal_input_front.sv
+prep -top klv_formal_input_front
+
+[files]
+klv_formal_reset.sv
+../rtl/klv_pkg.sv
+../rtl/klv_rr_arbiter.sv
+../rtl/klv_input_front.sv
+klv_formal_input_front.sv
