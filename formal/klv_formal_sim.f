@@ -3,6 +3,10 @@
 formal/klv_formal_reset.sv
 formal/klv_formal_vc_buffer.sv
 formal/klv_formal_vc_buffer_checker.sv
+formal/klv_formal_input_buffer.sv
+formal/klv_formal_input_buffer_checker.sv
+formal/klv_formal_input_front.sv
+formal/klv_formal_input_front_checker.sv
 formal/klv_formal_rr_arbiter.sv
 formal/klv_formal_rr_arbiter_checker.sv
 formal/klv_formal_output.sv

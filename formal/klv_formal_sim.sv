@@ -16,6 +16,41 @@ module klv_formal_sim;
   logic buffer_track_first;
   logic buffer_track_second;
 
+  logic ibuf_write_request;
+  logic ibuf_write_head;
+  logic ibuf_write_tail;
+  logic ibuf_write_poison;
+  klv_pkg::vc_t ibuf_write_vc;
+  klv_pkg::port_t ibuf_write_port;
+  klv_pkg::vc_t ibuf_write_out_vc;
+  klv_pkg::sclass_t ibuf_write_class;
+  logic [1:0] ibuf_write_data;
+  logic ibuf_bypass_request;
+  logic ibuf_pop_request;
+  logic [klv_pkg::LIST_W-1:0] ibuf_pop_list;
+  logic ibuf_trunc_request;
+  klv_pkg::vc_t ibuf_trunc_vc;
+  logic ibuf_track_first;
+  logic ibuf_track_second;
+
+  logic front_send_request;
+  klv_pkg::vc_t front_send_vc;
+  logic front_send_head;
+  logic front_send_tail;
+  logic front_send_poison;
+  logic [1:0] front_send_length;
+  logic front_send_mclass;
+  klv_pkg::sclass_t front_send_class;
+  logic front_route_drop;
+  logic [1:0] front_route_reason;
+  klv_pkg::port_t front_route_port;
+  klv_pkg::vc_t front_route_vc;
+  logic [klv_pkg::NUM_VCS-1:0] front_release_request;
+  logic [klv_pkg::NUM_VCS-1:0][2:0] front_allotment;
+  logic [klv_pkg::NUM_VCS-1:0][2:0] front_reservation;
+  logic [1:0] front_timeout;
+  logic [1:0] front_role;
+
   logic [3:0] arbiter_request;
   logic arbiter_advance;
 
@@ -86,6 +121,41 @@ module klv_formal_sim;
     buffer_read_queue <= 1'($urandom);
     buffer_track_first <= ($urandom % 8) == 0;
     buffer_track_second <= ($urandom % 4) == 0;
+    ibuf_write_request <= ($urandom % 4) != 0;
+    ibuf_write_head <= 1'($urandom);
+    ibuf_write_tail <= ($urandom % 3) == 0;
+    ibuf_write_poison <= ($urandom % 8) == 0;
+    ibuf_write_vc <= $bits(ibuf_write_vc)'($urandom);
+    ibuf_write_port <= $bits(ibuf_write_port)'($urandom);
+    ibuf_write_out_vc <= $bits(ibuf_write_out_vc)'($urandom);
+    ibuf_write_class <= $bits(ibuf_write_class)'($urandom);
+    ibuf_write_data <= 2'($urandom);
+    ibuf_bypass_request <= 1'($urandom);
+    ibuf_pop_request <= ($urandom % 3) != 0;
+    ibuf_pop_list <= $bits(ibuf_pop_list)'($urandom);
+    ibuf_trunc_request <= ($urandom % 10) == 0;
+    ibuf_trunc_vc <= $bits(ibuf_trunc_vc)'($urandom);
+    ibuf_track_first <= ($urandom % 8) == 0;
+    ibuf_track_second <= ($urandom % 3) == 0;
+    front_send_request <= ($urandom % 4) != 0;
+    front_send_vc <= $bits(front_send_vc)'($urandom);
+    front_send_head <= ($urandom % 3) == 0;
+    front_send_tail <= ($urandom % 3) == 0;
+    front_send_poison <= ($urandom % 16) == 0;
+    front_send_length <= ($urandom % 8 == 0) ? 2'($urandom) : 2'd2;
+    front_send_mclass <= ($urandom % 8 == 0) ? 1'($urandom) : 1'b0;
+    front_send_class <= $bits(front_send_class)'($urandom);
+    front_route_drop <= ($urandom % 6) == 0;
+    front_route_reason <= 2'($urandom);
+    front_route_port <= $bits(front_route_port)'($urandom);
+    front_route_vc <= $bits(front_route_vc)'($urandom);
+    front_release_request <= $bits(front_release_request)'($urandom);
+    if (!rst_n) begin
+      front_allotment <= $bits(front_allotment)'($urandom);
+      front_reservation <= $bits(front_reservation)'($urandom);
+      front_timeout <= 2'($urandom);
+      front_role <= 2'($urandom);
+    end
     arbiter_request <= 4'($urandom) & 4'($urandom);
     arbiter_advance <= ($urandom % 3) != 0;
     output_arrive <= $bits(output_arrive)'($urandom);
@@ -159,6 +229,49 @@ module klv_formal_sim;
       .read_queue   (buffer_read_queue),
       .track_first  (buffer_track_first),
       .track_second (buffer_track_second)
+  );
+
+  klv_formal_input_buffer u_input_buffer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .write_request (ibuf_write_request),
+      .write_head    (ibuf_write_head),
+      .write_tail    (ibuf_write_tail),
+      .write_poison  (ibuf_write_poison),
+      .write_vc      (ibuf_write_vc),
+      .write_port    (ibuf_write_port),
+      .write_out_vc  (ibuf_write_out_vc),
+      .write_class   (ibuf_write_class),
+      .write_data    (ibuf_write_data),
+      .bypass_request(ibuf_bypass_request),
+      .pop_request   (ibuf_pop_request),
+      .pop_list      (ibuf_pop_list),
+      .trunc_request (ibuf_trunc_request),
+      .trunc_vc      (ibuf_trunc_vc),
+      .track_first   (ibuf_track_first),
+      .track_second  (ibuf_track_second)
+  );
+
+  klv_formal_input_front u_input_front (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .send_request      (front_send_request),
+      .send_vc           (front_send_vc),
+      .send_head         (front_send_head),
+      .send_tail         (front_send_tail),
+      .send_poison       (front_send_poison),
+      .send_length       (front_send_length),
+      .send_mclass       (front_send_mclass),
+      .send_class        (front_send_class),
+      .route_drop        (front_route_drop),
+      .route_reason      (front_route_reason),
+      .route_port        (front_route_port),
+      .route_vc          (front_route_vc),
+      .release_request   (front_release_request),
+      .config_allotment  (front_allotment),
+      .config_reservation(front_reservation),
+      .config_timeout    (front_timeout),
+      .config_role       (front_role)
   );
 
   klv_formal_rr_arbiter u_rr_arbiter (
