@@ -27,7 +27,7 @@ TB_OBJCACHE  ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 .PHONY: all lint lint-full lint-small lint-layout elab elab-full elab-small test tb unit mutants mutants-top \
-        regress regress-extra probe age-probe synth pnr gate gate-x gate-rtl formal formal-prove formal-sim \
+        regress regress-extra probe age-probe synth pnr gate gate-x gate-rtl formal formal-prove formal-deep formal-sim \
         coverage coverage-tb clean
 
 all: lint elab test
@@ -178,6 +178,12 @@ formal: formal-sim formal-prove
 
 formal-prove:
 	scripts/run_formal.sh $(BUILD)/formal 3 $(BUILD)/formal/results
+
+# Unbounded proofs and deeper bounds that cost more than CI gives one task, two
+# at a time with an hour each. Outside CI, see the README for their last results
+formal-deep:
+	FORMAL_SET=formal/deep FORMAL_TIMEOUT=$${FORMAL_TIMEOUT:-3600} \
+	  scripts/run_formal.sh $(BUILD)/formal-deep 2 $(BUILD)/formal-deep/results
 
 formal-sim:
 	mkdir -p $(BUILD)/formal/sim $(BUILD)/formal/results

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
-# Runs every task of every SymbiYosys file under formal/
+# Runs every task of every SymbiYosys file under formal/, or under FORMAL_SET
 # Usage: run_formal.sh OUT JOBS [TALLY_DIR]
 set -u
+export FORMAL_SET="${FORMAL_SET:-formal}"
 out="$(realpath -m "${1:-build/formal}")"
 jobs="${2:-3}"
 tally="${3:-}"
@@ -11,7 +12,7 @@ mkdir -p "$out"
 run_task() {
   local name="$1" task="$2" out="$3" limit="$4"
   local verdict elapsed cpu
-  (cd formal && timeout "$limit" sby -f "$name.sby" "$task" -d "$out/${name}_$task") \
+  (cd "$FORMAL_SET" && timeout "$limit" sby -f "$name.sby" "$task" -d "$out/${name}_$task") \
     > "$out/${name}_$task.log" 2>&1
   verdict=$(grep -o 'DONE ([A-Z]*' "$out/${name}_$task.log" | tail -1 | cut -d'(' -f2)
   elapsed=$(grep -o 'Elapsed clock time.*' "$out/${name}_$task.log" | tail -1 | sed 's/.*(\([0-9]*\))/\1/')
@@ -39,7 +40,7 @@ sby_tasks() {
 [[ -n "$tally" ]] && mkdir -p "$tally" && rm -f "$tally"/formal_klv_*
 if ! command -v sby > /dev/null; then
   echo "formal: sby not found"
-  for sby in formal/*.sby; do
+  for sby in "$FORMAL_SET"/*.sby; do
     for task in $(sby_tasks "$sby"); do
       tally_line "$(basename "$sby" .sby)" "$task" NOTOOL 0
     done
@@ -47,14 +48,14 @@ if ! command -v sby > /dev/null; then
   exit 1
 fi
 rm -f "$out"/*.result
-for sby in formal/*.sby; do
+for sby in "$FORMAL_SET"/*.sby; do
   for task in $(sby_tasks "$sby"); do
     echo "$(basename "$sby" .sby) $task"
   done
 done | xargs -P "$jobs" -L 1 bash -c 'run_task "$2" "$3" "$0" "$1"' "$out" "$limit"
 
 status=0
-for sby in formal/*.sby; do
+for sby in "$FORMAL_SET"/*.sby; do
   for task in $(sby_tasks "$sby"); do
     result="$out/$(basename "$sby" .sby)_$task.result"
     if [[ ! -f "$result" ]]; then
