@@ -273,6 +273,41 @@ module klv_formal_input_front
     end
   end
 
+  // Strengthening for the unbounded proof: the front's own counts and
+  // pipeline against the partner and the flits sent
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_lemma
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        outstanding_lemma :
+        assert (SUM_W'(u_front.outstanding_q[v]) == SUM_W'(partner_credit_q[v]) + SUM_W'(rx_credit[v])
+                + SUM_W'(sent_q[1].valid && (sent_q[1].vc == vc_t'(v))));
+        timer_lemma : assert (u_front.idle_cycles_q[v] < TIMEOUT_W'(4));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      sums_lemma :
+      assert (!(u_front.link_up_s2 && (u_front.settle_q == '0))
+              || ((SUM_W'(u_front.total_now) == committed_total)
+                  && (SUM_W'(u_front.claim_now) == claimed_total)));
+      link_stage_lemma :
+      assert ((u_front.link_valid_s2 == sent_q[1].valid)
+              && (!sent_q[1].valid || (u_front.link_vc_s2 == sent_q[1].vc)));
+      stage3_lemma :
+      assert ((u_front.drop_s3 || u_front.slot_s3.forward) == sent_q[2].valid
+              && (!sent_q[2].valid || (u_front.slot_s3.vc == sent_q[2].vc))
+              && (!u_front.drop_s3 || (u_front.drop_vc_s3 == sent_q[2].vc)));
+      stage4_lemma :
+      assert ((u_front.drop_s4 || u_front.slot_s4.forward) == sent_q[3].valid
+              && (!sent_q[3].valid || (u_front.slot_s4.vc == sent_q[3].vc))
+              && (!u_front.drop_s4 || (u_front.drop_vc_s4 == sent_q[3].vc))
+              && !(u_front.drop_s4 && u_front.slot_s4.forward)
+              && (!u_front.slot_s4.forward || (u_front.slot_s4.head == sent_q[3].head)));
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       cover (oldest.valid && oldest.head && dropped_now && oldest.stage2_reason);
