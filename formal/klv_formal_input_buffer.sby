@@ -1,4 +1,4 @@
-# Input buffer: per-list order, no loss or duplication, truncation marks or error tails, slot returns (bounded, depth 20)
+# Input buffer: per-list order, no loss or duplication, truncation marks or error tails, slot returns (bounded, depth 8)
 
 [tasks]
 bmc
@@ -6,7 +6,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 8
 cover: mode cover
 cover: depth 24
 

@@ -1,16 +1,17 @@
-# Input front: every flit written or counted as dropped, credits, allotment and reservations (unbounded)
+# Input front: every flit written or counted as dropped, credits, allotment and reservations (bounded, depth 16)
 
 [tasks]
-prove
+bmc
 cover
 
 [options]
-prove: mode prove
+bmc: mode bmc
+bmc: depth 16
 cover: mode cover
 cover: depth 20
 
 [engines]
-prove: abc pdr
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]

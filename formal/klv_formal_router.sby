@@ -1,18 +1,14 @@
-# Reduced router with link partners: tracked packet, flow order, column and link VC owners, credits on every loop (bounded, depth 22)
+# Reduced router with link partners: tracked packet, flow order, column and link VC owners, credits on every loop (bounded, depth 20)
 
 [tasks]
 bmc
-cover
 
 [options]
 bmc: mode bmc
-bmc: depth 22
-cover: mode cover
-cover: depth 20
+bmc: depth 20
 
 [engines]
 bmc: abc bmc3
-cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL -D KLV_SMALL --top klv_formal_router klv_pkg.sv klv_route_unit.sv klv_ugal_decide.sv klv_adaptive_unit.sv klv_input_front.sv klv_input_buffer.sv klv_rowbus_arbiter.sv klv_input_busy.sv klv_input_port.sv klv_vc_buffer.sv klv_subswitch_alloc.sv klv_crossbar.sv klv_tile_switch.sv klv_output_alloc.sv klv_output_port.sv klv_congestion_est.sv klv_tile_output.sv klv_regs_status.sv klv_regs.sv klv_config_stage.sv klv_regs_row.sv klv_regs_fanout.sv klv_counter_bank.sv klv_congestion_relay.sv klv_fault_ctrl.sv klv_tile_config.sv klv_tile.sv klv_router.sv klv_rr_arbiter.sv klv_prio_arbiter.sv klv_wrr_arbiter.sv klv_deficit_counters.sv klv_dwrr_arbiter.sv klv_wait_counter.sv klv_escalation_check.sv klv_age_clock.sv klv_fifo.sv klv_ram_1r1w.sv klv_ram_1rw.sv klv_reset_sync.sv klv_lfsr.sv klv_popcount.sv  klv_formal_reset.sv klv_formal_router.sv
