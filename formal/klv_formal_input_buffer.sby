@@ -15,12 +15,10 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D KLV_SMALL --top klv_formal_input_buffer klv_pkg.sv klv_ram_1r1w.sv klv_input_buffer.sv klv_formal_reset.sv klv_formal_input_buffer.sv
+read_slang -D FORMAL -D KLV_SMALL --top klv_formal_input_buffer -y rtl --libext .sv rtl/klv_pkg.sv klv_formal_reset.sv klv_formal_input_buffer.sv
 prep -top klv_formal_input_buffer
 
 [files]
+rtl ../rtl
 klv_formal_reset.sv
-../rtl/klv_pkg.sv
-../rtl/klv_ram_1r1w.sv
-../rtl/klv_input_buffer.sv
 klv_formal_input_buffer.sv

@@ -15,12 +15,10 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D KLV_SMALL --top klv_formal_input_front klv_pkg.sv klv_rr_arbiter.sv klv_input_front.sv klv_formal_reset.sv klv_formal_input_front.sv
+read_slang -D FORMAL -D KLV_SMALL --top klv_formal_input_front -y rtl --libext .sv rtl/klv_pkg.sv klv_formal_reset.sv klv_formal_input_front.sv
 prep -top klv_formal_input_front
 
 [files]
+rtl ../rtl
 klv_formal_reset.sv
-../rtl/klv_pkg.sv
-../rtl/klv_rr_arbiter.sv
-../rtl/klv_input_front.sv
 klv_formal_input_front.sv

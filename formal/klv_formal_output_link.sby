@@ -14,17 +14,10 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D KLV_SMALL --top klv_formal_output -G LINK_TOGGLE=1 klv_pkg.sv klv_rr_arbiter.sv klv_prio_arbiter.sv klv_wait_counter.sv klv_escalation_check.sv klv_deficit_counters.sv klv_output_alloc.sv klv_output_port.sv klv_formal_reset.sv klv_formal_output.sv
+read_slang -D FORMAL -D KLV_SMALL --top klv_formal_output -G LINK_TOGGLE=1 -y rtl --libext .sv rtl/klv_pkg.sv klv_formal_reset.sv klv_formal_output.sv
 prep -top klv_formal_output
 
 [files]
+rtl ../rtl
 klv_formal_reset.sv
-../rtl/klv_pkg.sv
-../rtl/klv_rr_arbiter.sv
-../rtl/klv_prio_arbiter.sv
-../rtl/klv_wait_counter.sv
-../rtl/klv_escalation_check.sv
-../rtl/klv_deficit_counters.sv
-../rtl/klv_output_alloc.sv
-../rtl/klv_output_port.sv
 klv_formal_output.sv

@@ -14,10 +14,10 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D KLV_SMALL --top klv_formal_rr_arbiter klv_rr_arbiter.sv klv_formal_reset.sv klv_formal_rr_arbiter.sv
+read_slang -D FORMAL -D KLV_SMALL --top klv_formal_rr_arbiter -y rtl --libext .sv rtl/klv_pkg.sv klv_formal_reset.sv klv_formal_rr_arbiter.sv
 prep -top klv_formal_rr_arbiter
 
 [files]
+rtl ../rtl
 klv_formal_reset.sv
-../rtl/klv_rr_arbiter.sv
 klv_formal_rr_arbiter.sv

@@ -14,11 +14,10 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D KLV_SMALL --top klv_formal_vc_buffer klv_ram_1r1w.sv klv_vc_buffer.sv klv_formal_reset.sv klv_formal_vc_buffer.sv
+read_slang -D FORMAL -D KLV_SMALL --top klv_formal_vc_buffer -y rtl --libext .sv rtl/klv_pkg.sv klv_formal_reset.sv klv_formal_vc_buffer.sv
 prep -top klv_formal_vc_buffer
 
 [files]
+rtl ../rtl
 klv_formal_reset.sv
-../rtl/klv_ram_1r1w.sv
-../rtl/klv_vc_buffer.sv
 klv_formal_vc_buffer.sv
