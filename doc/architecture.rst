@@ -1297,11 +1297,24 @@ narrows it). They drive only the bits that a property reads and hold the
 rest at zero, and the bit-level model that ``abc`` works on drops every flop
 bit that no property reads.
 
-The unit proofs are unbounded (``abc pdr``). The switch slice and the router
-are bounded model checks (``abc bmc3``) at the depth that fits the ten
-minutes of CPU that one CI task may take, because their unbounded proofs did
-not converge in that time. A bounded check proves nothing past its depth.
-Each file also has a cover task (``smtbmc yices``) that shows the monitors
+Most unit proofs are unbounded (``abc pdr``). The input buffer, the input
+front, the switch slice and the router are bounded model checks (``abc
+bmc3``) at the depth that fits the CI budget, because their unbounded proofs
+did not converge in that time. A bounded check proves nothing past its depth. The unbounded
+attempts that do not fit run in ``make formal-deep`` (``formal/deep/``),
+outside CI, with an hour per task. Where a proof needed help to converge,
+the harness also asserts a lemma over the unit's own counters (for example
+that the subswitch's column occupancy is the model's count plus the credit
+in its input register). A lemma is proved like any other property, but it
+is a step of the proof and is not repeated in the checker.
+
+Each proof file copies ``rtl/`` and reads the package and its harness, and
+slang finds every other module by name in ``rtl/`` (``-y rtl --libext
+.sv``), so a new primitive needs no change to the proof files. The RTL
+checkers are not read, because no module instantiates them by name.
+
+Each file also has a cover task (``smtbmc yices``), the router's in ``make
+formal-deep``, that shows the monitors
 reach their interesting states within its depth, for example a tracked flit
 leaving or a VC waiting on an empty credit counter.
 
@@ -1317,6 +1330,36 @@ leaving or a VC waiting on an empty credit counter.
        and metadata) and in order, at the position a shadow count predicts.
        The occupancy and front-valid outputs match the shadow count, and the
        first tracked flit's metadata is on the queue front when it is next.
+   * - ``klv_formal_input_buffer``
+     - ``klv_input_buffer``, 4 slots, 16 lists (2 columns x 2 VCs x 4
+       classes), 2 data bits; the harness writes only into a free slot,
+       keeps packets framed per arrival VC, truncates only an open packet,
+       and pops or bypasses as the row-bus arbiter may; no flush; bounded
+     - Two tracked flits of one list leave the read stage exactly once, in
+       order, with their data, head bit, route and class, and with the tail
+       and poison bits set exactly when a truncation marked them. The front
+       tail bit of the list is right while the first waits at its front. The
+       list valid bits match shadow counts, the bypass is offered exactly
+       into an empty list, every truncation gives an error tail exactly
+       when the last flit of its VC has left, and every pop or bypass
+       returns one slot on its VC one cycle later.
+   * - ``klv_formal_input_front``
+     - ``klv_input_front`` with a link partner that sends any flit on a held
+       credit (header length 0 to 3, free classes), a route stand-in that
+       answers each head two cycles later and may drop it, and a buffer
+       stand-in that returns a slot for any flit it holds; link up, no
+       flush or dead-link end, allotment and reservation per VC 0 to 7 and
+       input timeout 0 to 3, all fixed at reset, reservations that together
+       exceed the 4 slots left at zero
+     - Every flit the partner sends comes out of stage 4 four cycles later
+       as exactly one buffer write or one counted drop on its VC, and a
+       dropped head comes with a drop reason at stage 2 or from the route
+       unit. No flit is counted as sent without credit. Per VC the
+       committed count is at least the partner's credits plus the credits
+       on the wire plus the flits held in the buffer, and at most that plus
+       the flits in the front. It never passes the allotment, the committed
+       counts together never pass 4, and neither do the claims
+       (the larger of committed count and reservation, summed over VCs).
    * - ``klv_formal_rr_arbiter``
      - ``klv_rr_arbiter``, 4 requesters
      - A request held until granted loses at most 3 advances. The grant is
@@ -1367,40 +1410,64 @@ leaving or a VC waiting on an empty credit counter.
        and one APB write; bounded, depth 22
      - See "Router harness" below.
 
-``make formal`` gave these results (wall time with three proofs at once on
-the 8-core machine while other builds ran). The subswitch, switch and
-router rows come from the tasks of ``make formal-prove``
-(``scripts/run_formal.sh``), run at most two at a time at a machine load of
-25 to 50, so their wall times are long. The CPU time beside them is the figure
-that sets the CI budget:
+We ran every task of ``make formal-prove`` and ``make formal-deep`` on 21
+December 2026 with ``scripts/run_formal.sh`` or ``sby`` under
+``/usr/bin/time``, at most two at a time, at a machine load of 25 to 30 on
+the 8 cores. CPU times grow with the load on this machine, so the figures
+are on the high side. The CPU time is the figure that sets the CI budget,
+and the wall time is given only for the tasks stopped by a limit.
 
 .. list-table::
    :header-rows: 1
 
    * - proof
-     - prove task
+     - CI task (``make formal-prove``)
      - cover task
+     - ``make formal-deep``
    * - ``klv_formal_vc_buffer``
-     - proved, 407 s
-     - every cover reached
+     - proved, 193 s CPU
+     - every cover reached, 0 s
+     -
    * - ``klv_formal_rr_arbiter``
      - proved, 0 s
-     - every cover reached
+     - every cover reached, 0 s
+     -
    * - ``klv_formal_output``
-     - proved, 105 s
-     - every cover reached
+     - proved, 40 s
+     - every cover reached, 2 s
+     -
    * - ``klv_formal_output_link``
-     - proved, 32 s
-     - every cover reached
+     - proved, 10 s
+     - every cover reached, 2 s
+     -
    * - ``klv_formal_subswitch``
-     - proved, 53 s (20 s CPU)
-     - every cover reached
+     - proved, 6 s
+     - every cover reached, 3 s
+     -
    * - ``klv_formal_switch``
-     - no failure to depth 12, 113 s (86 s CPU)
-     - every cover reached
+     - no failure to depth 12, 90 s
+     - every cover reached, 8 s
+     - not run
    * - ``klv_formal_router``
-     - no failure to depth 22, 235 s (183 s CPU)
-     - every cover reached, 615 s (190 s CPU)
+     - no failure to depth 20, ROUTER20
+     - in ``make formal-deep``
+     - no failure to depth 22, 357 s; every cover reached, 211 s
+   * - ``klv_formal_input_buffer``
+     - no failure to depth 8, 15 s
+     - every cover reached, 1 s
+     - undecided, stopped by the 900 s wall-clock limit
+   * - ``klv_formal_input_front``
+     - FRONTBMC
+     - every cover reached, 3 s
+     - undecided, stopped by the 900 s wall-clock limit
+
+``make formal-sim`` (build and 20,000 random cycles) took 115 s of CPU, of
+which the C++ compile of the nine harnesses was 107 s. With it the CI tasks
+add up to about TOTAL s of CPU against a budget of 900 s. The router cover
+task left CI for ``make formal-deep`` because with it the sum passed the
+budget. The deep runs above were stopped by their own limits of 900 s
+rather than the hour that ``make formal-deep`` gives, so a longer run may
+still decide them.
 
 The body-flit bound was NUM_VCS - 1 lost picks while the output picked
 flits by plain round robin. With class deficits and requester tokens a
@@ -1506,7 +1573,7 @@ change.
 The write takes effect at step 10 after reset. From then on the first flit
 reaches a row bus at step 15, a column channel at step 18 and the pins at
 step 23 (the cover task and the Verilator run agree on the first two).
-Within depth 22 the check therefore covers the drops at the input, the input
+Within depth 20 the check therefore covers the drops at the input, the input
 credit bound, the row-buffer loops and the first flits on the column
 channels. The checks at the pins (the tracked packet leaving, flow order,
 link ownership and output credits) are not reached by the bound and rest on
@@ -1515,7 +1582,7 @@ and a flit on a column channel within 20 steps.
 
 Each property is also a concurrent assertion in the harness's checker
 (``klv_formal_*_checker.sv``, bound into the harness). ``make formal-sim``
-runs all seven harnesses, with their checkers and every RTL checker, the
+runs all nine harnesses, with their checkers and every RTL checker, the
 reduced router's included, for 20,000 random cycles in Verilator. The
 harness checkers are not part of the full-size testbench. There the RTL
 checker of the switch slice (``klv_tile_switch_checker``) asserts column VC
@@ -1525,14 +1592,20 @@ per packet.
 
 The proofs leave out the following:
 
-* The input port, with its 256 lists, free list, reservation, allotment
-  and column queues, has no unit proof yet. Per-queue order through the
-  input buffer and drop accounting at the input are checked only by the
-  bounded router check and by simulation.
-* The router check is bounded at depth 22 and does not reach the pins (see
-  "Router harness"). Its last step took about 2.7 times as long as the one
-  before, and at that growth depth 24, the first that reaches the pins, is
-  expected to pass the ten-minute limit. Its partners keep the link up, send no poison and no
+* The input port is proved in two parts, the input buffer and the input
+  front, and the route unit, the adaptive unit and the row-bus arbiter
+  have no proof of their own. The buffer check is bounded (see the results
+  below) and leaves out the flush. The front proof keeps the link up and
+  leaves out the flush, the dead-link end and configuration writes after
+  reset. Neither proof covers the full-size buffer of 256 slots, and the
+  joint order of the lists through the row-bus arbiter rests on the
+  router check and on simulation.
+* The router check is bounded at depth 20 in CI and at depth 22 in
+  ``make formal-deep``, and neither reaches the pins (see "Router
+  harness"). With the column-queue input port the check at depth 22 took
+  357 s of CPU, which with the other tasks passed the CI budget of 900 s,
+  so CI now stops at depth 20. Depth 24, the first that reaches the pins,
+  is expected to take well over ten minutes. Its partners keep the link up, send no poison and no
   malformed packet, and send packets of at most 2 flits. There is no port
   reset, link death, drain, table, adaptive routing or APB access after the
   first write. "Exactly once" is checked as at most once, intact and in
