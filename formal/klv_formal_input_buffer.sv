@@ -389,6 +389,7 @@ module klv_formal_input_buffer
       cover (first_q.check && first_q.marked);
       cover (trunc_valid && !trunc_unread);
       cover (model_held_q == COUNT_W'(IBUF_DEPTH) && pop);
+      cover (u_buffer.take_stack && pick_first);
     end
   end
 `endif
