@@ -1449,7 +1449,7 @@ and the wall time is given only for the tasks stopped by a limit.
      - every cover reached, 8 s
      - not run
    * - ``klv_formal_router``
-     - no failure to depth 20, ROUTER20
+     - no failure to depth 20, 240 s
      - in ``make formal-deep``
      - no failure to depth 22, 357 s; every cover reached, 211 s
    * - ``klv_formal_input_buffer``
@@ -1457,13 +1457,16 @@ and the wall time is given only for the tasks stopped by a limit.
      - every cover reached, 1 s
      - undecided, stopped by the 900 s wall-clock limit
    * - ``klv_formal_input_front``
-     - FRONTBMC
+     - no failure to depth 16, 41 s
      - every cover reached, 3 s
      - undecided, stopped by the 900 s wall-clock limit
 
 ``make formal-sim`` (build and 20,000 random cycles) took 115 s of CPU, of
 which the C++ compile of the nine harnesses was 107 s. With it the CI tasks
-add up to about TOTAL s of CPU against a budget of 900 s. The router cover
+add up to about 770 s of CPU against a budget of 900 s. The router check
+took 678 s of wall time at that load, more than the ten minutes that
+``scripts/run_formal.sh`` gives a task by default, so a loaded machine
+needs a larger ``FORMAL_TIMEOUT``. The router cover
 task left CI for ``make formal-deep`` because with it the sum passed the
 budget. The deep runs above were stopped by their own limits of 900 s
 rather than the hour that ``make formal-deep`` gives, so a longer run may
@@ -1594,8 +1597,13 @@ The proofs leave out the following:
 
 * The input port is proved in two parts, the input buffer and the input
   front, and the route unit, the adaptive unit and the row-bus arbiter
-  have no proof of their own. The buffer check is bounded (see the results
-  below) and leaves out the flush. The front proof keeps the link up and
+  have no proof of their own. The buffer check is bounded at depth 8 and
+  leaves out the flush. Within that depth the buffer fills, a truncation
+  marks a tracked flit, and a tracked flit is written into a slot taken
+  from the free stack (its cover task reaches each by step 5), but longer
+  runs of the free stack are not checked. Its bounded model check slows
+  down sharply past step 7 (step 8 did not finish in two minutes), and
+  the unbounded attempt was undecided after 900 s. The front proof keeps the link up and
   leaves out the flush, the dead-link end and configuration writes after
   reset. Neither proof covers the full-size buffer of 256 slots, and the
   joint order of the lists through the row-bus arbiter rests on the
