@@ -1447,7 +1447,7 @@ and the wall time is given only for the tasks stopped by a limit.
    * - ``klv_formal_switch``
      - no failure to depth 12, 90 s
      - every cover reached, 8 s
-     - not run
+     - undecided, stopped after 228 s of CPU (651 s wall) to free the machine
    * - ``klv_formal_router``
      - no failure to depth 20, 240 s
      - in ``make formal-deep``
@@ -1620,7 +1620,8 @@ The proofs leave out the following:
   order. That the tracked packet leaves at all is not checked.
 * The switch check is bounded at depth 12. Each of its last steps took about
   five times as long as the one before, so depth 13 is expected to pass the
-  ten-minute limit. Within
+  ten-minute limit. Its unbounded attempt (``abc pdr``, in ``make
+  formal-deep``) has no lemmas yet and was undecided when stopped. Within
   the bound the tracked flit leaves and a column buffer fills (its cover
   task), but longer sequences rest on the unit proofs above and on
   simulation.
