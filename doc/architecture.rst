@@ -1410,10 +1410,11 @@ leaving or a VC waiting on an empty credit counter.
        and one APB write; bounded, depth 22
      - See "Router harness" below.
 
-We ran every task of ``make formal-prove`` and ``make formal-deep`` on 21
-December 2026 with ``scripts/run_formal.sh`` or ``sby`` under
-``/usr/bin/time``, at most two at a time, at a machine load of 25 to 30 on
-the 8 cores. CPU times grow with the load on this machine, so the figures
+We ran every task of ``make formal-prove`` on 21 December 2026 with
+``scripts/run_formal.sh`` two at a time at a machine load of 18 to 30 on the
+8 cores, and the tasks of ``make formal-deep`` one by one with ``sby`` under
+``/usr/bin/time``. The prove task of ``klv_formal_vc_buffer`` is from an
+earlier run of the same day on this tree. CPU times grow with the load on this machine, so the figures
 are on the high side. The CPU time is the figure that sets the CI budget,
 and the wall time is given only for the tasks stopped by a limit.
 
@@ -1433,38 +1434,38 @@ and the wall time is given only for the tasks stopped by a limit.
      - every cover reached, 0 s
      -
    * - ``klv_formal_output``
-     - proved, 40 s
-     - every cover reached, 2 s
+     - proved, 48 s
+     - every cover reached, 3 s
      -
    * - ``klv_formal_output_link``
-     - proved, 10 s
-     - every cover reached, 2 s
+     - proved, 13 s
+     - every cover reached, 3 s
      -
    * - ``klv_formal_subswitch``
      - proved, 6 s
-     - every cover reached, 3 s
+     - every cover reached, 2 s
      -
    * - ``klv_formal_switch``
-     - no failure to depth 12, 90 s
-     - every cover reached, 8 s
+     - no failure to depth 12, 102 s
+     - every cover reached, 7 s
      - undecided, stopped after 228 s of CPU (651 s wall) to free the machine
    * - ``klv_formal_router``
-     - no failure to depth 20, 240 s
+     - no failure to depth 20, 271 s
      - in ``make formal-deep``
      - no failure to depth 22, 357 s; every cover reached, 211 s
    * - ``klv_formal_input_buffer``
-     - no failure to depth 8, 15 s
+     - no failure to depth 8, 16 s
      - every cover reached, 1 s
      - undecided, stopped by the 900 s wall-clock limit
    * - ``klv_formal_input_front``
-     - no failure to depth 16, 41 s
+     - no failure to depth 16, 48 s
      - every cover reached, 3 s
      - undecided, stopped by the 900 s wall-clock limit
 
 ``make formal-sim`` (build and 20,000 random cycles) took 115 s of CPU, of
 which the C++ compile of the nine harnesses was 107 s. With it the CI tasks
-add up to about 770 s of CPU against a budget of 900 s. The router check
-took 678 s of wall time at that load, more than the ten minutes that
+add up to about 830 s of CPU against a budget of 900 s. The router check
+took 1,148 s of wall time at that load, more than the ten minutes that
 ``scripts/run_formal.sh`` gives a task by default, so a loaded machine
 needs a larger ``FORMAL_TIMEOUT``. The router cover
 task left CI for ``make formal-deep`` because with it the sum passed the
