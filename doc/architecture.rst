@@ -1413,8 +1413,7 @@ leaving or a VC waiting on an empty credit counter.
 We ran every task of ``make formal-prove`` on 21 December 2026 with
 ``scripts/run_formal.sh`` two at a time at a machine load of 18 to 30 on the
 8 cores, and the tasks of ``make formal-deep`` one by one with ``sby`` under
-``/usr/bin/time``. The prove task of ``klv_formal_vc_buffer`` is from an
-earlier run of the same day on this tree. CPU times grow with the load on this machine, so the figures
+``/usr/bin/time``. Every figure is CPU time. CPU times grow with the load on this machine, so the figures
 are on the high side. The CPU time is the figure that sets the CI budget,
 and the wall time is given only for the tasks stopped by a limit.
 
@@ -1426,7 +1425,7 @@ and the wall time is given only for the tasks stopped by a limit.
      - cover task
      - ``make formal-deep``
    * - ``klv_formal_vc_buffer``
-     - proved, 193 s CPU
+     - proved, 220 s
      - every cover reached, 0 s
      -
    * - ``klv_formal_rr_arbiter``
@@ -1464,7 +1463,7 @@ and the wall time is given only for the tasks stopped by a limit.
 
 ``make formal-sim`` (build and 20,000 random cycles) took 115 s of CPU, of
 which the C++ compile of the nine harnesses was 107 s. With it the CI tasks
-add up to about 830 s of CPU against a budget of 900 s. The router check
+add up to about 860 s of CPU against a budget of 900 s. The router check
 took 1,148 s of wall time at that load, more than the ten minutes that
 ``scripts/run_formal.sh`` gives a task by default, so a loaded machine
 needs a larger ``FORMAL_TIMEOUT``. The router cover
