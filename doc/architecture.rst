@@ -1407,15 +1407,15 @@ leaving or a VC waiting on an empty credit counter.
        switch saw at its grant) and never overflow.
    * - ``klv_formal_router``
      - ``klv_router`` with four upstream and four downstream link partners
-       and one APB write; bounded, depth 22
+       and one APB write; bounded, depth 20
      - See "Router harness" below.
 
 We ran every task of ``make formal-prove`` on 21 December 2026 with
 ``scripts/run_formal.sh`` two at a time at a machine load of 18 to 30 on the
 8 cores, and the tasks of ``make formal-deep`` one by one with ``sby`` under
-``/usr/bin/time``. Every figure is CPU time. CPU times grow with the load on this machine, so the figures
-are on the high side. The CPU time is the figure that sets the CI budget,
-and the wall time is given only for the tasks stopped by a limit.
+``/usr/bin/time``. Every figure is CPU time, which sets the CI budget, and
+wall time is given only for the tasks stopped by a limit. CPU times grow
+with the load on this machine, so the figures are on the high side.
 
 .. list-table::
    :header-rows: 1
