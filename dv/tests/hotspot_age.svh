@@ -17,6 +17,7 @@ task automatic hs_age_test(input string name, input int threshold, input bit all
   hs_class_weights(weight);
   if (threshold != AGE_THRESHOLD_RESET) reg_write(REG_AGE_THRESHOLD, 32'(threshold));
   reg_expect(REG_AGE_THRESHOLD, 32'(threshold));
+  hs_escalation_threshold = threshold;
   hs_setup(rand_range(0, NUM_PORTS - 1));
   for (int p = 0; p < NUM_PORTS; p++) begin
     for (int c = 1; c < NUM_SCLASSES; c++) hs_offers[p][c] = all_classes;

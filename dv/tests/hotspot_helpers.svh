@@ -44,6 +44,12 @@ longint hs_wait_sum;
 int hs_wait_count;
 int hs_upper_max;
 
+// Heads whose wait reached the age threshold, counted from both bounds of the wait; zero
+// threshold counts nothing
+int hs_escalation_threshold = 0;
+int hs_escalated_surely;
+int hs_escalated_possibly;
+
 always @(posedge clk) begin
   int id;
   int sclass;
@@ -93,6 +99,10 @@ always @(posedge clk) begin
           upper -= hs_ahead[id] - HotspotBeyondQueue;
         end
         if (upper > hs_upper_max) hs_upper_max = upper;
+        if (hs_escalation_threshold > 0) begin
+          if (int'(tb_cycle) - start >= hs_escalation_threshold) hs_escalated_surely++;
+          if (upper >= hs_escalation_threshold) hs_escalated_possibly++;
+        end
       end
       if (tx_head[hs_output]) hs_ahead.delete(id);
       if (tx_tail[hs_output]) hs_queue_tail[source][vc][sclass] = int'(tb_cycle);
@@ -176,6 +186,8 @@ task automatic hs_run(input string name, input int window = HotspotWindow);
   hs_wait_sum = 0;
   hs_wait_count = 0;
   hs_upper_max = 0;
+  hs_escalated_surely = 0;
+  hs_escalated_possibly = 0;
   hs_ahead.delete();
   fork
     hs_refill();
@@ -306,6 +318,10 @@ function automatic void hs_check_waits(input string name, input int threshold);
            (hs_wait_max_id == 0) ? "none" : pkt_text(hs_wait_max_id));
   $display("%s: largest wait bounded from above %0d cycles, from arrival less the flits ahead",
            name, hs_upper_max);
+  if (hs_escalation_threshold > 0) begin
+    $display("%s: %0d heads escalated for sure and %0d at most, waits of at least %0d cycles",
+             name, hs_escalated_surely, hs_escalated_possibly, hs_escalation_threshold);
+  end
   tb_figure({name, "_max_wait"}, real'(hs_wait_max), "<=", real'(threshold + 64));
   if (hs_wait_count == 0) begin
     hs_failures.push_back($sformatf("%s: no head left in the window", name));
