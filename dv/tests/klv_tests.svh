@@ -45,6 +45,8 @@
 `include "test_dr17_one_flow.svh"
 `include "test_adaptive_target_groups.svh"
 `include "test_stalled_output.svh"
+`include "test_column_queue_stall.svh"
+`include "test_escalation_scope.svh"
 
 // Each test runs from its own process, which keeps the generated code of one test apart
 // from the others and lets the C++ build run in parallel
@@ -108,3 +110,6 @@
 `KLV_TEST(dr17_one_flow)
 `KLV_TEST(adaptive_target_4groups)
 `KLV_TEST(stalled_output)
+`KLV_TEST(column_queue_stall)
+`KLV_TEST(escalation_row_front)
+`KLV_TEST(escalation_row_slots)
