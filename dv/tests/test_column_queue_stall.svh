@@ -7,11 +7,13 @@ localparam int ColqWindow = 4000;
 localparam int ColqLimit = 40_000;
 
 // The stalled packets pile up in the input buffer, one flit each per pair of packets, so the
-// input's VC-0 allotment is raised to the whole buffer. Free packets are 16 to 33 flits, which
-// keeps the pile under 200 flits over the warm-up and the window.
+// input's VC-0 allotment takes all of the buffer that the other VCs' minimum allotments leave.
+// Free packets are 16 to 33 flits, which keeps the pile under 200 flits over the warm-up and
+// the window.
 localparam int ColqStalledLength = 1;
 localparam int ColqFreeMin = 16;
-localparam int ColqAllotment = IBUF_DEPTH;
+localparam int ColqOtherAllotment = 2;
+localparam int ColqAllotment = IBUF_DEPTH - ColqOtherAllotment * (NUM_VCS - 1);
 
 // We allow 1% for flits that sit in the router at the edges of the window
 localparam real ColqEdgeAllowance = 0.01;
@@ -103,8 +105,25 @@ task automatic test_column_queue_stall();
   pkt_send(pkt_create(warm_port, 0, header));
   tb_drain(20_000);
 
-  // The input takes a whole buffer of VC-0 credits before it starts
+  // The other VCs give up their allotments first, because the allotments of a port may not
+  // sum above the buffer. Their partner still holds the credits granted before the cut, which
+  // count against the buffer until they are used, so one packet per VC uses them up. The input
+  // is a local port, which takes every arrival level.
   colq_input = draw_free_port(taken);
+  cfg_role(colq_input, ROLE_LOCAL);
+  for (int v = 1; v < NUM_VCS; v++) begin
+    int id;
+    cfg_allotment(colq_input, v, ColqOtherAllotment);
+    header = hdr_make(terminal_address(free_outputs[0]), terminal_address(colq_input),
+                      ALLOTMENT_RESET, v / NUM_LEVELS);
+    id = pkt_create(colq_input, v, header);
+    if (pkt_exp_kind[id] != EXP_DELIVER || pkt_exp_port[id] != free_outputs[0]) begin
+      tb_fail($sformatf("model does not deliver %s", pkt_text(id)));
+      return;
+    end
+    pkt_send(id);
+  end
+  tb_drain(20_000);
   cfg_allotment(colq_input, 0, ColqAllotment);
   tb_wait(2 * ColqAllotment);
   $display("column_queue_stall: input %0d on VC 0, allotment %0d", colq_input, ColqAllotment);
