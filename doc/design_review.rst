@@ -146,7 +146,14 @@ otherwise.
        head that waits at its input and again at its output) and
        ``age_slow_owner`` (a head behind an owner served at 1/129 of the
        link); the escalation case of ``tb_klv_dwrr``, ``tb_subswitch_age``
-       and ``tb_output_alloc_age``.
+       and ``tb_output_alloc_age``. Two directed tests at
+       ``AGE_THRESHOLD_MIN`` check the reach of an escalation and are known
+       failures until it is built. In ``escalation_row_front`` a head
+       escalates at its row-buffer front behind a row-mate that holds the
+       column VC, and it must take the link VC ahead of the next owner
+       already chosen from another row. In ``escalation_row_slots`` a head
+       escalates at its input while a younger packet of the same input and
+       VC holds the row-buffer slots it needs, and it must lift that packet.
    * - DR-13
      - The latency budget had two adds in one stage and shared the row-bus
        wire with the SRAM read-out.
@@ -189,6 +196,11 @@ otherwise.
        input go alternately to another output of that column and to the
        other seven columns. The VC-1 flits must leave at the input's rate of
        one per cycle, at least 0.99 over a 4,000-cycle window.
+       ``column_queue_stall`` keeps one VC: the input sends alternately a
+       one-flit packet to an output that returns no credit and a 16- to
+       33-flit packet to one output in each of the other seven columns. The
+       input must take one flit per cycle and the free outputs must send what
+       it takes, both within 0.01 over 4,000 cycles.
    * - DR-16
      - Splitting the congestion select, the two allocators and the input
        pick adds four stages to the latency table.
@@ -197,7 +209,10 @@ otherwise.
        allocation runs speculatively beside VC allocation, and credit and
        deficit qualifiers are registered a cycle ahead.
      - ``dr13_latency`` over every port pair, with adaptive routing off and
-       on (``dr13_on_a``).
+       on (``dr13_on_a``). Its fabric has every port in the router's own
+       group, so no head takes a UGAL decision there, and
+       ``adaptive_latency`` covers every pair whose input takes one. All
+       three run on the pipelined tree.
    * - DR-17
      - The next packet of a locked column and VC is picked only after the
        tail frees the lock, so a flow of 2-flit packets gets 0.67 flits per
