@@ -135,7 +135,9 @@ task automatic test_escalation_row_front();
            age_tail_cycle.exists(owner) ? age_tail_cycle[owner] : -1,
            pkt_head_cycle[next_owner], pkt_out_head_cycle[next_owner]);
   if (pkt_out_head_cycle[next_owner] < pkt_out_head_cycle[head]) begin
-    $display("%s: the next owner took link VC 0 before the escalated head", name);
+    age_end_checks_then_fail($sformatf("%s: the next owner took link VC 0 before the escalated head",
+                                       name));
+    return;
   end
 
   @(negedge clk);
