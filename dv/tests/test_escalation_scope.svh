@@ -85,6 +85,7 @@ task automatic test_escalation_row_front();
   int owner;
   int head;
   int next_owner;
+  bit order_broken;
 
   name = "escalation_row_front";
   hs_class_weights(ScopeWeight);
@@ -134,17 +135,17 @@ task automatic test_escalation_row_front();
   $display("%s: owner's tail left at %0d, next owner's head arrived at %0d and left at %0d", name,
            age_tail_cycle.exists(owner) ? age_tail_cycle[owner] : -1,
            pkt_head_cycle[next_owner], pkt_out_head_cycle[next_owner]);
-  if (pkt_out_head_cycle[next_owner] < pkt_out_head_cycle[head]) begin
-    age_end_checks_then_fail($sformatf("%s: the next owner took link VC 0 before the escalated head",
-                                       name));
-    return;
-  end
+  order_broken = pkt_out_head_cycle[next_owner] < pkt_out_head_cycle[head];
 
   @(negedge clk);
   bfm_inject_rate[next_port] = 100;
   age_flows_stop();
   tb_drain(ScopeLimit);
   age_check(name);
+  if (order_broken) begin
+    age_end_checks_then_fail($sformatf("%s: the next owner took link VC 0 before the escalated head",
+                                       name));
+  end
 endtask
 
 // Input. Owner X and the measured input are row-mates. X holds the column VC toward the output
