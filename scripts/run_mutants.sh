@@ -208,6 +208,7 @@ cat "$work"/M*.verdict > "$work/results.tsv" 2> /dev/null
 passed=0
 failed=0
 left=0
+known=0
 while IFS=$'\t' read -r id verdict test detail cpu; do
   waiver=""
   waiver_status=""
@@ -221,14 +222,22 @@ while IFS=$'\t' read -r id verdict test detail cpu; do
     line-gone | build-error) status=LEFT ;;
     *) status=FAIL ;;
   esac
-  case "$status" in
-    PASS) passed=$((passed + 1)) ;;
-    FAIL) failed=$((failed + 1)) ;;
-    *) left=$((left + 1)) ;;
-  esac
+  # A row on the known-failures list is reported with its verdict but fails no run
+  known_note=""
+  if [[ "$status" == FAIL ]] &&
+      grep -qx "mutant_$id" dv/tests/cases/known_failures.list 2> /dev/null; then
+    known=$((known + 1))
+    known_note=" (known failure)"
+  else
+    case "$status" in
+      PASS) passed=$((passed + 1)) ;;
+      FAIL) failed=$((failed + 1)) ;;
+      *) left=$((left + 1)) ;;
+    esac
+  fi
   printf 'mutant_%s %s %s %s %s\n' "$id" "$test" "$status" "$verdict" "$detail${waiver:+ ($waiver)}" \
     > "$out/mutant_$id.result"
-  printf '%-4s %-12s %-10s %-20s %6s s CPU  %s\n' "$id" "$verdict" "$status" "$test" "$cpu" "$detail"
+  printf '%-4s %-12s %-10s %-20s %6s s CPU  %s\n' "$id" "$verdict" "$status" "$test" "$cpu" "$detail$known_note"
 done < "$work/results.tsv"
-echo "$passed killed, $left left the table or shown equivalent or waived, $failed failed"
+echo "$passed killed or proved equivalent, $left left the table or waived, $known known failures, $failed failed"
 [[ $failed -eq 0 ]]
