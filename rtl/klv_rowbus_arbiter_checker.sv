@@ -20,6 +20,10 @@ module klv_rowbus_arbiter_checker
     input logic      [         LIST_W-1:0]                                 pop_list,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      [NUM_INPUT_PAIRS-1:0]                                 request_tail,
+    /* verilator lint_off UNUSEDSIGNAL */  // cover points of the coverage build
+    input logic      [      NUM_LISTS-1:0]                                 list_valid,
+    input logic      [NUM_INPUT_PAIRS-1:0]                                 credit_ok,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic      [NUM_INPUT_PAIRS-1:0]                                 lock_valid,
     input sclass_t   [NUM_INPUT_PAIRS-1:0]                                 lock_class,
     input logic      [NUM_INPUT_PAIRS-1:0]                                 error_tail_pending,
@@ -191,6 +195,46 @@ module klv_rowbus_arbiter_checker
   blocked_vc_in_row_buffer :
   cover property (@(posedge clk) disable iff (in_reset) (blocked & send) != '0);
 
+`ifdef KLV_COVERAGE
+  // Column queues
+  logic [NUM_INPUT_PAIRS-1:0] pair_queued;
+  logic [      TILE_COLS-1:0] column_stalled;
+  logic [      TILE_COLS-1:0] column_sent;
+  logic [NUM_INPUT_PAIRS-1:0] tail_sent_q;
+  logic [NUM_INPUT_PAIRS-1:0] tail_sent;
+
+  for (genvar p = 0; p < NUM_INPUT_PAIRS; p++) begin : g_queued
+    assign pair_queued[p] = |list_valid[p*NUM_SCLASSES+:NUM_SCLASSES];
+    assign tail_sent[p] = send[p/NUM_VCS][p%NUM_VCS] && request_tail[p] && pick_ram;
+  end
+
+  for (genvar column = 0; column < TILE_COLS; column++) begin : g_column_cover
+    assign column_stalled[column] = |(pair_queued[column*NUM_VCS+:NUM_VCS]
+                                      & ~credit_ok[column*NUM_VCS+:NUM_VCS]);
+    assign column_sent[column] = |send[column];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_sent_q <= '0;
+    end else begin
+      tail_sent_q <= tail_sent;
+    end
+  end
+
+  // A (column, VC) with packets queued and no row-buffer credit while a
+  // flit of another column leaves
+  stalled_column_passed_by_other_column :
+  cover property (@(posedge clk) disable iff (in_reset)
+      (column_stalled != '0) && ((column_sent & ~column_stalled) != '0));
+
+  // A pair sends a queued tail and, in the next cycle, the queued head that
+  // its packet pick chose while the tail streamed
+  pair_lock_passes_tail_to_queued_head :
+  cover property (@(posedge clk) disable iff (in_reset)
+      ((tail_sent_q & grant & ~lock_valid) != '0) && pick_ram);
+`endif
+
 endmodule
 
 bind klv_rowbus_arbiter klv_rowbus_arbiter_checker u_rowbus_arbiter_checker (
@@ -210,6 +254,8 @@ bind klv_rowbus_arbiter klv_rowbus_arbiter_checker u_rowbus_arbiter_checker (
     .pick_error_tail   (pick_error_tail),
     .pop_list          (arbiter_buffer_pop_list),
     .request_tail      (request_tail),
+    .list_valid        (buffer_arbiter_list_valid),
+    .credit_ok         (credit_ok),
     .lock_valid        (lock_valid_q),
     .lock_class        (lock_class_q),
     .error_tail_pending(error_tail_q),
