@@ -7,7 +7,7 @@ Continuous integration
 CI runs ``bash .ci/run`` in a fresh clone, as root with an empty ``HOME``.
 It installs its Debian packages (one ``apt-get update``, then ``apt-get
 install``), checks that Verilator, slang, Yosys and SymbiYosys are on the
-path, and runs the steps of ``make lint elab test formal mutants-top``. A
+path, and runs the steps of ``make lint elab test formal``. A
 run must pass within 100 minutes on two cores (``taskset -c 0,1`` with
 ``CI_JOBS=2``) and within 120 minutes on an 8-core machine of this kind.
 ``CI_JOBS`` sets the parallel jobs of every step and defaults to ``nproc``.
@@ -17,8 +17,7 @@ order of the steps matters only in that both cores stay busy and the long
 runs start early. The proofs and the 64-port testbench build start first.
 Lint, elaboration, the unit testbenches and their mutant rows run beside
 them at ``nice -n 10``, and the build at ``nice -n 5``. The regression
-starts on the built testbench at once, longest line first, with ``make
-mutants-top`` beside it at ``nice -n 5``. Proofs and simulations have
+starts on the built testbench at once, longest line first. Proofs and simulations have
 wall-clock limits and run at the normal priority, so each simulation keeps
 most of a core. The unit runs are niced with their builds, but each takes
 seconds of CPU against a limit of 600 or 900 s.
@@ -28,8 +27,8 @@ regression tests, ``N passed, N failed``, printed once every step has
 finished (``RUN_TESTS_TALLY`` in ``scripts/run_tests.sh`` splits the runs
 from the tally). A step that leaves no result, a proof that fails or is
 left undecided at its limit, and a wall-clock time-out all count as
-failures. A test listed in ``dv/tests/cases/known_failures.list`` is run and
-reported but does not fail CI. Before the tally ``.ci/run`` prints the CPU
+failures. A test or mutant row listed in ``dv/tests/cases/known_failures.list``
+is run and reported but does not fail CI. Before the tally ``.ci/run`` prints the CPU
 time of each step and of the whole run (``ci: cpu``).
 
 Builds
@@ -105,63 +104,66 @@ holds the row buffers and the subswitch of one tile, at ``-O1`` with and
 without ``--coverage-line --coverage-user`` and ran seeds 1 to 8 of each in
 turn: 3.70 s of CPU without the counters and 7.84 s with them. Most of the
 difference is in the clocked logic itself, not in setting up or writing the
-counters. At that ratio the list alone would take about 17,000 s of CPU on
-the coverage build, against about 8,300 s on the plain one, so coverage
-fits in neither way of running it on two cores: a second pass over the list,
-or the regression run once on a build with the counters. The estimate in
-the next section leaves no room for either.
+counters. At that ratio the list alone would take about 25,000 s of CPU on
+the coverage build, against the 11,987 s of the plain one below, so
+coverage fits in neither way of running it on two cores: a second pass over
+the list, or the regression run once on a build with the counters. The
+figures of the next section leave no room for either.
 
 CPU time of each step
 ~~~~~~~~~~~~~~~~~~~~~
 
 The table gives the CPU time (user and system) of each step of a
-clean-clone ``bash .ci/run`` with ``CI_JOBS=2`` under ``taskset -c 0,1``,
-from its ``ci: cpu`` lines and its result files. It ran on the tree before
-the column queues, the pipelined switch and the layout build, with the two
-cores shared for part of the run with a synthesis. The run had not ended
-when the table was taken, so a step still running is given as far as it
-had got.
+clean-clone ``bash .ci/run`` of this tree on the 8-core development machine,
+from its ``ci: cpu`` lines and its result files. Cores 0 and 1 were held
+by a two-core run of the same tree at the time, so the run had 6 cores in
+effect with 8 jobs. It took 63 minutes 11 seconds and closed with
+``127 passed, 0 failed``.
 
 .. list-table::
    :header-rows: 1
 
    * - step
      - CPU s
-   * - 64-port testbench build, empty ccache
-     - 854
-   * - ``make lint``
-     - 29
-   * - ``make elab``
-     - 21
-   * - ``make formal``
-     - 223
-   * - unit testbenches, 20 builds and runs
-     - 634
-   * - unit mutant rows, 18 measured when the table was taken
-     - 312, 0 to 104 each
-   * - ``make mutants-top``
-     - 1,158 (M06 108, M09 935, M16 114)
-   * - regression, the 4 share lines measured
-     - 727 to 778 each
-   * - regression, the 4 age lines measured
-     - 375 to 418 each
-   * - regression, 14 short lines measured
-     - 61 to 87 each, 1,107 in all
+   * - 64-port testbench build, empty ccache, 8 jobs on 6 cores
+     - 2,239
+   * - ``make lint``, ``make elab``
+     - 54, 40
+   * - unit testbenches, 22 builds and runs
+     - 924
+   * - unit mutant rows, 30 live, with the eqy checks of the survivors
+     - 1,042
+   * - ``make formal``, 17 tasks and the Verilator run of the checkers
+     - 868
+   * - regression step, 65 lines
+     - 14,046, of which 11,987 in the lines' own runs
+   * - the 4 share lines (``hotspot_fair``, ``hotspot_classes``,
+       ``hotspot_classes_split``, ``hotspot_rows``)
+     - 1,066 to 1,105 each
+   * - the 4 age lines
+     - 584 to 649 each
+   * - the other 57 lines
+     - 16 to 221 each
+   * - whole run
+     - 17,157
 
-For the current tree we expect about 12,500 s in all, which is about
-104 minutes on two cores with both kept busy, over the limit of 100. The
-regression takes about 8,300 s: the four share lines about 3,000 s, the four
-age lines about 1,600 s and the 54 short lines about 3,700 s, taking for
-each line its CPU time in the table's run, else its ``~N`` figure, else
-80 s (the lines without figures had used 61 to 89 s of CPU when an earlier
-run stopped them). The testbench build grows with the new input and switch
-RTL to about 950 s, the proofs to at most 900 s, the unit testbenches to
-about 750 s with the joint input-buffer testbench, and the unit mutant rows
-to about 400 s with the eight new rows and their equivalence checks. The
-top-level mutant rows stay at about 1,160 s, most of it M09. Its change in
-``klv_regs`` lands in 9 of the 85 files of the testbench top, among them
-the largest (6.8 MB), so that about a third of the top's source is compiled
-again.
+Two cores therefore need at least 143 minutes, over the 100 minutes we aim
+for and the 120 minutes CI allows. The same steps on the tree before the
+column queues took 8,805 s of CPU for 57 lines in a two-core run, whose
+regression ended after 98.5 minutes (the share lines took 727 to 778 s
+each there). The column queues made every 64-port line 30 to 45% more
+expensive to simulate, which is where the time went. The testbench build
+took 854 s of CPU on two cores for the earlier tree; the 2,239 s above are
+inflated by 8 jobs sharing 6 cores.
+
+The limits of the list are five times each line's CPU time in this run
+plus 120 s, rounded up to 10 s, and never lower than before. The ``~N``
+figures are the same CPU times.
+
+The top-level mutant rows moved out of CI to ``make mutants-top``. They
+took 1,158 s of CPU in the two-core run of the earlier tree, 935 s of it
+for M09, whose change in ``klv_regs`` recompiles 9 of the 85 files of the
+testbench top, a third of its source. All three were killed there.
 
 Simulation speed
 ~~~~~~~~~~~~~~~~
