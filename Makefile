@@ -201,7 +201,7 @@ formal-sim:
 
 # Coverage: the 64-port testbench built once more with line, branch and cover-property
 # points in a folder of its own, then the regression list run on it and merged. Outside
-# CI, see the README for its cost
+# CI, see doc/verification.rst for its cost
 COV_BUILD    := $(BUILD)/coverage
 COV_BIN      := $(COV_BUILD)/tb/V$(TB_TOP)
 COV_FLAGS    := --coverage-line --coverage-user +define+KLV_COVERAGE dv/coverage/coverage.vlt
