@@ -156,19 +156,25 @@ mapping alone is at best about half of its time.
 Results
 ~~~~~~~
 
-No ``make synth`` has completed on the present RTL yet. The run started on
-it (the tree of this document before the split ABC runs, with the tile's
-configuration register and whole-path escalation) had its register block
-and top netlists written and was mapping the tile's subswitch allocator
-when this was written. In that run ABC took about a minute on each column
-buffer and two minutes on the crossbar, and was still on the subswitch
-allocator after 42 minutes (21 minutes of CPU). Its register block
-netlist, timed with ``syn/sta.tcl``, gives exactly the figures of the table
-below.
+A ``make synth`` of the present RTL ran to its end, with the one-process
+flow, beside other work on the machine, in 2 hours 53 minutes. The tile
+took 2 hours 29 minutes of it, 85 minutes in ABC and most of those on the
+subswitch allocator. Its
+table is in the README. The whole tile misses by 2,591.6 ps (2,586.8 ps
+flop to flop), almost all of it in the input port (-2,988.3 ps). The worst
+paths start at the row-buffer blocked bits (``rowbuf_input_blocked``, which
+come from across the array) and at the class weights, and run through the
+row-bus arbiter's pick over the 64 (column, VC) pairs into the input
+buffer's list tails (``front_tail_q``), list heads, links and read mark.
+The switch slice misses by 758.1 ps and the tile output by 114.7 ps, much
+less than in the run before, and the subswitch allocator by 88.4 ps flop to
+flop. The top, timed against the tile and register-block models, misses by
+1,344.8 ps on the blocked bits from a tile's ``rowbuf_blocked`` output to
+the input port that reads them.
 
-The table is the one ``make synth`` printed in its last complete run, on the
-RTL before whole-path escalation and the tile's configuration register
-(``klv_tile_config``). It took 76 minutes on a machine loaded by
+The table below is the one ``make synth`` printed in the run before that,
+on the RTL before the column queues, whole-path escalation and the tile's
+configuration register. It took 76 minutes on a machine loaded by
 simulations, 46 of them in ABC and about 35 of those on the subswitch
 allocator.
 

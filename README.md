@@ -182,7 +182,7 @@ at 2,222 ps (450 MHz) with the budgets of `syn/klv.sdc`. The tile is
 synthesized as a whole with every unit kept and timed on its own, the
 register block alone, and the top with 64 tile and register-block models.
 The table is from `make synth` of this tree's RTL, started on 21 December
-2026 on the loaded development machine; the tile took 2 hours 29 minutes to synthesize, 85 minutes of it in ABC, most of that on the subswitch allocator, beside other work on the machine.
+2026 on the loaded development machine; it took 2 hours 53 minutes beside other work on the machine, 2 hours 29 minutes of it for the tile, whose ABC step took 85 minutes, most of them on the subswitch allocator.
 
 | block | cells | area (um2) | macros | worst slack (ps) | flop to flop (ps) |
 |---|---|---|---|---|---|
@@ -201,6 +201,7 @@ The table is from `make synth` of this tree's RTL, started on 21 December
 | `klv_output_port` | 10,295 | 1,101 | 0 | 748.6 | 1673.9 |
 | `klv_vc_buffer` (column buffer) | 10,235 | 2,157 | 12 | 707.9 | 1368.4 |
 | `klv_regs` | 92,602 | 12,213 | 0 | 582.9 | 1273.0 |
+| `klv_router` (top, with the tiles and the register block as timing models) | 19,792 | 6,994,104 | 0 | -1344.8 | -1344.8 |
 
 The worst slack includes the paths from and to the unit's ports with their
 budgets, and the flop-to-flop slack leaves the ports out. The tile misses by
@@ -208,8 +209,11 @@ budgets, and the flop-to-flop slack leaves the ports out. The tile misses by
 (`rowbuf_input_blocked`, which cross the array) and the class weights run
 through the row-bus arbiter's pick over 64 (column, VC) pairs into the input
 buffer's list tails, heads and links. The switch slice misses by 758 ps and
-the tile output by 115 ps. Details and the earlier runs are in
-`doc/implementation.rst`.
+the tile output by 115 ps. The top's worst path (-1344.8 ps) runs from a
+tile's `rowbuf_blocked` output through the top's wiring into the blocked-bit
+input of the input port of the same row, the same crossing seen from the
+tile models. The area of the top includes the 64 tile models. Details and
+the earlier runs are in `doc/implementation.rst`.
 
 ### Formal
 
