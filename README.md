@@ -264,7 +264,7 @@ at both corners. `make gate-rtl` passes (26 of 26 packets).
 
 | issue | figure and reason |
 |---|---|
-| Timing at 450 MHz (`make synth`) | missed. `make synth` of this RTL gives the whole tile -2,591.6 ps (-2,586.8 ps flop to flop), with the input port at -2,988.3 ps, the row-bus arbiter -1,873.6, the subswitch allocator -936.5, the switch slice -758.1, the input buffer -303.0, the route unit -144.5, the tile output -114.7 and the output allocator -12.2 ps (see "Synthesis and timing"). Two attempts were made. The first, in this tree, registers the row buses and the column-buffer credits and blocked bits on entry to the switch slice and the output allocator's pick, checks escalation a cycle ahead and shares one configuration stage: the switch slice went from -1,972.6 to -758.1 ps and the tile output from -1,503.3 to -114.7 ps against the last run before it, with zero-load latency still 13 cycles and `uniform_random` at 0.913. The input port got worse with the column queues (-1,451.8 to -2,988.3 ps), because the row-bus pick now runs over 64 (column, VC) pairs into 256 list tails. The second attempt lands the blocked bits and class weights in flops, keeps the bypass off the pair arbiter, reads the RAM through an address register per macro group and takes two 256:1 selects off the pick, and registers the subswitch's column-VC lifts; it exists outside this tree and has not run at full size, so it is not merged |
+| Timing at 450 MHz (`make synth`) | missed. `make synth` of this RTL gives the whole tile -2,591.6 ps (-2,586.8 ps flop to flop), with the input port at -2,988.3 ps, the row-bus arbiter -1,873.6, the subswitch allocator -936.5, the switch slice -758.1, the input buffer -303.0, the route unit -144.5, the tile output -114.7 and the output allocator -12.2 ps, and the top -1,344.8 ps (see "Synthesis and timing"). Two attempts were made. The first, in this tree, registers the row buses and the column-buffer credits and blocked bits on entry to the switch slice and the output allocator's pick, checks escalation a cycle ahead and shares one configuration stage: the switch slice went from -1,972.6 to -758.1 ps and the tile output from -1,503.3 to -114.7 ps against the last run before it, with zero-load latency still 13 cycles and `uniform_random` at 0.913. The input port got worse with the column queues (-1,451.8 to -2,988.3 ps), because the row-bus pick now runs over 64 (column, VC) pairs into 256 list tails. The second attempt lands the blocked bits and class weights in flops, keeps the bypass off the pair arbiter, reads the RAM through an address register per macro group and takes two 256:1 selects off the pick, and registers the subswitch's column-VC lifts; it exists outside this tree and has not run at full size, so it is not merged |
 | DR-4, an input alone on its VC in its row | `hotspot_rows` gives inputs 0.719 to 9.898 of an equal share against 0.95 to 1.05 (known failure). A rework of the output's link-VC and row shares exists outside this tree; at unit level it gives every (row, VC) queue 1.000 of its share (`tb_output_alloc_shares`), but it has not been measured at full size, so it is not merged |
 | DR-15, VC-1 past a stalled VC-0 packet to the same column | `dr15_vc_past_stalled` gives 0.392 flits per cycle against 0.99 (known failure). The stalled VC-0 packet owns its column VC, so by the row-buffer sharing rule it is not blocked and keeps every shared slot of its row buffer; VC-1 packets to that column then move on their one reserved slot (0.200) and their backlog fills the input's VC-1 allotment, which slows VC 1 to every column. The sharing rule and the DR-15 expectation conflict; the rule has not been changed |
 | Escalation scope | an escalated head behind a row-mate at a row-buffer front can lose the link VC to a next owner that is not escalated (`escalation_row_front`, the head left after 2,235 cycles but behind the next owner), and an escalated head at an input does not lift the packet whose waiting flits hold its row-buffer slots (`escalation_row_slots`, 2,504 cycles, against 2,240). Both are known failures. The fix for both exists outside this tree and has not run at full size |
