@@ -163,7 +163,10 @@ figures are the same CPU times.
 The top-level mutant rows moved out of CI to ``make mutants-top``. They
 took 1,158 s of CPU in the two-core run of the earlier tree, 935 s of it
 for M09, whose change in ``klv_regs`` recompiles 9 of the 85 files of the
-testbench top, a third of its source. All three were killed there.
+testbench top, a third of its source. On this tree, run after the 8-core
+CI run from its cache, they took 4,192 s of CPU (M06 2,128 s, M09 1,910 s,
+M16 154 s), because M06 changes the tile and the tile library is compiled
+again. All three were killed both times.
 
 Simulation speed
 ~~~~~~~~~~~~~~~~
@@ -406,7 +409,7 @@ and survived there (``tb_klv_input_front`` for the route unit,
 M39 of the same draw, also in the route unit, was killed by
 ``tb_klv_input_front`` (2,360 route writes against 2,339 in the model), so
 it names that testbench. The lines of M06, M09 and M16 still read as drawn,
-but ``make mutants-top`` was not run on this tree.
+and ``make mutants-top`` killed all three on this tree.
 
 
 Input buffer and row-bus arbiter

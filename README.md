@@ -122,10 +122,10 @@ and the 120 minutes CI allows. The column queues made every 64-port line
 30 to 45% more expensive to simulate (the share lines took 727 to 778 s of
 CPU on the tree before them). The second seeds and adaptive-on copies of
 `dv/tests/cases/regression_extra.list` (`make regress-extra`) have not run
-on this tree. The top-level mutant rows (`make mutants-top`, 1,158 s of CPU,
-935 s of it M09, whose change recompiles a third of the testbench top) run
-outside CI and were last run on the tree before the column queues, where
-all three were killed.
+on this tree. The top-level mutant rows run outside CI in `make mutants-top`, each a
+64-port build with the mutant in it. On this tree, from the cache of the
+8-core run, it took 38 minutes and 4,192 s of CPU (M06 2,128 s, M09 1,910 s,
+M16 154 s) and killed all three.
 
 
 ## Measured results
@@ -282,7 +282,7 @@ left reset with every control output known (`gate_reset_x: PASS`).
 | CI on two cores | a clean-clone run restricted to two cores needs at least 143 minutes (17,157 s of CPU in the 8-core run), over the 100 minutes aimed at and the 120 minutes CI allows; see "Continuous integration". The column queues made each 64-port line 30 to 45% more expensive to simulate, and no faster model of the tile was found (`perf` puts 80% of the samples in the tile's clocked logic, spread over straight-line functions with none above 9%, and `-O2` gave no gain at twice the build time) |
 | Coverage | `make coverage` has not run on this RTL, so there are no line, branch or cover-point figures for it; the last figures (99.7% of lines, 99.0% of branches, 4 of 39 cover points never hit) are from the tree before the column queues. Coverage is not in CI, because the counters double the simulation's CPU time (`tb_tile_switch` 3.70 s to 7.84 s), which two cores cannot give |
 | Formal | the input buffer (depth 8), the input front (depth 16), the switch slice (depth 12) and the reduced router (depth 20) are bounded checks, not proofs; their unbounded attempts in `make formal-deep` were left undecided at 900 s. The router check does not reach the pins. The new properties run in the reduced-build Verilator run of the harnesses, not in the full-size testbench |
-| Mutant rows | M43 (an extra generate pass in `klv_output_alloc` that writes only past the end of an array) survives its test, and eqy did not prove it equivalent, neither in CI (191 s of CPU) nor in a longer run by hand (4,194 of 11,542 partitions proved and none failed at its 1,800 s limit); it is on the known-failures list. M19 and M34 are waived. The top-level rows M06, M09 and M16 run in `make mutants-top`, outside CI for their cost (1,158 s of CPU, 935 s of it M09), and were last killed on the tree before the column queues |
+| Mutant rows | M43 (an extra generate pass in `klv_output_alloc` that writes only past the end of an array) survives its test, and eqy did not prove it equivalent, neither in CI (191 s of CPU) nor in a longer run by hand (4,194 of 11,542 partitions proved and none failed at its 1,800 s limit); it is on the known-failures list. M19 and M34 are waived. The top-level rows M06, M09 and M16 run in `make mutants-top`, outside CI for their cost (4,192 s of CPU on this tree, where all three were killed) |
 | Layout (`make pnr`) | no complete run. On the layout build (the reduced build's input port with its 3 RAM macros, 17,172 cells) setup missed by 548 ps at best after the clock tree, on paths from the input ports through the row-bus arbiter's pick into the list tails, because the blocked bits and class weights are not landed in flops; routing was not reached. A version of the input port that lands them has no setup miss after synthesis (+329 ps flop to flop), but it is not in this tree. `make gate` and `make gate-x` pass on the reduced router's netlist |
 | Full-size lint and elaboration | Verilator and Yosys run on one full-size tile and on the whole reduced router, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB |
 | `make regress-extra` | not run on this tree |
