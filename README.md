@@ -103,7 +103,7 @@ The last clean-clone runs of this tree, each with an empty `HOME`:
 | run | wall time | CPU time (user and system) | result |
 |---|---|---|---|
 | `bash .ci/run` on the 8-core machine, with cores 0 and 1 held by the two-core run below, so 6 cores in effect (`CI_JOBS` unset, 8 jobs) | 63 min 11 s | 17,157 s | `127 passed, 0 failed`, with the 6 known failures run and reported |
-| `CI_JOBS=2 taskset -c 0,1 bash .ci/run` on the same machine | not finished after 67 minutes | not measured to the end | still running when this was written: testbench built after 1,975 s (33 minutes), 2 of 65 regression lines done |
+| `CI_JOBS=2 taskset -c 0,1 bash .ci/run` on the same machine | stopped by hand after 115 minutes, unfinished | not measured to the end | testbench built after 33 minutes; the proofs, the 22 unit testbenches, 35 of the 39 unit mutant rows and 25 of the 65 regression lines (8,920 s of their CPU) done, with no failure but the known ones |
 
 The CPU time of each step, from the `ci: cpu` lines of the 8-core run:
 
