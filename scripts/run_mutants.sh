@@ -222,10 +222,12 @@ while IFS=$'\t' read -r id verdict test detail cpu; do
     line-gone | build-error) status=LEFT ;;
     *) status=FAIL ;;
   esac
-  # A row on the known-failures list is reported with its verdict but fails no run
+  # A row on the known-failures list is reported with its verdict but fails no run; a
+  # list line names the row, or the row and its test, as scripts/run_tests.sh reads it
   known_note=""
   if [[ "$status" == FAIL ]] &&
-      grep -qx "mutant_$id" dv/tests/cases/known_failures.list 2> /dev/null; then
+      awk -v t="mutant_$id" -v s="$test" '$1 == t && (NF == 1 || $2 == s) { found = 1 }
+        END { exit !found }' dv/tests/cases/known_failures.list 2> /dev/null; then
     known=$((known + 1))
     known_note=" (known failure)"
   else
