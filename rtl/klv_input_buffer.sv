@@ -4,7 +4,8 @@
 // write, since it arrives with its final route. Heads, tails, non-empty bits
 // and the tail bit of every list front are flops, so the row-bus arbiter sees
 // all 256 lists without a RAM read. Free slots come from a fill counter after
-// reset and then from a stack threaded through the link flops.
+// reset and then from a stack threaded through the link flops. A pick is read
+// from the RAM a cycle later, through an address register per macro group.
 module klv_input_buffer
   import klv_pkg::*;
 (
@@ -36,6 +37,14 @@ module klv_input_buffer
 
   localparam int SLOT_W = IBUF_ADDR_W;
   localparam int FLIT_BITS = $bits(int_flit_t);
+
+  // The full-width RAM is split by bit range into groups of macros, each read
+  // through its own address register, so that no one net drives every macro.
+  // Narrow builds keep one RAM, so the layout build still maps to macros.
+  localparam int RAM_GROUPS = (FLIT_BITS > 384) ? 3 : 1;
+  localparam int MACRO_BITS = 64;
+  localparam int GROUP_BITS = (FLIT_BITS + RAM_GROUPS * MACRO_BITS - 1)
+      / (RAM_GROUPS * MACRO_BITS) * MACRO_BITS;
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [LIST_W-1:0] list_t;
@@ -73,6 +82,9 @@ module klv_input_buffer
   list_t      [   NUM_VCS-1:0] last_list_q;
   logic                        read_valid_q;
   logic                        read_mark_q;
+  logic                        address_valid_q;
+  slot_t                       address_slot_q;
+  logic                        address_mark_q;
   logic       [   NUM_VCS-1:0] release_q;
 
   // Write and pick decode
@@ -99,8 +111,9 @@ module klv_input_buffer
   assign pop_info = info_q[pop_slot];
   assign pop_link_info = info_q[pop_link];
 
-  // Free slots. A popped slot waits one cycle in the freed register, where a
-  // write can take it back straight away.
+  // Free slots. A popped slot waits for its read in the address register and
+  // then one cycle in the freed register, where a write can take it back
+  // straight away. Its write then lands on the edge after its read.
   logic  stack_nonempty;
   logic  take_stack;
   logic  take_fill;
@@ -242,9 +255,9 @@ module klv_input_buffer
     end else if (fault_input_flush) begin
       freed_valid_q <= 1'b0;
     end else begin
-      freed_valid_q <= arbiter_buffer_pop;
-      if (arbiter_buffer_pop) begin
-        freed_slot_q <= pop_slot;
+      freed_valid_q <= address_valid_q;
+      if (address_valid_q) begin
+        freed_slot_q <= address_slot_q;
       end
     end
   end
@@ -288,32 +301,73 @@ module klv_input_buffer
     end
   end
 
-  // Flit data
+  // Read address stage. The slot leaves the free-list count here and comes
+  // back through the freed register once it has been read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      address_valid_q <= 1'b0;
+      address_slot_q  <= '0;
+      address_mark_q  <= 1'b0;
+    end else begin
+      address_valid_q <= arbiter_buffer_pop;
+      if (arbiter_buffer_pop) begin
+        address_slot_q <= pop_slot;
+        address_mark_q <= pop_info.mark;
+      end
+    end
+  end
+
+  // Flit data, one RAM and one read address register per group
+  logic      [FLIT_BITS-1:0] ram_write_data;
   logic      [FLIT_BITS-1:0] ram_read_data;
   int_flit_t                 read_flit;
 
-  klv_ram_1r1w #(
-      .DEPTH(IBUF_DEPTH),
-      .WIDTH(FLIT_BITS)
-  ) u_data_ram (
-      .clk         (clk),
-      .write_enable(store),
-      .write_addr  (alloc_slot),
-      .write_data  (front_buffer_flit),
-      .read_enable (arbiter_buffer_pop),
-      .read_addr   (pop_slot),
-      .read_data   (ram_read_data)
-  );
+  assign ram_write_data = front_buffer_flit;
 
-  // Read stage
+  for (genvar group = 0; group < RAM_GROUPS; group++) begin : g_ram_group
+    localparam int LSB = group * GROUP_BITS;
+    localparam int WIDTH = (FLIT_BITS - LSB < GROUP_BITS) ? FLIT_BITS - LSB : GROUP_BITS;
+
+    (* keep *) logic  read_enable_q;
+    (* keep *) slot_t read_addr_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_enable_q <= 1'b0;
+      end else begin
+        read_enable_q <= arbiter_buffer_pop;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (arbiter_buffer_pop) begin
+        read_addr_q <= pop_slot;
+      end
+    end
+
+    klv_ram_1r1w #(
+        .DEPTH(IBUF_DEPTH),
+        .WIDTH(WIDTH)
+    ) u_data_ram (
+        .clk         (clk),
+        .write_enable(store),
+        .write_addr  (alloc_slot),
+        .write_data  (ram_write_data[LSB+:WIDTH]),
+        .read_enable (read_enable_q),
+        .read_addr   (read_addr_q),
+        .read_data   (ram_read_data[LSB+:WIDTH])
+    );
+  end
+
+  // Read data stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_q <= 1'b0;
       read_mark_q  <= 1'b0;
     end else begin
-      read_valid_q <= arbiter_buffer_pop;
-      if (arbiter_buffer_pop) begin
-        read_mark_q <= pop_info.mark;
+      read_valid_q <= address_valid_q;
+      if (address_valid_q) begin
+        read_mark_q <= address_mark_q;
       end
     end
   end
@@ -343,7 +397,7 @@ module klv_input_buffer
   // Outputs
   assign buffer_arbiter_list_valid   = list_valid_q;
   assign buffer_arbiter_list_tail    = front_tail_q;
-  assign buffer_arbiter_bypass_valid = front_buffer_valid && !list_valid_q[write_list];
+  assign buffer_arbiter_bypass_valid = front_buffer_valid;
   assign buffer_arbiter_bypass_flit  = front_buffer_flit;
   assign buffer_arbiter_read_valid   = read_valid_q;
   assign buffer_arbiter_read_flit    = read_flit;

@@ -212,6 +212,29 @@ module klv_input_front_checker
   link_drops_with_packet_open :
   cover property (@(posedge clk) disable iff (in_reset) $fell(link_up) && (outstanding_q != '0));
 
+`ifdef KLV_COVERAGE
+  // A body flit written in the cycle after its head takes the head's route
+  // from the per-VC route register. This takes the place of a pending list,
+  // because no body flit reaches the buffer before its head's decision.
+  logic head_written_q;
+  vc_t  head_written_vc_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_written_q    <= 1'b0;
+      head_written_vc_q <= '0;
+    end else begin
+      head_written_q    <= front_buffer_valid && front_buffer_flit.head;
+      head_written_vc_q <= front_buffer_flit.vc;
+    end
+  end
+
+  body_takes_route_of_head_just_written :
+  cover property (@(posedge clk) disable iff (in_reset)
+      front_buffer_valid && !front_buffer_flit.head && head_written_q
+      && (front_buffer_flit.vc == head_written_vc_q));
+`endif
+
 endmodule
 
 bind klv_input_front klv_input_front_checker u_input_front_checker (

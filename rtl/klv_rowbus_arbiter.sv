@@ -5,9 +5,10 @@
 // and one pick over the 64 pairs chooses the flit of the cycle among those
 // that the row-buffer credit rule allows: escalated heads and the packets they
 // wait behind first, then classes with deficit left, round robin among equals.
-// A pick from the RAM, or a synthesized error tail, lands on the row bus two
-// edges later. A flit written into an empty list can instead be picked in its
-// write cycle and land one edge later, when no two-edge pick holds that edge.
+// A pick from the RAM, or a synthesized error tail, lands on the row bus three
+// edges later. A flit written into an empty list can instead go straight to
+// the row bus one edge later, in a cycle with no queue front to serve and no
+// pick in flight.
 module klv_rowbus_arbiter
   import klv_pkg::*;
 (
@@ -62,29 +63,49 @@ module klv_rowbus_arbiter
   vc_t       [NUM_INPUT_PAIRS-1:0]              lock_out_vc_q;
   logic      [NUM_INPUT_PAIRS-1:0]              error_tail_q;
 
-  // Two-edge picks in flight
+  // Row buffer credits and blocked bits, landed
+  logic      [      TILE_COLS-1:0][NUM_VCS-1:0] credit_q;
+  logic      [NUM_INPUT_PAIRS-1:0]              blocked_q;
+
+  // Picks in flight, at the read address and at the read data
   logic                                         staged_valid_q;
   pair_t                                        staged_pair_q;
   list_t                                        staged_list_q;
+  logic                                         read_stage_valid_q;
+  pair_t                                        read_stage_pair_q;
+  sclass_t                                      read_stage_class_q;
+  stamp_t                                       read_stage_stamp_q;
 
   logic                                         rowbus_valid_q;
   int_flit_t                                    rowbus_flit_q;
   stamp_t                                       rowbus_stamp_q;
 
   logic      [NUM_INPUT_PAIRS-1:0]              credit_ok;
-  logic      [NUM_INPUT_PAIRS-1:0]              blocked;
+  logic      [NUM_INPUT_PAIRS-1:0]              queue_request;
   pair_t                                        bypass_pair;
   logic                                         bypass_allowed;
   classes_t                                     class_positive;
 
+  // Credits and blocked bits cross the row in a wire budget of their own, so
+  // they land in flops before any logic. A credit counts one cycle later and
+  // a blocked bit acts one cycle later, which the row buffer's depth covers.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q  <= '0;
+      blocked_q <= '0;
+    end else begin
+      credit_q  <= rowbuf_input_credit;
+      blocked_q <= rowbuf_input_blocked;
+    end
+  end
+
   // Row buffer credit rule: the reserved slot, or a shared slot for a VC
   // that is not blocked
-  assign blocked = rowbuf_input_blocked;
 
   for (genvar column = 0; column < TILE_COLS; column++) begin : g_credit
     for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
       assign credit_ok[column*NUM_VCS+vc] = (occupancy_q[column][vc] == '0)
-          || ((int'(shared_q[column]) < SHARED_SLOTS) && !blocked[column*NUM_VCS+vc]);
+          || ((int'(shared_q[column]) < SHARED_SLOTS) && !blocked_q[column*NUM_VCS+vc]);
     end
   end
 
@@ -122,7 +143,10 @@ module klv_rowbus_arbiter
   assign bypass_pair = pair_t'({
     column_t'(buffer_arbiter_bypass_flit.out_port), buffer_arbiter_bypass_flit.vc
   });
-  assign bypass_allowed = buffer_arbiter_bypass_valid && !staged_valid_q;
+  // The bypass takes the row bus only when no queue front asks for it and no
+  // pick is in flight, so it never waits on the pick over the pairs
+  assign bypass_allowed = buffer_arbiter_bypass_valid && !staged_valid_q && !read_stage_valid_q
+      && !(|queue_request) && !fault_input_flush;
 
   logic    [NUM_INPUT_PAIRS-1:0] ram_request;
   logic    [NUM_INPUT_PAIRS-1:0] bypass_request;
@@ -184,14 +208,11 @@ module klv_rowbus_arbiter
         && credit_ok[p];
 
     assign error_tail_request[p] = error_tail_q[p] && credit_ok[p];
-    assign request[p] = (ram_request[p] || bypass_request[p] || error_tail_request[p])
-        && !fault_input_flush;
+    assign queue_request[p] = ram_request[p] || error_tail_request[p];
+    assign request[p] = queue_request[p] && !fault_input_flush;
 
     always_comb begin
-      if (bypass_request[p]) begin
-        request_tail[p]  = buffer_arbiter_bypass_flit.tail;
-        request_class[p] = buffer_arbiter_bypass_flit.sclass;
-      end else if (error_tail_request[p]) begin
+      if (error_tail_request[p]) begin
         request_tail[p]  = 1'b1;
         request_class[p] = lock_class_q[p];
       end else if (lock_valid_q[p]) begin
@@ -215,6 +236,9 @@ module klv_rowbus_arbiter
   logic                                grant_valid;
   pair_t                               grant_index;
   logic     [NUM_INPUT_PAIRS-1:0][1:0] standing;
+  logic                                pick_bypass;
+  logic                                charge_valid;
+  sclass_t                             charge_class;
 
   always_comb begin
     class_waiting = '0;
@@ -241,8 +265,8 @@ module klv_rowbus_arbiter
       .rst_n         (rst_n),
       .class_waiting (class_waiting),
       .weight        (cfg_class_weight),
-      .charge_valid  (grant_valid),
-      .charge_class  (request_class[grant_index]),
+      .charge_valid  (charge_valid),
+      .charge_class  (charge_class),
       .class_positive(class_positive)
   );
 
@@ -264,16 +288,17 @@ module klv_rowbus_arbiter
       .grant_index(grant_index)
   );
 
-  // Pick decode
+  // Pick decode. The pair arbiter sees queue fronts and error tails only.
   logic                       pick_ram;
-  logic                       pick_bypass;
   logic                       pick_error_tail;
   logic [NUM_INPUT_PAIRS-1:0] send;
 
   assign pick_ram = |(grant & ram_request);
-  assign pick_bypass = |(grant & bypass_request);
+  assign pick_bypass = |bypass_request;
   assign pick_error_tail = |(grant & error_tail_request);
-  assign send = grant;
+  assign send = grant | bypass_request;
+  assign charge_valid = grant_valid || pick_bypass;
+  assign charge_class = pick_bypass ? buffer_arbiter_bypass_flit.sclass : request_class[grant_index];
 
   assign arbiter_buffer_pop = pick_ram;
   assign arbiter_buffer_pop_list = list_t'({grant_index, request_class[grant_index]});
@@ -287,7 +312,7 @@ module klv_rowbus_arbiter
 
   assign route_capture = (pick_bypass && buffer_arbiter_bypass_flit.head)
       || (buffer_arbiter_read_valid && buffer_arbiter_read_flit.head);
-  assign route_pair = pick_bypass ? bypass_pair : staged_pair_q;
+  assign route_pair = pick_bypass ? bypass_pair : read_stage_pair_q;
   assign route_port = pick_bypass ? buffer_arbiter_bypass_flit.out_port
                                   : buffer_arbiter_read_flit.out_port;
   assign route_out_vc = pick_bypass ? buffer_arbiter_bypass_flit.out_vc
@@ -299,6 +324,11 @@ module klv_rowbus_arbiter
       if (!rst_n) begin
         lock_valid_q[p] <= 1'b0;
         lock_class_q[p] <= '0;
+      end else if (bypass_request[p]) begin
+        lock_valid_q[p] <= !buffer_arbiter_bypass_flit.tail;
+        if (!lock_valid_q[p]) begin
+          lock_class_q[p] <= buffer_arbiter_bypass_flit.sclass;
+        end
       end else if (grant[p]) begin
         lock_valid_q[p] <= !request_tail[p];
         if (!lock_valid_q[p]) begin
@@ -349,7 +379,7 @@ module klv_rowbus_arbiter
       count_t count_up;
       count_t count_down;
 
-      assign credit = rowbuf_input_credit[column][vc];
+      assign credit = credit_q[column][vc];
       assign count_up = credit ? occupancy_q[column][vc] : occupancy_q[column][vc] + count_t'(1);
       assign count_down = occupancy_q[column][vc] - count_t'(1);
 
@@ -387,7 +417,8 @@ module klv_rowbus_arbiter
     end
   end
 
-  // Second stage of two-edge picks
+  // Picks in flight. The stamp of a head read from the RAM is taken at the
+  // read address, before its wait count clears, and waits beside the read.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       staged_valid_q <= 1'b0;
@@ -402,16 +433,32 @@ module klv_rowbus_arbiter
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_stage_valid_q <= 1'b0;
+      read_stage_pair_q  <= '0;
+      read_stage_class_q <= '0;
+      read_stage_stamp_q <= '0;
+    end else begin
+      read_stage_valid_q <= staged_valid_q;
+      if (staged_valid_q) begin
+        read_stage_pair_q  <= staged_pair_q;
+        read_stage_class_q <= sclass_t'(staged_list_q);
+        read_stage_stamp_q <= age_clock - stamp_t'(wait_count[staged_list_q]);
+      end
+    end
+  end
+
   int_flit_t error_tail_flit;
 
   always_comb begin
     error_tail_flit = '0;
     error_tail_flit.tail = 1'b1;
     error_tail_flit.poison = 1'b1;
-    error_tail_flit.vc = vc_t'(staged_pair_q);
-    error_tail_flit.out_vc = lock_out_vc_q[staged_pair_q];
-    error_tail_flit.out_port = lock_port_q[staged_pair_q];
-    error_tail_flit.sclass = sclass_t'(staged_list_q);
+    error_tail_flit.vc = vc_t'(read_stage_pair_q);
+    error_tail_flit.out_vc = lock_out_vc_q[read_stage_pair_q];
+    error_tail_flit.out_port = lock_port_q[read_stage_pair_q];
+    error_tail_flit.sclass = read_stage_class_q;
   end
 
   // Row bus register. The data select uses registered state only, so the
@@ -421,13 +468,13 @@ module klv_rowbus_arbiter
   int_flit_t rowbus_next;
   stamp_t    rowbus_stamp_next;
 
-  assign rowbus_valid_next = pick_bypass || staged_valid_q;
-  assign rowbus_load = buffer_arbiter_bypass_valid || staged_valid_q;
+  assign rowbus_valid_next = pick_bypass || read_stage_valid_q;
+  assign rowbus_load = buffer_arbiter_bypass_valid || read_stage_valid_q;
 
   always_comb begin
     if (buffer_arbiter_read_valid) begin
       rowbus_next = buffer_arbiter_read_flit;
-    end else if (staged_valid_q) begin
+    end else if (read_stage_valid_q) begin
       rowbus_next = error_tail_flit;
     end else begin
       rowbus_next = buffer_arbiter_bypass_flit;
@@ -448,11 +495,9 @@ module klv_rowbus_arbiter
     end
   end
 
-  // Stamp of the cycle the head reached its list front. A RAM pick is read
-  // out one cycle after the grant, when its counter has counted that cycle
-  // too; a bypass head has not waited.
-  assign rowbus_stamp_next = buffer_arbiter_read_valid
-      ? age_clock - stamp_t'(wait_count[staged_list_q]) : age_clock;
+  // Stamp of the cycle the head reached its list front; a bypass head has
+  // not waited
+  assign rowbus_stamp_next = buffer_arbiter_read_valid ? read_stage_stamp_q : age_clock;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -20,11 +20,14 @@ module klv_rowbus_arbiter_checker
     input logic      [         LIST_W-1:0]                                 pop_list,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      [NUM_INPUT_PAIRS-1:0]                                 request_tail,
+    input logic      [      NUM_LISTS-1:0]                                 list_valid,
+    input logic      [NUM_INPUT_PAIRS-1:0]                                 credit_ok,
     input logic      [NUM_INPUT_PAIRS-1:0]                                 lock_valid,
     input sclass_t   [NUM_INPUT_PAIRS-1:0]                                 lock_class,
     input logic      [NUM_INPUT_PAIRS-1:0]                                 error_tail_pending,
     input logic      [NUM_INPUT_PAIRS-1:0]                                 error_tail_request,
     input logic                                                            staged_valid,
+    input logic                                                            read_stage_valid,
     input logic                                                            read_valid,
     input logic                                                            rowbus_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // only framing, VC and port are checked
@@ -167,15 +170,16 @@ module klv_rowbus_arbiter_checker
   else $error("row-bus pick sends to %b", send);
 
   one_flit_per_edge :
-  assert property (@(posedge clk) disable iff (in_reset) !(pick_bypass && staged_valid))
-  else $error("row-bus bypass collides with a staged pick");
+  assert property (@(posedge clk) disable iff (in_reset)
+      !(pick_bypass && (staged_valid || read_stage_valid)))
+  else $error("row-bus bypass overtakes or collides with a pick in flight");
 
   read_follows_pick :
-  assert property (@(posedge clk) disable iff (in_reset) ##1 read_valid == $past(pick_ram))
+  assert property (@(posedge clk) disable iff (in_reset) ##2 read_valid == $past(pick_ram, 2))
   else $error("input buffer read data %b without a RAM pick", read_valid);
 
   staged_covers_read :
-  assert property (@(posedge clk) disable iff (in_reset) read_valid |-> staged_valid)
+  assert property (@(posedge clk) disable iff (in_reset) read_valid |-> read_stage_valid)
   else $error("input buffer read data outside a staged pick");
 
   // Corner cases reached
@@ -191,6 +195,46 @@ module klv_rowbus_arbiter_checker
   blocked_vc_in_row_buffer :
   cover property (@(posedge clk) disable iff (in_reset) (blocked & send) != '0);
 
+`ifdef KLV_COVERAGE
+  // Column queues
+  logic [NUM_INPUT_PAIRS-1:0] pair_queued;
+  logic [      TILE_COLS-1:0] column_stalled;
+  logic [      TILE_COLS-1:0] column_sent;
+  logic [NUM_INPUT_PAIRS-1:0] tail_sent_q;
+  logic [NUM_INPUT_PAIRS-1:0] tail_sent;
+
+  for (genvar p = 0; p < NUM_INPUT_PAIRS; p++) begin : g_queued
+    assign pair_queued[p] = |list_valid[p*NUM_SCLASSES+:NUM_SCLASSES];
+    assign tail_sent[p] = send[p/NUM_VCS][p%NUM_VCS] && request_tail[p] && pick_ram;
+  end
+
+  for (genvar column = 0; column < TILE_COLS; column++) begin : g_column_cover
+    assign column_stalled[column] = |(pair_queued[column*NUM_VCS+:NUM_VCS]
+                                      & ~credit_ok[column*NUM_VCS+:NUM_VCS]);
+    assign column_sent[column] = |send[column];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_sent_q <= '0;
+    end else begin
+      tail_sent_q <= tail_sent;
+    end
+  end
+
+  // A (column, VC) with packets queued and no row-buffer credit while a
+  // flit of another column leaves
+  stalled_column_passed_by_other_column :
+  cover property (@(posedge clk) disable iff (in_reset)
+      (column_stalled != '0) && ((column_sent & ~column_stalled) != '0));
+
+  // A pair sends a queued tail and, in the next cycle, the queued head that
+  // its packet pick chose while the tail streamed
+  pair_lock_passes_tail_to_queued_head :
+  cover property (@(posedge clk) disable iff (in_reset)
+      ((tail_sent_q & grant & ~lock_valid) != '0) && pick_ram);
+`endif
+
 endmodule
 
 bind klv_rowbus_arbiter klv_rowbus_arbiter_checker u_rowbus_arbiter_checker (
@@ -200,21 +244,24 @@ bind klv_rowbus_arbiter klv_rowbus_arbiter_checker u_rowbus_arbiter_checker (
     .escalated         (escalated),
     .occupancy         (occupancy_q),
     .shared            (shared_q),
-    .credit            (rowbuf_input_credit),
-    .blocked           (rowbuf_input_blocked),
+    .credit            (credit_q),
+    .blocked           (blocked_q),
     .send              (send),
-    .grant_valid       (grant_valid),
-    .grant             (grant),
+    .grant_valid       (charge_valid),
+    .grant             (send),
     .pick_ram          (pick_ram),
     .pick_bypass       (pick_bypass),
     .pick_error_tail   (pick_error_tail),
     .pop_list          (arbiter_buffer_pop_list),
     .request_tail      (request_tail),
+    .list_valid        (buffer_arbiter_list_valid),
+    .credit_ok         (credit_ok),
     .lock_valid        (lock_valid_q),
     .lock_class        (lock_class_q),
     .error_tail_pending(error_tail_q),
     .error_tail_request(error_tail_request),
     .staged_valid      (staged_valid_q),
+    .read_stage_valid  (read_stage_valid_q),
     .read_valid        (buffer_arbiter_read_valid),
     .rowbus_valid      (rowbus_valid_q),
     .rowbus_flit       (rowbus_flit_q)
