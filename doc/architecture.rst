@@ -545,7 +545,8 @@ pair.
      - the front flit of the list is a tail, error marks included
    * - ``buffer_arbiter_bypass_valid``
      - out
-     - the flit written this cycle goes to a list that is empty
+     - a flit is written this cycle (the arbiter decides whether its list is
+       empty)
    * - ``buffer_arbiter_bypass_flit``
      - out
      - that flit, routed
@@ -555,7 +556,7 @@ pair.
        on that (column, VC)
    * - ``buffer_arbiter_read_valid``
      - out, registered
-     - the flit popped in the cycle before is on ``buffer_arbiter_read_flit``
+     - the flit popped two cycles before is on ``buffer_arbiter_read_flit``
    * - ``arbiter_buffer_pop``
      - in
      - read the front flit of list ``arbiter_buffer_pop_list``
@@ -592,12 +593,27 @@ Flit pick
    pairs whose class has deficit left, with round robin among equals. The
    class deficits of the input are charged per flit sent.
 
-A pick from the RAM is read in the next cycle and lands in the row bus
-register one edge later. A flit written to an empty list can instead go
-straight to the row bus register, one edge after its write, when its pair
-takes it at once: a head whose pair has no open packet and four empty
-lists, or a body flit of the open packet whose list is empty. This bypass
-yields to a RAM pick that already holds the next edge.
+The pick drives no RAM pin. Its slot goes into a read address register,
+one per group of six macros, and the RAM is read on the next edge, so a
+pick from the RAM lands in the row bus register three edges after the pick.
+The popped slot goes back to the free list only after its read, so a new
+write never meets the read of its slot on one edge.
+
+A flit written to an empty list can instead go straight to the row bus
+register, one edge after its write, when its pair takes it at once: a head
+whose pair has no open packet and four empty lists, or a body flit of the
+open packet whose list is empty. The bypass is taken only in a cycle where
+no queue front or error tail requests and no pick is in flight. It is
+therefore decided beside the pair arbiter and not through it, and it can
+neither collide with nor overtake a RAM pick of its own pair. At zero load
+every flit of a packet takes it, so the zero-load latency does not see the
+read address register.
+
+The row-buffer credits and blocked bits come from the other tiles of the
+row and land in flops before any logic. A credit is counted one cycle after
+it lands and a blocked bit acts one cycle later than before, which lengthens
+the row-buffer credit loop by one cycle and lets a VC that has just been
+blocked take one more shared slot.
 
 The arbiter keeps no flit data of its own. A flit is read only after its
 pick has taken its row-buffer credit, so a stalled pair holds nothing that
