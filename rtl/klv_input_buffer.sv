@@ -70,6 +70,7 @@ module klv_input_buffer
   slot_t      [ NUM_LISTS-1:0] list_tail_q;
   logic       [ NUM_LISTS-1:0] front_tail_q;
   slot_t      [IBUF_DEPTH-1:0] link_q;
+  logic       [IBUF_DEPTH-1:0] next_tail_q;
   slot_info_t [IBUF_DEPTH-1:0] info_q;
 
   // Free slots
@@ -80,6 +81,7 @@ module klv_input_buffer
   logic       [IBUF_CNT_W-1:0] fill_q;
 
   list_t      [   NUM_VCS-1:0] last_list_q;
+  slot_t      [   NUM_VCS-1:0] last_before_q;
   logic                        read_valid_q;
   logic                        read_mark_q;
   logic                        address_valid_q;
@@ -94,9 +96,8 @@ module klv_input_buffer
   slot_t                       pop_slot;
   slot_t                       pop_link;
   logic                        pop_single;
-  /* verilator lint_off UNUSEDSIGNAL */  // the mark of the slot read, the tail of the next
+  /* verilator lint_off UNUSEDSIGNAL */  // the mark of the slot read
   slot_info_t                  pop_info;
-  slot_info_t                  pop_link_info;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign write_list = list_of(
@@ -109,7 +110,6 @@ module klv_input_buffer
   assign pop_single = (pop_slot == list_tail_q[arbiter_buffer_pop_list]);
   assign pop_link = link_q[pop_slot];
   assign pop_info = info_q[pop_slot];
-  assign pop_link_info = info_q[pop_link];
 
   // Free slots. A popped slot waits for its read in the address register and
   // then one cycle in the freed register, where a write can take it back
@@ -137,15 +137,19 @@ module klv_input_buffer
 
   // Truncation marks the tail of the list that took the last flit of the
   // VC. A tail popped in this same cycle has been read already, so the
-  // arbiter sends an error tail instead.
+  // arbiter sends an error tail instead. The tail bit of a slot behind the
+  // front is kept beside the link that names it, so the mark also sets that
+  // bit in the slot before it, which the VC remembers from its last write.
   list_t mark_list;
   slot_t mark_slot;
+  slot_t mark_before;
   logic  mark_popped;
   logic  mark_unread;
   logic  mark_apply;
 
   assign mark_list   = last_list_q[front_buffer_trunc_vc];
   assign mark_slot   = list_tail_q[mark_list];
+  assign mark_before = last_before_q[front_buffer_trunc_vc];
   assign mark_popped = arbiter_buffer_pop && (arbiter_buffer_pop_list == mark_list) && pop_single;
   assign mark_unread = list_valid_q[mark_list] && !mark_popped;
   assign mark_apply  = front_buffer_trunc_valid && mark_unread;
@@ -175,7 +179,8 @@ module klv_input_buffer
     assign emptied = pop_here && pop_single;
     assign start_fresh = append_here && (!list_valid_q[l] || emptied);
     assign front_marked = mark_apply && (mark_list == list_t'(l)) && (mark_slot == list_head_q[l]);
-    assign link_marked = mark_apply && (mark_list == list_t'(l)) && (mark_slot == pop_link);
+    assign link_marked = mark_apply && (mark_list == list_t'(l)) && (mark_slot != list_head_q[l])
+        && (mark_before == list_head_q[l]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -196,7 +201,7 @@ module klv_input_buffer
         front_tail_q[l] <= write_info.tail;
       end else if (pop_here && !pop_single) begin
         list_head_q[l]  <= pop_link;
-        front_tail_q[l] <= pop_link_info.tail || link_marked;
+        front_tail_q[l] <= next_tail_q[pop_slot] || link_marked;
       end else if (front_marked && !pop_here) begin
         front_tail_q[l] <= 1'b1;
       end
@@ -219,22 +224,36 @@ module klv_input_buffer
   assign append_link = store && list_valid_q[write_list] && !(arbiter_buffer_pop
       && (arbiter_buffer_pop_list == write_list) && pop_single);
 
+  logic mark_behind_front;
+
+  assign mark_behind_front = mark_apply && (mark_slot != list_head_q[mark_list]);
+
   for (genvar slot = 0; slot < IBUF_DEPTH; slot++) begin : g_slot
     logic link_append;
     logic link_free;
     logic info_write;
     logic info_mark;
+    logic link_mark;
 
     assign link_append = append_link && (append_after == SLOT_W'(slot));
     assign link_free   = push_freed && (freed_slot_q == SLOT_W'(slot));
     assign info_write  = store && (alloc_slot == SLOT_W'(slot));
     assign info_mark   = mark_apply && (mark_slot == SLOT_W'(slot));
+    assign link_mark   = mark_behind_front && (mark_before == SLOT_W'(slot));
 
     always_ff @(posedge clk) begin
       if (link_append) begin
         link_q[slot] <= alloc_slot;
       end else if (link_free) begin
         link_q[slot] <= free_top_q;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (link_append) begin
+        next_tail_q[slot] <= write_info.tail;
+      end else if (link_mark) begin
+        next_tail_q[slot] <= 1'b1;
       end
     end
 
@@ -292,12 +311,15 @@ module klv_input_buffer
     end
   end
 
-  // List of the last flit written per VC, bypassed or stored
+  // List of the last flit written per VC, bypassed or stored, and the slot
+  // before it in that list
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_list_q <= '0;
+      last_list_q   <= '0;
+      last_before_q <= '0;
     end else if (front_buffer_valid) begin
-      last_list_q[front_buffer_flit.vc] <= write_list;
+      last_list_q[front_buffer_flit.vc]   <= write_list;
+      last_before_q[front_buffer_flit.vc] <= append_after;
     end
   end
 

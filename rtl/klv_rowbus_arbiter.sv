@@ -237,6 +237,7 @@ module klv_rowbus_arbiter
   pair_t                               grant_index;
   logic     [NUM_INPUT_PAIRS-1:0][1:0] standing;
   logic                                pick_bypass;
+  sclass_t                             pick_class;
   logic                                charge_valid;
   sclass_t                             charge_class;
 
@@ -298,10 +299,19 @@ module klv_rowbus_arbiter
   assign pick_error_tail = |(grant & error_tail_request);
   assign send = grant | bypass_request;
   assign charge_valid = grant_valid || pick_bypass;
-  assign charge_class = pick_bypass ? buffer_arbiter_bypass_flit.sclass : request_class[grant_index];
+  assign charge_class = pick_bypass ? buffer_arbiter_bypass_flit.sclass : pick_class;
+
+  // The class of the pick is an OR over the one-hot grant, in parallel with
+  // the index, rather than a select by the index
+  always_comb begin
+    pick_class = '0;
+    for (int p = 0; p < NUM_INPUT_PAIRS; p++) begin
+      pick_class = pick_class | (request_class[p] & {SCLASS_W{grant[p]}});
+    end
+  end
 
   assign arbiter_buffer_pop = pick_ram;
-  assign arbiter_buffer_pop_list = list_t'({grant_index, request_class[grant_index]});
+  assign arbiter_buffer_pop_list = list_t'({grant_index, pick_class});
   assign arbiter_buffer_bypass = pick_bypass;
 
   // Heads reach the row bus from the bypass or from the RAM read

@@ -20,8 +20,10 @@ module klv_rowbus_arbiter_checker
     input logic      [         LIST_W-1:0]                                 pop_list,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      [NUM_INPUT_PAIRS-1:0]                                 request_tail,
+    /* verilator lint_off UNUSEDSIGNAL */  // cover points of the coverage build
     input logic      [      NUM_LISTS-1:0]                                 list_valid,
     input logic      [NUM_INPUT_PAIRS-1:0]                                 credit_ok,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic      [NUM_INPUT_PAIRS-1:0]                                 lock_valid,
     input sclass_t   [NUM_INPUT_PAIRS-1:0]                                 lock_class,
     input logic      [NUM_INPUT_PAIRS-1:0]                                 error_tail_pending,
