@@ -126,16 +126,19 @@ module klv_rowbus_arbiter
         && !(lock_valid_q[PAIR] && (lock_class_q[PAIR] == CLASS));
     assign head_left[l] = staged_valid_q && (staged_list_q == list_t'(l));
 
-    klv_wait_counter #(
-        .W(AGE_W)
+    // The wait starts here at the input, so there is no stamp to compare
+    klv_escalation_check #(
+        .STAMPED(1'b0)
     ) u_wait (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .waiting  (head_waiting[l]),
-        .clear    (!head_waiting[l] || head_left[l]),
-        .threshold(cfg_age_threshold),
-        .escalated(escalated[l]),
-        .count    (wait_count[l])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .waiting   (head_waiting[l]),
+        .clear     (!head_waiting[l] || head_left[l]),
+        .threshold (cfg_age_threshold),
+        .age_cutoff(age_clock),
+        .stamp     (age_clock),
+        .escalated (escalated[l]),
+        .count     (wait_count[l])
     );
   end
 
