@@ -245,12 +245,20 @@ stamp clock), and:
      - in, ``[C-1:0][V-1:0]``
      - from tile column ``t``: the front packet of VC ``v`` in this input's
        row buffer waits for a column VC
+   * - ``rowbus_lift``
+     - out, ``[C-1:0][V-1:0]``, registered
+     - to tile column ``t``: a head of this input on VC ``v`` for that tile
+       has reached the age threshold and cannot send, because the row
+       buffer refuses VC ``v`` a slot
 
-The row-bus arbiter keeps, per tile column and VC, the row buffer occupancy
-``occ``. It may send a flit of VC ``v`` to tile ``t`` when ``occ[t][v]`` is 0
-(the reserved slot) or when the shared slots in use,
+Both inputs from the row land in flops first. The row-bus arbiter keeps, per
+tile column and VC, the row buffer occupancy ``occ``, which counts a credit
+in the cycle after it lands. It may send a flit of VC ``v`` to tile ``t``
+when ``occ[t][v]`` is 0 (the reserved slot) or when the shared slots in use,
 ``sum over u of max(occ[t][u] - 1, 0)``, are below ``RBUF_DEPTH - V`` and
-``rowbuf_input_blocked[t][v]`` is low. It sends the flits of one packet to
+the landed ``rowbuf_input_blocked[t][v]`` is low. ``rowbus_lift[t][v]`` is
+set in the cycle after a list of that (column, VC) pair holds an escalated
+head while the pair fails this rule, and is cleared by a flush. It sends the flits of one packet to
 tile ``t`` on VC ``v`` without interleaving another packet of that tile and
 VC. Packets of one VC to different tiles may interleave on the row bus,
 because each tile keeps its own row-buffer queue per input and VC.
