@@ -102,7 +102,6 @@ module klv_rowbus_arbiter
 
   // Row buffer credit rule: the reserved slot, or a shared slot for a VC
   // that is not blocked
-
   for (genvar column = 0; column < TILE_COLS; column++) begin : g_credit
     for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
       assign credit_ok[column*NUM_VCS+vc] = (occupancy_q[column][vc] == '0)
