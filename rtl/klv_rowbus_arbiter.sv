@@ -261,6 +261,18 @@ module klv_rowbus_arbiter
     end
   end
 
+  // The weights are taken from a register of our own, so that the refill
+  // add starts at a flop and not at the configuration wires
+  logic [NUM_SCLASSES-1:0][WEIGHT_W-1:0] class_weight_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_weight_q <= '0;
+    end else begin
+      class_weight_q <= cfg_class_weight;
+    end
+  end
+
   klv_deficit_counters #(
       .NUM_CLASSES(NUM_SCLASSES),
       .WEIGHT_W   (WEIGHT_W)
@@ -268,7 +280,7 @@ module klv_rowbus_arbiter
       .clk           (clk),
       .rst_n         (rst_n),
       .class_waiting (class_waiting),
-      .weight        (cfg_class_weight),
+      .weight        (class_weight_q),
       .charge_valid  (charge_valid),
       .charge_class  (charge_class),
       .class_positive(class_positive)
