@@ -252,8 +252,8 @@ stamp clock), and:
        buffer refuses VC ``v`` a slot
 
 Both inputs from the row land in flops first. The row-bus arbiter keeps, per
-tile column and VC, the row buffer occupancy ``occ``, which counts a credit
-in the cycle after it lands. It may send a flit of VC ``v`` to tile ``t``
+tile column and VC, the row buffer occupancy ``occ``, in which a credit
+counts from the cycle it lands. It may send a flit of VC ``v`` to tile ``t``
 when ``occ[t][v]`` is 0 (the reserved slot) or when the shared slots in use,
 ``sum over u of max(occ[t][u] - 1, 0)``, are below ``RBUF_DEPTH - V`` and
 the landed ``rowbuf_input_blocked[t][v]`` is low. ``rowbus_lift[t][v]`` is
@@ -618,10 +618,12 @@ every flit of a packet takes it, so the zero-load latency does not see the
 read address register.
 
 The row-buffer credits and blocked bits come from the other tiles of the
-row and land in flops before any logic. A credit is counted one cycle after
-it lands and a blocked bit acts one cycle later than before, which lengthens
-the row-buffer credit loop by one cycle and lets a VC that has just been
-blocked take one more shared slot.
+row and land in flops before any logic. The credit rule counts a landed
+credit as returned in the same cycle, so the landing costs the credit loop
+nothing. A blocked bit acts one cycle later than it would without the flop,
+which lets a VC that has just been blocked take one more shared slot. The
+read address register does lengthen the loop by one cycle for flits picked
+from the RAM, but not for flits that take the bypass.
 
 The arbiter keeps no flit data of its own. A flit is read only after its
 pick has taken its row-buffer credit, so a stalled pair holds nothing that

@@ -88,8 +88,9 @@ module klv_rowbus_arbiter
   classes_t                                     class_positive;
 
   // Credits and blocked bits cross the row in a wire budget of their own, so
-  // they land in flops before any logic. A credit counts one cycle later and
-  // a blocked bit acts one cycle later, which the row buffer's depth covers.
+  // they land in flops before any logic. A blocked bit therefore acts one
+  // cycle later, and a blocked VC can take one more shared slot, which the
+  // shared pool covers.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q  <= '0;
@@ -101,11 +102,24 @@ module klv_rowbus_arbiter
   end
 
   // Row buffer credit rule: the reserved slot, or a shared slot for a VC
-  // that is not blocked
+  // that is not blocked. A landed credit counts as returned already, which
+  // keeps the landing flop out of the credit loop. The pool never holds more
+  // than its size, so a full pool has room again exactly when a credit of
+  // this cycle frees a shared slot.
   for (genvar column = 0; column < TILE_COLS; column++) begin : g_credit
+    logic [NUM_VCS-1:0] frees_shared;
+    logic               shared_room;
+
+    for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_frees
+      assign frees_shared[vc] = credit_q[column][vc] && (int'(occupancy_q[column][vc]) > 1);
+    end
+
+    assign shared_room = (int'(shared_q[column]) < SHARED_SLOTS) || (|frees_shared);
+
     for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
       assign credit_ok[column*NUM_VCS+vc] = (occupancy_q[column][vc] == '0)
-          || ((int'(shared_q[column]) < SHARED_SLOTS) && !blocked_q[column*NUM_VCS+vc]);
+          || ((int'(occupancy_q[column][vc]) == 1) && credit_q[column][vc])
+          || (shared_room && !blocked_q[column*NUM_VCS+vc]);
     end
   end
 

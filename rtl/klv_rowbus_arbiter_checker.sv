@@ -82,9 +82,11 @@ module klv_rowbus_arbiter_checker
           credit[column][vc] |-> occupancy[column][vc] != '0)
       else $error("row buffer %0d VC %0d credit with nothing sent", column, vc);
 
+      // A credit that landed this cycle has returned its slot already
       blocked_vc_takes_no_shared_slot :
       assert property (@(posedge clk) disable iff (in_reset)
-          send[column][vc] && (occupancy[column][vc] != '0) |-> !blocked[column][vc])
+          send[column][vc] && (int'(occupancy[column][vc]) > int'(credit[column][vc]))
+          |-> !blocked[column][vc])
       else $error("row buffer %0d VC %0d is blocked and took a shared slot", column, vc);
     end
   end
