@@ -10,9 +10,11 @@
 // share whatever its row. Escalated heads go in the order they escalated and
 // take the place of a next owner that is not escalated. A head escalates by
 // its stamp, by its wait here, or when its subswitch reports its column VC
-// lifted. Every cycle one flit is picked among the link VCs
-// whose owner has a flit and a credit, by escalation, class deficit and
-// tokens loaded from the owner's requester count. When the link drops with a
+// lifted, and once that lift ends the row takes the link VC at the next tail
+// for the escalated head on its way. Every cycle
+// one flit is picked among the link VCs whose owner has a flit and a credit,
+// by escalation, class deficit and tokens loaded from the requester count of
+// the VC summed over all rows. When the link drops with a
 // packet open on the wire, the owner keeps its VC until the rest of that
 // packet has been thrown away.
 //
@@ -61,7 +63,7 @@ module klv_output_alloc
   // Flits a waiting packet may hold while nothing else of its row is here
   localparam int ALONE_FILL = (CBUF_DEPTH / 2 > 1) ? CBUF_DEPTH / 2 : 1;
   localparam int ROW_DEFICIT_W = REQCOUNT_W + 4;
-  localparam int TOKEN_W = REQCOUNT_W;
+  localparam int TOKEN_W = REQCOUNT_W + ROW_W;
 
   typedef enum logic [1:0] {
     VC_FREE    = 2'd0,
@@ -99,6 +101,11 @@ module klv_output_alloc
   logic     [NUM_SCLASSES-1:0][WEIGHT_W-1:0]                 class_weight_q;
   logic     [       AGE_W-1:0]                               age_threshold_q;
   logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 column_lifted_q;
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 column_lifted_d;
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 lift_ended;
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 coming_q;
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 coming;
+  logic     [     NUM_VCS-1:0][ TOKEN_W-1:0]                 vc_reqcount_q;
   logic     [     NUM_VCS-1:0]                               lifted;
   logic     [     NUM_VCS-1:0]                               owner_lifted_q;
   logic     [   TILE_ROWS-1:0]                               row_streaming;
@@ -174,6 +181,55 @@ module klv_output_alloc
     end else begin
       reqcount_q      <= colch_alloc_reqcount;
       column_lifted_q <= colch_alloc_lifted;
+    end
+  end
+
+  // Inputs waiting for or holding each link VC, summed over the rows. A link
+  // VC that carries one input must get one share of the link, not one share
+  // per row that holds it.
+  for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc_reqcount
+    logic [TOKEN_W-1:0] sum;
+
+    always_comb begin
+      sum = '0;
+      for (int row = 0; row < TILE_ROWS; row++) begin
+        sum = sum + TOKEN_W'(reqcount_q[row][w]);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        vc_reqcount_q[w] <= '0;
+      end else begin
+        vc_reqcount_q[w] <= sum;
+      end
+    end
+  end
+
+  // Escalated heads on their way. The subswitch drops its lift of column VC
+  // (k, w) when the escalated head that waited for it goes onto the column
+  // channel behind the holder's tail, so from the end of a lift a head is
+  // always on its way to queue (k, w), and that row takes link VC w at the
+  // next tail. The mark ends with the first head picked from the queue after
+  // the lift, which is the escalated head unless the holder had not started
+  // on the link by then.
+  for (genvar k = 0; k < TILE_ROWS; k++) begin : g_coming_row
+    for (genvar w = 0; w < NUM_VCS; w++) begin : g_coming_vc
+      logic head_picked;
+
+      assign head_picked = pick_read[k] && switch_grant[w] && front_head[k][w];
+      assign lift_ended[k][w] = column_lifted_d[k][w] && !column_lifted_q[k][w];
+      assign coming[k][w] = coming_q[k][w] || lift_ended[k][w];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          column_lifted_d[k][w] <= 1'b0;
+          coming_q[k][w]        <= 1'b0;
+        end else begin
+          column_lifted_d[k][w] <= column_lifted_q[k][w];
+          coming_q[k][w]        <= link_up && coming[k][w] && !head_picked;
+        end
+      end
     end
   end
 
@@ -296,7 +352,7 @@ module klv_output_alloc
     logic [TOKEN_W-1:0] start;
 
     always_comb begin
-      start = token_reload ? reqcount_q[owner[w]][w] : tokens_q[w];
+      start = token_reload ? vc_reqcount_q[w] : tokens_q[w];
       if (token_reload && (start == '0)) begin
         start = TOKEN_W'(1);
       end
@@ -355,6 +411,7 @@ module klv_output_alloc
   for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
     logic     [TILE_ROWS-1:0]                 head_request;
     logic     [TILE_ROWS-1:0]                 owner_onehot;
+    logic     [TILE_ROWS-1:0]                 next_onehot;
     logic     [TILE_ROWS-1:0]                 escalated_rows;
     logic     [TILE_ROWS-1:0]                 escalated_rows_q;
     logic     [TILE_ROWS-1:0]                 newly_escalated;
@@ -372,6 +429,11 @@ module klv_output_alloc
     logic                                     granted_tail;
     logic                                     update;
     link_vc_t                                 link_vc_next;
+    logic     [TILE_ROWS-1:0]                 coming_rows;
+    logic                                     owner_coming;
+    logic                                     next_escalated;
+    logic                                     coming_valid;
+    row_t                                     coming_row;
 
     // The owner and the chosen next owner no longer compete
     for (genvar k = 0; k < TILE_ROWS; k++) begin : g_row
@@ -379,6 +441,7 @@ module klv_output_alloc
       logic is_next;
 
       assign owner_onehot[k] = (owner[w] == row_t'(k));
+      assign next_onehot[k] = next_valid[w] && (next_owner[w] == row_t'(k));
       assign escalated_rows[k] = escalated[k][w];
       assign is_owner = held[w] && (owner[w] == row_t'(k));
       assign is_next = next_valid[w] && (next_owner[w] == row_t'(k));
@@ -393,24 +456,27 @@ module klv_output_alloc
                                      || (held[w] && !next_valid[w]) || displace);
 
     // Row deficits, refilled by the rows' requester counts and charged per
-    // flit the row sends on this VC
+    // flit the row sends on this VC. The chosen next owner stays active, or a
+    // refill while it waits would drop its count to zero and it would miss
+    // its quantum in every round.
     for (genvar k = 0; k < TILE_ROWS; k++) begin : g_standing
       assign row_weight[k] = reqcount_q[k][w];
       assign standing[k]   = {escalated[k][w], class_positive[front_class[k][w]], row_positive[k]};
     end
 
-    klv_deficit_counters #(
-        .NUM_CLASSES(TILE_ROWS),
-        .WEIGHT_W   (REQCOUNT_W),
-        .DEFICIT_W  (ROW_DEFICIT_W)
+    klv_share_deficits #(
+        .N        (TILE_ROWS),
+        .WEIGHT_W (REQCOUNT_W),
+        .DEFICIT_W(ROW_DEFICIT_W)
     ) u_row_deficit (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .class_waiting (head_request | ({TILE_ROWS{held[w]}} & owner_onehot)),
-        .weight        (row_weight),
-        .charge_valid  (switch_grant[w] && !discard_request[w]),
-        .charge_class  (owner[w]),
-        .class_positive(row_positive)
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .active      (head_request | ({TILE_ROWS{held[w]}} & owner_onehot) | next_onehot),
+        .requesting  (head_request),
+        .weight      (row_weight),
+        .charge_valid(switch_grant[w] && !discard_request[w]),
+        .charge_index(owner[w]),
+        .positive    (row_positive)
     );
 
     // Escalated heads go in the order they escalated. before_q[i][j] is set
@@ -467,13 +533,33 @@ module klv_output_alloc
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
-    assign granted_tail = switch_grant[w] && owner_front_tail[w];
-    assign update = !link_up || switch_grant[w] || pick_valid || next_valid[w];
+    // Rows with an escalated head on its way to this VC, lowest row first
+    for (genvar k = 0; k < TILE_ROWS; k++) begin : g_coming
+      assign coming_rows[k] = coming[k][w];
+    end
 
-    // A tail hands the VC to the chosen next owner, else to this cycle's
-    // winner, else parks it on its own row. An owner whose head has not left
-    // yet can still be replaced, so a parked owner with nothing queued gives
-    // the VC straight to a waiting row.
+    always_comb begin
+      coming_row = '0;
+      for (int k = TILE_ROWS - 1; k >= 0; k--) begin
+        if (coming_rows[k]) begin
+          coming_row = row_t'(k);
+        end
+      end
+    end
+
+    assign coming_valid = |coming_rows;
+    assign owner_coming = coming_rows[owner[w]];
+    assign next_escalated = next_valid[w] && escalated[next_owner[w]][w];
+
+    assign granted_tail = switch_grant[w] && owner_front_tail[w];
+    assign update = !link_up || switch_grant[w] || pick_valid || next_valid[w] || coming_valid;
+
+    // A tail hands the VC to an escalated next owner, else to a row with an
+    // escalated head on its way, else to the chosen next owner, else to this
+    // cycle's winner, else parks it on its own row. An owner whose head has
+    // not left yet can still be replaced, so a parked owner with nothing
+    // queued gives the VC straight to a waiting row, unless an escalated head
+    // is on its way to that owner's queue.
     always_comb begin
       link_vc_next = link_vc_q[w];
       if (!link_up) begin
@@ -487,7 +573,10 @@ module klv_output_alloc
       end else begin
         unique case (link_vc_q[w].state)
           VC_FREE: begin
-            if (pick_valid) begin
+            if (coming_valid) begin
+              link_vc_next.state = VC_OWNED;
+              link_vc_next.owner = coming_row;
+            end else if (pick_valid) begin
               link_vc_next.state = VC_OWNED;
               link_vc_next.owner = pick_row;
             end
@@ -496,17 +585,33 @@ module klv_output_alloc
             if (granted_tail) begin
               link_vc_next.state      = VC_OWNED;
               link_vc_next.next_valid = 1'b0;
-              if (next_valid[w] && !displace) begin
+              if (next_escalated) begin
+                link_vc_next.owner = next_owner[w];
+              end else if (owner_coming) begin
+                link_vc_next.owner = owner[w];
+              end else if (coming_valid) begin
+                link_vc_next.owner = coming_row;
+              end else if (next_valid[w] && !displace) begin
                 link_vc_next.owner = next_owner[w];
               end else if (pick_valid) begin
                 link_vc_next.owner = pick_row;
               end
             end else if (link_vc_q[w].state == VC_OWNED && !owner_front_valid[w]) begin
-              link_vc_next.next_valid = 1'b0;
-              if (next_valid[w] && !displace) begin
-                link_vc_next.owner = next_owner[w];
-              end else if (pick_valid) begin
-                link_vc_next.owner = pick_row;
+              if (next_escalated) begin
+                link_vc_next.next_valid = 1'b0;
+                link_vc_next.owner      = next_owner[w];
+              end else if (owner_coming) begin
+                link_vc_next.next_valid = 1'b0;
+              end else if (coming_valid) begin
+                link_vc_next.next_valid = 1'b0;
+                link_vc_next.owner      = coming_row;
+              end else begin
+                link_vc_next.next_valid = 1'b0;
+                if (next_valid[w] && !displace) begin
+                  link_vc_next.owner = next_owner[w];
+                end else if (pick_valid) begin
+                  link_vc_next.owner = pick_row;
+                end
               end
             end else begin
               if (switch_grant[w]) begin

@@ -2,6 +2,7 @@ rtl/klv_rr_arbiter.sv
 rtl/klv_prio_arbiter.sv
 rtl/klv_wrr_arbiter.sv
 rtl/klv_deficit_counters.sv
+rtl/klv_share_deficits.sv
 rtl/klv_deficit_counters_checker.sv
 rtl/klv_dwrr_arbiter.sv
 rtl/klv_arbiter_checker.sv
