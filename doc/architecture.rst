@@ -865,12 +865,32 @@ head waiting for the column VC or own it (``colch_reqcount``). Switch
 allocation at the subswitch gives every row input tokens loaded from the
 count of the column VC it sends on, so a column VC that carries seven inputs
 gets seven flits for every one of a column VC that carries one. The counts
-travel with the column channel. The output keeps, per link VC, one deficit
-per row refilled with the row's count and charged per flit the row sends on
-that VC, and ranks the heads that ask for the link VC by it. A row of eight
-senders therefore gets 8/63 of a 63-to-1 hotspot and a row of seven 7/63,
-which is 1/63 per input. The pick among link VCs uses tokens loaded from the
-owner row's count in the same way as the subswitch.
+travel with the column channel.
+
+The output sums the counts of each link VC over its rows, registers the sum,
+and loads the tokens of the pick among link VCs from it. A link VC that
+carries one input therefore gets one share of the link, however many rows
+send on the other VCs. Take a hotspot whose mixed row holds six inputs on
+level 0, one alone on level 1 and one alone on level 2, with every other row
+on level 0. Link VC 0 carries 61 inputs and gets 61 flits of every 63, and
+VCs 1 and 2 get one each. With tokens from the owner row's count alone, as
+before, each of the two lone inputs got about a tenth of the link
+(``tb_output_alloc_shares`` measured 6.61 of an equal share).
+
+Within a link VC, the output keeps one deficit per row, refilled with the
+row's count and charged per flit the row sends on that VC, and ranks the
+heads that ask for the VC by it. A row of eight senders therefore gets 8/63
+of a 63-to-1 hotspot and a row of seven 7/63, which is 1/63 per input. These
+deficits sit in ``klv_share_deficits`` rather than ``klv_deficit_counters``
+for two reasons. The next owner is chosen one packet ahead, while the last
+owner of a round still holds a positive count, so the round's refill comes
+after the choice. When no waiting row is positive, the rows are therefore
+ranked by the count the next refill will give them. Without that the choice
+fell back to round robin, and a row of six got as many packets as a row of
+eight (1.06 against 0.79 of an equal share in the same testbench). The
+chosen next owner also stays in the rounds while it waits, or a refill in
+that time would zero its count. With both, ``tb_output_alloc_shares`` gives
+every (row, VC) queue exactly its share.
 
 Escalation
 ~~~~~~~~~~
@@ -917,6 +937,59 @@ keeps one flop per column VC saying whether its reserved head was escalated
 when chosen, and the output compares the chosen row's escalation live. An
 escalated next owner is never displaced, so two escalated heads cannot take
 the place from each other in turn.
+
+The same gap opens when the escalated head still waits at a row-buffer
+front. When the holder's tail leaves the output, the link VC goes to the
+next owner chosen among the other rows, and the escalated head, which is
+still on its way through the column channel, finds that owner streaming
+when it reaches its column-buffer front. The output therefore keeps a mark
+per row and link VC (``coming_q``). The end of a lift sets it, because the
+subswitch drops a lift only when the escalated head goes onto the column
+channel behind the holder's tail, so a head is then always on its way. While
+the mark is set, that row takes the link VC at the next tail, or at once if
+the VC is parked with nothing queued, ahead of any next owner that is not
+escalated. The mark ends with the first head of that queue to leave on the
+link. If the holder had not started on the link when the lift ended, that is
+the holder's head, and the escalated head then takes its turn by its stamp at
+the column-buffer front like any other. ``tb_output_alloc_pending`` shows
+both the mark and its end. The end of a lift reaches the mark three cycles
+after the escalated head is granted at the subswitch, so a holder whose tail
+is picked within those cycles still hands the VC to a next owner that is not
+escalated. The
+escalated head then lifts that owner, which costs at most one packet at the
+full link rate.
+
+The rule at each arbitration point is then:
+
+.. list-table:: What an escalated head does at each point
+   :header-rows: 1
+
+   * - point
+     - an escalated head waits for
+     - it lifts
+     - it goes before
+   * - input list (row-bus packet pick)
+     - the lock of its (column, VC) pair
+     - the open packet of that pair, in the flit pick
+     - the heads of the other class lists of its pair that are not
+       escalated, and in the flit pick every pair that is not urgent
+   * - row-buffer front (subswitch VC allocation)
+     - the column VC
+     - every row input that sends on that column VC, and through
+       ``colch_lifted`` that packet at the output until its tail
+     - a reserved next owner that is not escalated, and at the output the
+       next owner of the link VC once the lift ends
+   * - column-buffer front (output)
+     - the link VC
+     - the owner of the link VC, until its tail
+     - a chosen next owner that is not escalated, and escalated heads that
+       escalated after it
+
+One case is not covered. An escalated head in an input list that waits for
+row-buffer slots held by a waiting packet of its own input (a head that
+waits at the row-buffer front for a column VC) does not lift that packet,
+because nothing of the input's escalation reaches the subswitch. That packet
+leaves at its class share, and the escalated head behind it waits for it.
 
 At the output several rows can hold escalated heads for one link VC at
 once, and round robin among them would let a head that escalated late go
