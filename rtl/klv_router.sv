@@ -73,6 +73,7 @@ module klv_router
   logic                                          input_rowbus_valid [R][C];
   int_flit_t                                     input_rowbus_flit [R][C];
   stamp_t                                        input_rowbus_stamp [R][C];
+  logic      [C-1:0][NUM_VCS-1:0]                input_rowbus_lift [R][C];
   logic [C-1:0][NUM_VCS-1:0]                     rowbuf_credit [R][C];
   logic [C-1:0][NUM_VCS-1:0]                     rowbuf_blocked [R][C];
   logic [R-1:0]                                  subsw_colch_valid [R][C];
@@ -177,6 +178,7 @@ module klv_router
       logic [C-1:0]                              row_rowbus_valid;
       int_flit_t [C-1:0]                         row_rowbus_flit;
       stamp_t [C-1:0]                            row_rowbus_stamp;
+      logic [C-1:0][NUM_VCS-1:0]                 row_rowbus_lift;
       logic [C-1:0][NUM_VCS-1:0]                 own_rowbuf_credit;
       logic [C-1:0][NUM_VCS-1:0]                 own_rowbuf_blocked;
       logic [R-1:0]                              col_colch_valid;
@@ -194,6 +196,7 @@ module klv_router
         assign row_rowbus_valid[j]   = input_rowbus_valid[row][j];
         assign row_rowbus_flit[j]    = input_rowbus_flit[row][j];
         assign row_rowbus_stamp[j]   = input_rowbus_stamp[row][j];
+        assign row_rowbus_lift[j]    = input_rowbus_lift[row][j][col];
         assign own_rowbuf_credit[j]  = rowbuf_credit[row][j][col];
         assign own_rowbuf_blocked[j] = rowbuf_blocked[row][j][col];
         assign row_cong[j]           = cong_estimate[row][j];
@@ -235,11 +238,13 @@ module klv_router
         .input_rowbus_valid    (input_rowbus_valid[row][col]),
         .input_rowbus_flit     (input_rowbus_flit[row][col]),
         .input_rowbus_stamp    (input_rowbus_stamp[row][col]),
+        .input_rowbus_lift     (input_rowbus_lift[row][col]),
         .rowbuf_input_credit   (own_rowbuf_credit),
         .rowbuf_input_blocked  (own_rowbuf_blocked),
         .rowbus_valid          (row_rowbus_valid),
         .rowbus_flit           (row_rowbus_flit),
         .rowbus_stamp          (row_rowbus_stamp),
+        .rowbus_lift           (row_rowbus_lift),
         .rowbuf_credit         (rowbuf_credit[row][col]),
         .rowbuf_blocked        (rowbuf_blocked[row][col]),
         .subsw_colch_valid     (subsw_colch_valid[row][col]),

@@ -9,6 +9,8 @@
 // and then by the class deficits of the column output, and switch allocation
 // ranks row inputs by escalation and then by tokens loaded from the requester
 // count of the column VC they send on, so a crowded column VC gets its share.
+// A head is escalated by its own wait, or while its input reports an
+// escalated head waiting for slots of the same row-buffer queue.
 module klv_subswitch_alloc
   import klv_pkg::*;
 (
@@ -24,6 +26,7 @@ module klv_subswitch_alloc
     input sclass_t [TILE_COLS-1:0][NUM_VCS-1:0]                 front_class,
     input logic    [TILE_COLS-1:0][NUM_VCS-1:0][RBUF_CNT_W-1:0] front_count,
     input stamp_t  [TILE_COLS-1:0][NUM_VCS-1:0]                 front_stamp,
+    input logic    [TILE_COLS-1:0][NUM_VCS-1:0]                 front_lift,
 
     // Configuration
     input logic [NUM_SCLASSES-1:0][WEIGHT_W-1:0] cfg_class_weight,
@@ -108,6 +111,7 @@ module klv_subswitch_alloc
   // Escalation, class deficits and requester-count tokens
   logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 head_waiting;
   logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 escalated;
+  logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 age_escalated;
   logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 head_leaves;
   logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 switch_pick_grant;
   logic    [NUM_SCLASSES-1:0][    WEIGHT_W-1:0]                 class_weight_q;
@@ -201,10 +205,15 @@ module klv_subswitch_alloc
           .threshold (age_threshold_q),
           .age_cutoff(age_cutoff),
           .stamp     (front_stamp[col][vc]),
-          .escalated (escalated[col][vc]),
+          .escalated (age_escalated[col][vc]),
           .count     ()
       );
       /* verilator lint_on PINCONNECTEMPTY */
+
+      // A head whose input has an escalated head waiting for this row
+      // buffer's slots is escalated too, so that it frees them
+      assign escalated[col][vc] = age_escalated[col][vc]
+          || (head_waiting[col][vc] && front_lift[col][vc]);
 
       assign queue_lifted[col][vc] = escalated[col][vc] || column_vc_lifted[row][out_vc];
     end

@@ -31,6 +31,7 @@ module klv_tile
   output logic                                   input_rowbus_valid,
   output int_flit_t                              input_rowbus_flit,
   output stamp_t                                 input_rowbus_stamp,
+  output logic [TILE_COLS-1:0][NUM_VCS-1:0]      input_rowbus_lift,
   input  logic [TILE_COLS-1:0][NUM_VCS-1:0]      rowbuf_input_credit,
   input  logic [TILE_COLS-1:0][NUM_VCS-1:0]      rowbuf_input_blocked,
 
@@ -38,6 +39,7 @@ module klv_tile
   input  logic [TILE_COLS-1:0]                   rowbus_valid,
   input  int_flit_t [TILE_COLS-1:0]              rowbus_flit,
   input  stamp_t [TILE_COLS-1:0]                 rowbus_stamp,
+  input  logic [TILE_COLS-1:0][NUM_VCS-1:0]      rowbus_lift,
   output logic [TILE_COLS-1:0][NUM_VCS-1:0]      rowbuf_credit,
   output logic [TILE_COLS-1:0][NUM_VCS-1:0]      rowbuf_blocked,
 
@@ -227,6 +229,10 @@ module klv_tile
     .nonminimal_event     (input_nonminimal)
   );
 
+  // The input port has no lift output yet, so its requests to lift a
+  // row-buffer packet are held at zero here
+  assign input_rowbus_lift = '0;
+
   klv_tile_switch u_tile_switch (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -236,6 +242,7 @@ module klv_tile
     .rowbus_valid   (rowbus_valid),
     .rowbus_flit    (rowbus_flit),
     .rowbus_stamp   (rowbus_stamp),
+    .rowbus_lift    (rowbus_lift),
     .age_cutoff     (age_cutoff),
     .rowbuf_credit  (rowbuf_credit),
     .rowbuf_blocked (rowbuf_blocked),

@@ -23,6 +23,7 @@ module klv_tile_switch
     input  logic      [TILE_COLS-1:0]              rowbus_valid,
     input  int_flit_t [TILE_COLS-1:0]              rowbus_flit,
     input  stamp_t    [TILE_COLS-1:0]              rowbus_stamp,
+    input  logic      [TILE_COLS-1:0][NUM_VCS-1:0] rowbus_lift,
     input  stamp_t                                 age_cutoff,
     output logic      [TILE_COLS-1:0][NUM_VCS-1:0] rowbuf_credit,
     output logic      [TILE_COLS-1:0][NUM_VCS-1:0] rowbuf_blocked,
@@ -80,6 +81,7 @@ module klv_tile_switch
   logic       [TILE_COLS-1:0]                              read_valid_s8;
   vc_t        [TILE_COLS-1:0]                              read_vc_s8;
   logic       [TILE_ROWS-1:0]                              column_valid_s8;
+  logic       [TILE_COLS-1:0][  NUM_VCS-1:0]                 rowbus_lift_q;
   logic       [TILE_ROWS-1:0][  COL_W-1:0]                 column_source_s8;
   int_flit_t  [TILE_COLS-1:0]                              read_flit_s9;
   stamp_t     [TILE_COLS-1:0]                              read_stamp_s9;
@@ -180,6 +182,15 @@ module klv_tile_switch
     end
   end
 
+  // Lift requests of the row inputs, flop to flop across the array
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rowbus_lift_q <= '0;
+    end else begin
+      rowbus_lift_q <= rowbus_lift;
+    end
+  end
+
   // Column VC and switch allocation
   klv_subswitch_alloc u_alloc (
       .clk              (clk),
@@ -192,6 +203,7 @@ module klv_tile_switch
       .front_class      (front_class),
       .front_count      (front_count),
       .front_stamp      (front_stamp),
+      .front_lift       (rowbus_lift_q),
       .cfg_class_weight (cfg_global.class_weight),
       .cfg_age_threshold(cfg_global.age_threshold),
       .age_cutoff       (age_cutoff),

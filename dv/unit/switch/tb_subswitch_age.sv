@@ -5,7 +5,8 @@
 // 2 then reaches its row-buffer front, young or with a stamp past the age
 // threshold. An old head must take the reservation, follow input 0's tail and
 // lift the column VC toward the output while it waits, and a young one must
-// wait behind input 1.
+// wait behind input 1. A young head whose input asks to lift it, because an
+// escalated head there waits for its row-buffer slots, must go like an old one.
 module tb_subswitch_age;
   import klv_pkg::*;
 
@@ -23,6 +24,7 @@ module tb_subswitch_age;
   sclass_t [TILE_COLS-1:0][NUM_VCS-1:0]                     front_class;
   logic    [TILE_COLS-1:0][NUM_VCS-1:0][    RBUF_CNT_W-1:0] front_count;
   stamp_t  [TILE_COLS-1:0][NUM_VCS-1:0]                     front_stamp;
+  logic    [TILE_COLS-1:0][NUM_VCS-1:0]                     front_lift;
   logic    [TILE_ROWS-1:0][NUM_VCS-1:0]                     colbuf_credit;
   logic    [TILE_COLS-1:0]                                  read_valid;
   vc_t     [TILE_COLS-1:0]                                  read_vc;
@@ -44,6 +46,7 @@ module tb_subswitch_age;
       .front_class      (front_class),
       .front_count      (front_count),
       .front_stamp      (front_stamp),
+      .front_lift       (front_lift),
       .cfg_class_weight ({NUM_SCLASSES{WEIGHT_W'(1)}}),
       .cfg_age_threshold(AGE_W'(Threshold)),
       .age_cutoff       (stamp_clock - stamp_t'(Threshold)),
@@ -122,8 +125,9 @@ module tb_subswitch_age;
   endtask
 
   // One case: input 2 arrives with the given age; the expected head order follows
-  task automatic run_case(string name, int age, bit lifts, int expected[3]);
+  task automatic run_case(string name, int age, bit lift_request, bit lifts, int expected[3]);
     rst_n = 1'b0;
+    front_lift = '0;
     for (int col = 0; col < TILE_COLS; col++) begin
       length[col].delete();
       stamp[col].delete();
@@ -143,6 +147,7 @@ module tb_subswitch_age;
     lifted_cycles = 0;
     length[2].push_back(ShortPacket);
     stamp[2].push_back(stamp_clock - stamp_t'(age));
+    front_lift[2][0] = lift_request;
     tick(LongPacket + 2 * ShortPacket + 20);
 
     if (head_order.size() != 3 || head_order[0] != expected[0] || head_order[1] != expected[1]
@@ -161,10 +166,11 @@ module tb_subswitch_age;
   initial begin
     stamp_clock = '0;
     rst_n = 1'b0;
-    run_case("young head waits behind the reserved next owner", 0, 1'b0, '{0, 1, 2});
-    run_case("old head takes the reservation and lifts the column VC", Threshold + 50, 1'b1,
+    run_case("young head waits behind the reserved next owner", 0, 1'b0, 1'b0, '{0, 1, 2});
+    run_case("old head takes the reservation and lifts the column VC", Threshold + 50, 1'b0, 1'b1,
              '{0, 2, 1});
-    run_case("head short of the threshold waits", Threshold - 60, 1'b0, '{0, 1, 2});
+    run_case("head short of the threshold waits", Threshold - 60, 1'b0, 1'b0, '{0, 1, 2});
+    run_case("head lifted by its input takes the reservation", 0, 1'b1, 1'b1, '{0, 2, 1});
     if (errors == 0) begin
       $display("PASS tb_subswitch_age");
     end else begin

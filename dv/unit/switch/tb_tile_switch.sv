@@ -52,6 +52,7 @@ module tb_tile_switch #(
       .rowbus_valid  (rowbus_valid),
       .rowbus_flit   (rowbus_flit),
       .rowbus_stamp  ({TILE_COLS{stamp_clock}}),
+      .rowbus_lift   ('0),
       .age_cutoff    (stamp_clock - stamp_t'(cfg_global.age_threshold)),
       .rowbuf_credit (rowbuf_credit),
       .rowbuf_blocked(rowbuf_blocked),
