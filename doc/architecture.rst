@@ -985,11 +985,16 @@ The rule at each arbitration point is then:
      - a chosen next owner that is not escalated, and escalated heads that
        escalated after it
 
-One case is not covered. An escalated head in an input list that waits for
-row-buffer slots held by a waiting packet of its own input (a head that
-waits at the row-buffer front for a column VC) does not lift that packet,
-because nothing of the input's escalation reaches the subswitch. That packet
-leaves at its class share, and the escalated head behind it waits for it.
+An escalated head in an input list can also wait for row-buffer slots that
+a waiting packet of its own input holds, a packet whose head waits at the
+row-buffer front for a column VC. The input then raises a lift bit for that
+(column, VC) pair (``rowbus_lift``), which travels beside the row bus and
+lands in a flop in the tile. While it is set, the subswitch treats the head
+at the front of that row-buffer queue as escalated, so it takes its column
+VC ahead of heads that are not escalated and lifts the holder of that VC.
+The switch slice takes the bit today, but the input port does not drive it
+yet, so ``klv_tile`` holds it at zero and such a packet still leaves at its
+class share.
 
 At the output several rows can hold escalated heads for one link VC at
 once, and round robin among them would let a head that escalated late go
