@@ -117,6 +117,7 @@ module klv_subswitch_alloc
   logic    [NUM_SCLASSES-1:0][    WEIGHT_W-1:0]                 class_weight_q;
   logic    [       AGE_W-1:0]                                   age_threshold_q;
   logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 column_vc_lifted;
+  logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 column_vc_lifted_next;
   logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 queue_lifted;
   logic    [   TILE_ROWS-1:0][NUM_SCLASSES-1:0]                 class_positive;
   sclass_t [   TILE_ROWS-1:0]                                   send_class;
@@ -219,15 +220,25 @@ module klv_subswitch_alloc
     end
   end
 
-  // An escalated head lifts the packet that holds its column VC
+  // An escalated head lifts the packet that holds its column VC. The OR over
+  // all fronts is registered because it sits in front of both arbiters, so a
+  // lift reaches the holder one cycle after its head escalates.
   always_comb begin
-    column_vc_lifted = '0;
+    column_vc_lifted_next = '0;
     for (int col = 0; col < TILE_COLS; col++) begin
       for (int vc = 0; vc < NUM_VCS; vc++) begin
         if (escalated[col][vc]) begin
-          column_vc_lifted[front_row[col][vc]][front_out_vc[col][vc]] = 1'b1;
+          column_vc_lifted_next[front_row[col][vc]][front_out_vc[col][vc]] = 1'b1;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      column_vc_lifted <= '0;
+    end else begin
+      column_vc_lifted <= column_vc_lifted_next;
     end
   end
 
