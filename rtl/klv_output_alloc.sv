@@ -207,19 +207,20 @@ module klv_output_alloc
   end
 
   // Escalated heads on their way. The subswitch drops its lift of column VC
-  // (k, w) when the escalated head that waited for it goes onto the column
-  // channel behind the holder's tail, so from the end of a lift a head is
-  // always on its way to queue (k, w), and that row takes link VC w at the
-  // next tail. The mark ends with the first head picked from the queue after
-  // the lift, which is the escalated head unless the holder had not started
-  // on the link by then.
+  // (k, w) only when the escalated head that waited for it goes onto the
+  // column channel behind the holder's tail, and that head is in queue (k, w)
+  // here before the end of the lift arrives. While the queue holds it, the
+  // row takes link VC w at the next tail. The mark ends with the first head
+  // picked from the queue after the lift, which is the escalated head unless
+  // the holder had not started on the link by then, and it never outlives an
+  // empty queue, so a parked VC is not held for a head that has gone.
   for (genvar k = 0; k < TILE_ROWS; k++) begin : g_coming_row
     for (genvar w = 0; w < NUM_VCS; w++) begin : g_coming_vc
       logic head_picked;
 
       assign head_picked = pick_read[k] && switch_grant[w] && front_head[k][w];
       assign lift_ended[k][w] = column_lifted_d[k][w] && !column_lifted_q[k][w];
-      assign coming[k][w] = coming_q[k][w] || lift_ended[k][w];
+      assign coming[k][w] = (coming_q[k][w] || lift_ended[k][w]) && front_valid[k][w];
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -4,9 +4,9 @@
 // that VC and becomes its next owner. While row 0 streams, its subswitch
 // reports column VC 0 lifted for a while, as it does for an escalated head
 // that waits behind row 0's packet at a row buffer, and then drops the lift
-// when that head takes the column VC. The escalated head reaches row 0's
-// column-buffer front a few cycles after row 0's tail has been picked. It must
-// still take link VC 0 before row 1's head. A second case gives the arriving
+// when that head takes the column VC. By then the escalated head is queued
+// behind row 0's packet, and it reaches the front only after row 0's tail has
+// been picked. It must still take link VC 0 before row 1's head. A second case gives the arriving
 // head a young stamp, as after a raised threshold, and checks that row 0
 // keeps the VC for that one head only. A third checks that without a lift
 // row 1 follows row 0's tail.
@@ -18,7 +18,6 @@ module tb_output_alloc_pending;
   localparam int ShortPacket = 8;
   localparam int LiftStart = 5;
   localparam int LiftCycles = 10;
-  localparam int ArrivalGap = 6;
   localparam int Slack = 8;
 
   logic                                                 clk;
@@ -170,9 +169,8 @@ module tb_output_alloc_pending;
     tick(1);
   endtask
 
-  // Row 0 streams, row 1 waits young, and the head behind row 0's packet
-  // arrives ArrivalGap cycles after row 0's tail would have been picked at
-  // full rate
+  // Row 0 streams, row 1 waits young, and the head behind row 0's packet is
+  // written when the lift ends
   task automatic run_case(string name, bit lift, bit old_arrival, int expect_second_row);
     packet_t packet;
     int      deadline;
@@ -184,7 +182,7 @@ module tb_output_alloc_pending;
     queue[1].push_back(packet);
     packet = '{length: ShortPacket, stamp: old_arrival ? stamp_clock - stamp_t'(4 * Threshold)
                                                        : stamp_clock,
-               ready: LongPacket + ArrivalGap};
+               ready: LiftStart + LiftCycles};
     queue[0].push_back(packet);
     if (lift) begin
       tick(LiftStart);
@@ -192,7 +190,7 @@ module tb_output_alloc_pending;
       tick(LiftCycles);
       lifted[0][0] = 1'b0;
     end
-    deadline = LongPacket + ArrivalGap + 2 * ShortPacket + Slack;
+    deadline = LongPacket + 2 * ShortPacket + Slack;
     tick(deadline);
     if (first_head_row.size() != 3 || queue[0].size() != 0 || queue[1].size() != 0) begin
       $display("ERROR %s: %0d heads left, queues hold %0d and %0d packets after %0d cycles", name,
