@@ -945,19 +945,20 @@ still on its way through the column channel, finds that owner streaming
 when it reaches its column-buffer front. The output therefore keeps a mark
 per row and link VC (``coming_q``). The end of a lift sets it, because the
 subswitch drops a lift only when the escalated head goes onto the column
-channel behind the holder's tail, so a head is then always on its way. While
-the mark is set, that row takes the link VC at the next tail, or at once if
-the VC is parked with nothing queued, ahead of any next owner that is not
-escalated. The mark ends with the first head of that queue to leave on the
-link. If the holder had not started on the link when the lift ended, that is
-the holder's head, and the escalated head then takes its turn by its stamp at
-the column-buffer front like any other. ``tb_output_alloc_pending`` shows
-both the mark and its end. The end of a lift reaches the mark three cycles
-after the escalated head is granted at the subswitch, so a holder whose tail
-is picked within those cycles still hands the VC to a next owner that is not
-escalated. The
-escalated head then lifts that owner, which costs at most one packet at the
-full link rate.
+channel behind the holder's tail, and that head is in the column buffer
+before the end of the lift reaches the output. While the mark is set, that
+row takes the link VC at the next tail, or at once if the VC is parked with
+nothing queued, ahead of any next owner that is not escalated. The mark ends
+with the first head of that queue to leave on the link, and whenever the
+queue is empty, so a parked VC is never held for a head that has already
+gone. If the holder had not started on the link when the lift ended, the
+first head to leave is the holder's, and the escalated head then takes its
+turn by its stamp at the column-buffer front like any other.
+``tb_output_alloc_pending`` shows both the mark and its end. The end of a
+lift reaches the mark four cycles after the escalated head is granted at the
+subswitch, so a holder whose tail is picked within those cycles still hands
+the VC to a next owner that is not escalated. The escalated head then lifts
+that owner, which costs at most one packet at the full link rate.
 
 The rule at each arbitration point is then:
 
