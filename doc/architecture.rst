@@ -892,6 +892,15 @@ chosen next owner also stays in the rounds while it waits, or a refill in
 that time would zero its count. With both, ``tb_output_alloc_shares`` gives
 every (row, VC) queue exactly its share.
 
+The same testbench also measures the lead that one row can take over
+another, which the derivation of ``AGE_THRESHOLD_MIN`` in the interface
+specification limits to one packet. With eight rows of eight inputs and
+33-flit packets, at most seven packets of other rows now leave between two
+packets of one row, so no row leads by even one packet. Before the change the
+figure was nine, a lead of two packets. This is a unit-level figure with every
+queue backlogged. The full-size ``hotspot_age_min`` figures have not been
+taken again on this design.
+
 Escalation
 ~~~~~~~~~~
 

@@ -4,11 +4,16 @@
 // has one input alone on link VC 1 and one alone on link VC 2, as in a
 // hotspot row with mixed arrival levels. The requester counts say how many
 // inputs stand behind each (row, VC) queue. Each queue must get its count's
-// share of the link within 5%, whatever its VC holds.
+// share of the link within 5%, whatever its VC holds. A second phase gives
+// every row eight inputs and 33-flit packets, and checks that no row falls
+// more than one packet behind, that is, no more than eight packets of other
+// rows leave between two packets of one row.
 module tb_output_alloc_shares;
   import klv_pkg::*;
 
-  localparam int PacketLength = 8;
+  localparam int ShortPacket = 8;
+  localparam int LongPacket = 33;
+  localparam int LagWindow = 64 * LongPacket * 20;
   localparam int WarmUp = 2000;
   localparam int Window = 64 * 400;
   localparam real Tolerance = 0.05;
@@ -69,6 +74,8 @@ module tb_output_alloc_shares;
   always #1 clk = ~clk;
 
   // Queues and the inputs behind them
+  int PacketLength = ShortPacket;
+  int head_rows [$];
   int inputs    [TILE_ROWS][NUM_VCS];
   int sent      [TILE_ROWS][NUM_VCS];
   int counted   [TILE_ROWS][NUM_VCS];
@@ -133,12 +140,56 @@ module tb_output_alloc_shares;
     end
     if (row >= 0) begin
       sent[row][read_vc] <= sent[row][read_vc] + 1;
+      if (read_vc == '0 && sent[row][0] % PacketLength == 0) begin
+        head_rows.push_back(row);
+      end
     end
   end
 
   task automatic tick(int cycles);
     repeat (cycles) @(posedge clk);
     #0.5;
+  endtask
+
+  // Second phase: the most packets of other rows between two of one row
+  task automatic run_lag();
+    int last [TILE_ROWS];
+    int worst;
+    int worst_row;
+
+    rst_n = 1'b0;
+    tick(2);
+    PacketLength = LongPacket;
+    for (int k = 0; k < TILE_ROWS; k++) begin
+      for (int w = 0; w < NUM_VCS; w++) begin
+        inputs[k][w] = 0;
+        sent[k][w]   = 0;
+      end
+      inputs[k][0] = TILE_COLS;
+      last[k] = -1;
+    end
+    rst_n = 1'b1;
+    tick(WarmUp);
+    head_rows.delete();
+    tick(LagWindow);
+
+    worst = 0;
+    worst_row = 0;
+    for (int i = 0; i < head_rows.size(); i++) begin
+      int k;
+      k = head_rows[i];
+      if (last[k] >= 0 && i - last[k] - 1 > worst) begin
+        worst = i - last[k] - 1;
+        worst_row = k;
+      end
+      last[k] = i;
+    end
+    $display("lag: %0d packets of %0d flits, at most %0d packets of other rows between two of row %0d",
+             head_rows.size(), LongPacket, worst, worst_row);
+    if (head_rows.size() < TILE_ROWS || worst > TILE_ROWS) begin
+      $display("ERROR lag: a row fell more than one packet behind");
+      errors++;
+    end
   endtask
 
   initial begin
@@ -204,6 +255,8 @@ module tb_output_alloc_shares;
         end
       end
     end
+
+    run_lag();
 
     if (errors == 0) begin
       $display("PASS tb_output_alloc_shares");
