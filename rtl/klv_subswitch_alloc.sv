@@ -9,6 +9,8 @@
 // and then by the class deficits of the column output, and switch allocation
 // ranks row inputs by escalation and then by tokens loaded from the requester
 // count of the column VC they send on, so a crowded column VC gets its share.
+// A head is escalated by its own wait, or while its input reports an
+// escalated head waiting for slots of the same row-buffer queue.
 module klv_subswitch_alloc
   import klv_pkg::*;
 (
@@ -24,6 +26,7 @@ module klv_subswitch_alloc
     input sclass_t [TILE_COLS-1:0][NUM_VCS-1:0]                 front_class,
     input logic    [TILE_COLS-1:0][NUM_VCS-1:0][RBUF_CNT_W-1:0] front_count,
     input stamp_t  [TILE_COLS-1:0][NUM_VCS-1:0]                 front_stamp,
+    input logic    [TILE_COLS-1:0][NUM_VCS-1:0]                 front_lift,
 
     // Configuration
     input logic [NUM_SCLASSES-1:0][WEIGHT_W-1:0] cfg_class_weight,
@@ -108,11 +111,13 @@ module klv_subswitch_alloc
   // Escalation, class deficits and requester-count tokens
   logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 head_waiting;
   logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 escalated;
+  logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 age_escalated;
   logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 head_leaves;
   logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 switch_pick_grant;
   logic    [NUM_SCLASSES-1:0][    WEIGHT_W-1:0]                 class_weight_q;
   logic    [       AGE_W-1:0]                                   age_threshold_q;
   logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 column_vc_lifted;
+  logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 column_vc_lifted_next;
   logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 queue_lifted;
   logic    [   TILE_ROWS-1:0][NUM_SCLASSES-1:0]                 class_positive;
   sclass_t [   TILE_ROWS-1:0]                                   send_class;
@@ -201,24 +206,39 @@ module klv_subswitch_alloc
           .threshold (age_threshold_q),
           .age_cutoff(age_cutoff),
           .stamp     (front_stamp[col][vc]),
-          .escalated (escalated[col][vc]),
+          .escalated (age_escalated[col][vc]),
           .count     ()
       );
       /* verilator lint_on PINCONNECTEMPTY */
+
+      // A head whose input has an escalated head waiting for this row
+      // buffer's slots is escalated too, so that it frees them
+      assign escalated[col][vc] = age_escalated[col][vc]
+          || (head_waiting[col][vc] && front_lift[col][vc]);
 
       assign queue_lifted[col][vc] = escalated[col][vc] || column_vc_lifted[row][out_vc];
     end
   end
 
-  // An escalated head lifts the packet that holds its column VC
+  // An escalated head lifts the packet that holds its column VC. The OR over
+  // all fronts is registered because it sits in front of both arbiters, so a
+  // lift reaches the holder one cycle after its head escalates.
   always_comb begin
-    column_vc_lifted = '0;
+    column_vc_lifted_next = '0;
     for (int col = 0; col < TILE_COLS; col++) begin
       for (int vc = 0; vc < NUM_VCS; vc++) begin
         if (escalated[col][vc]) begin
-          column_vc_lifted[front_row[col][vc]][front_out_vc[col][vc]] = 1'b1;
+          column_vc_lifted_next[front_row[col][vc]][front_out_vc[col][vc]] = 1'b1;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      column_vc_lifted <= '0;
+    end else begin
+      column_vc_lifted <= column_vc_lifted_next;
     end
   end
 
