@@ -135,6 +135,7 @@ module klv_formal_subswitch
       .age_cutoff       ('0),
       .colbuf_credit    (colbuf_credit),
       .colbuf_blocked   (column_blocked),
+      .front_lift       ('0),
       .read_valid       (read_valid),
       .read_vc          (read_vc),
       .column_valid     (column_valid),

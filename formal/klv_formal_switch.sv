@@ -240,6 +240,7 @@ module klv_formal_switch
       .age_cutoff    ('0),
       .rowbuf_credit (rowbuf_credit),
       .rowbuf_blocked(rowbuf_blocked),
+      .rowbus_lift   ('0),
       .colch_valid   (colch_valid),
       .colch_flit    (colch_flit),
       .colch_stamp   (colch_stamp),
