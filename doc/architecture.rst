@@ -605,7 +605,12 @@ The pick drives no RAM pin. Its slot goes into a read address register,
 one per group of six macros, and the RAM is read on the next edge, so a
 pick from the RAM lands in the row bus register three edges after the pick.
 The popped slot goes back to the free list only after its read, so a new
-write never meets the read of its slot on one edge.
+write never meets the read of its slot on one edge. Note that the link
+credit for the slot goes out one cycle after the pop, a cycle before the
+slot is free. This is safe because a flit sent on that credit needs the
+link round trip and the input front's stages before its write, so it
+reaches the buffer well after the slot has returned. A harness that drives
+the buffer directly must count a slot as held until it is freed.
 
 A flit written to an empty list can instead go straight to the row bus
 register, one edge after its write, when its pair takes it at once: a head
