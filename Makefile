@@ -28,7 +28,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 .PHONY: all lint lint-full lint-small lint-layout elab elab-full elab-small test tb unit mutants mutants-top \
         regress regress-extra probe age-probe synth pnr gate gate-x gate-rtl formal formal-prove formal-deep formal-sim \
-        coverage coverage-tb clean
+        coverage coverage-tb tb-small test-small clean
 
 all: lint elab test
 
@@ -82,6 +82,26 @@ $(TB_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildca
 	  > $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
 	$(MAKE) -C $(BUILD)/tb -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) \
 	  >> $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
+
+# Reduced-build testbench (2 x 2 tiles) and its regression list, for quick turns on a fix.
+# A test that fails only here is listed in known_failures_small.list beside the full-size list.
+TB_SMALL_BIN := $(BUILD)/tb_small/V$(TB_TOP)
+
+tb-small: $(TB_SMALL_BIN)
+
+$(TB_SMALL_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh)
+	mkdir -p $(BUILD)/tb_small
+	VERILATOR=$(VERILATOR) scripts/verilate_tb.sh $(BUILD)/tb_small $(TB_TOP) $(TB_FLAGS) +define+KLV_SMALL \
+	  -f $(RTL_F) -f $(TB_F) > $(BUILD)/tb_small/build.log 2>&1 || { tail -50 $(BUILD)/tb_small/build.log; exit 1; }
+	$(MAKE) -C $(BUILD)/tb_small -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) \
+	  >> $(BUILD)/tb_small/build.log 2>&1 || { tail -50 $(BUILD)/tb_small/build.log; exit 1; }
+
+test-small: tb-small
+	rm -rf $(BUILD)/tests_small
+	mkdir -p $(BUILD)/tests_small
+	cat dv/tests/cases/known_failures.list dv/tests/cases/known_failures_small.list > $(BUILD)/tests_small/known.list
+	scripts/run_tests.sh $(TB_SMALL_BIN) dv/tests/cases/regression_small.list $(BUILD)/tests_small/known.list \
+	  $(BUILD)/tests_small $(JOBS)
 
 # Unit testbenches, then their mutant rows; results go beside the regression's for one tally
 unit:
