@@ -157,7 +157,7 @@ task automatic cfg_port_valid(input int port, input bit valid);
   logic [NUM_PORTS-1:0] mask;
   mask = m_port_valid;
   mask[port] = valid;
-  reg_write(REG_PORT_VALID_LO, mask[31:0]);
+  reg_write(REG_PORT_VALID_LO, 32'(mask));
   if (NUM_PORTS > 32) reg_write(REG_PORT_VALID_HI, 32'(mask >> 32));
 endtask
 

@@ -144,6 +144,19 @@ package klv_tb_model_pkg;
     return index;
   endfunction
 
+  // The words of the per-port bit registers that hold only ports the build lacks (the
+  // higher word and the upper role words of the reduced build) are not mapped
+  function automatic bit port_word_exists(int addr);
+    if (addr == REG_PORT_VALID_HI || addr == REG_PORT_RESET_HI || addr == REG_LINK_DEAD_HI ||
+        addr == REG_DRAIN_DONE_HI || addr == REG_RESET_DONE_HI) begin
+      return NUM_PORTS > 32;
+    end
+    if (addr_in(addr, REG_PORT_ROLE_BASE, 4)) begin
+      return 16 * ((addr - REG_PORT_ROLE_BASE) / 4) < NUM_PORTS;
+    end
+    return 1'b1;
+  endfunction
+
   // Bodies of the heavy functions; class methods are compiled once, not inlined per call
   class model_core;
 
@@ -156,6 +169,7 @@ package klv_tb_model_pkg;
       int sum;
       addr = addr_in_bytes & 16'hFFFC;
       if (strb != 4'hF) return 1'b1;
+      if (!port_word_exists(addr)) return 1'b1;
       if (addr == REG_CTRL) begin
         m_adaptive = data[0];
         m_read_clear = data[1];
@@ -293,6 +307,7 @@ package klv_tb_model_pkg;
       addr = addr_in_bytes & 16'hFFFC;
       data = '0;
       known = 1'b1;
+      if (!port_word_exists(addr)) return 1'b1;
       if (addr == REG_ID) data = KLV_ID_VALUE;
       else if (addr == REG_PARAMS) data = {16'(IBUF_DEPTH), 8'(NUM_VCS), 8'(NUM_PORTS)};
       else if (addr == REG_CTRL) data = {30'b0, m_read_clear, m_adaptive};
@@ -791,23 +806,30 @@ package klv_tb_model_pkg;
     return value ^ (value >> 29);
   endfunction
 
-  // Bits 159:128 carry the packet id and 165:160 the flit index
+  // Every flit carries the packet id (32 bits) and the flit index (6 bits), just above the
+  // header (bits 165:128) where the flit has room. A 128-bit flit has none, so there they sit
+  // at the top of the reserved header bits (127:90), which the router carries unchanged.
+  localparam int TAG_ID_W = 32;
+  localparam int TAG_INDEX_W = 6;
+  localparam int TAG_LSB = (FLIT_W >= HEADER_W + TAG_ID_W + TAG_INDEX_W) ? HEADER_W
+                         : FLIT_W - TAG_ID_W - TAG_INDEX_W;
+
   function automatic logic [FLIT_W-1:0] flit_data(int id, int index, logic [HEADER_W-1:0] header,
                                                    bit head);
     logic [FLIT_W-1:0] data;
     for (int word = 0; word < FLIT_W / 64; word++) data[64*word+:64] = pattern_word(id, index, word);
     if (head) data[HEADER_W-1:0] = header;
-    data[159:128] = 32'(id);
-    data[165:160] = 6'(index);
+    data[TAG_LSB+:TAG_ID_W] = TAG_ID_W'(id);
+    data[TAG_LSB+TAG_ID_W+:TAG_INDEX_W] = TAG_INDEX_W'(index);
     return data;
   endfunction
 
   function automatic int flit_id(logic [FLIT_W-1:0] data);
-    return int'(data[159:128]);
+    return int'(data[TAG_LSB+:TAG_ID_W]);
   endfunction
 
   function automatic int flit_index(logic [FLIT_W-1:0] data);
-    return int'(data[165:160]);
+    return int'(data[TAG_LSB+TAG_ID_W+:TAG_INDEX_W]);
   endfunction
 
 endpackage
