@@ -134,6 +134,15 @@ endtask
 function automatic int age_draw(input int taken[$], input int rows_out[$]);
   int port;
   bit clash;
+  int free;
+  free = 0;
+  for (int q = 0; q < NUM_PORTS; q++) if (!(q inside {taken}) && !((q / TILE_COLS) inside {rows_out})) free++;
+  if (free == 0) begin
+    max_errors = 1;
+    sb_error($sformatf("no port left outside the %0d ports and %0d rows taken", taken.size(),
+                      rows_out.size()));
+    return 0;
+  end
   do begin
     port = rand_range(0, NUM_PORTS - 1);
     clash = 1'b0;

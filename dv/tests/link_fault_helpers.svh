@@ -288,6 +288,14 @@ end
 function automatic int draw_free_port(input int taken[$]);
   int port;
   bit clash;
+  int free;
+  free = NUM_PORTS;
+  for (int q = 0; q < NUM_PORTS; q++) if (q inside {taken}) free--;
+  if (free == 0) begin
+    max_errors = 1;
+    sb_error($sformatf("no free port left, all %0d ports are taken", NUM_PORTS));
+    return 0;
+  end
   do begin
     port  = rand_range(0, NUM_PORTS - 1);
     clash = 1'b0;

@@ -37,15 +37,23 @@ task automatic test_dr10_partner_stops();
   int id;
   bit clash;
 
-  // Ports in different rows where the draw allows
+  // Ports in different rows where the draw allows, then different ports. With fewer ports
+  // than the draw needs, the last waiter sends from the output's own port.
   cfg_terminal_fabric();
   reg_write(REG_INPUT_TIMEOUT, Dr10Timeout);
   for (int k = 0; k < Dr10Waiters + 2; k++) begin
     int port;
+    if (taken.size() >= NUM_PORTS) begin
+      taken.push_back(taken[1]);
+      continue;
+    end
     do begin
       port  = rand_range(0, NUM_PORTS - 1);
       clash = 1'b0;
-      foreach (taken[i]) if (taken[i] / TILE_COLS == port / TILE_COLS) clash = 1'b1;
+      foreach (taken[i]) begin
+        if (taken.size() < TILE_ROWS ? taken[i] / TILE_COLS == port / TILE_COLS
+                                     : taken[i] == port) clash = 1'b1;
+      end
     end while (clash);
     taken.push_back(port);
   end

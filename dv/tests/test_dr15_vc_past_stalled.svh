@@ -38,7 +38,7 @@ task automatic dr15_refill(input int outputs[$]);
   while (!dr15_stop) begin
     while (queued[dr15_input] < 4) begin
       header = hdr_make(terminal_address(outputs[next]), terminal_address(dr15_input),
-                        rand_range(1, MAX_PKT_LEN), 0, 0);
+                        rand_range(1, MAX_PKT_LEN), 1 / NUM_LEVELS, 0);
       id = pkt_create(dr15_input, 1, header);
       sb_queue_packet(id);
       next = (next + 1) % outputs.size();
@@ -79,7 +79,9 @@ task automatic test_dr15_vc_past_stalled();
   end
   input_port = draw_free_port(taken);
   taken.push_back(input_port);
-  warm_port = draw_free_port(taken);
+
+  // The reduced build has no port left for the warm-up packet, so the input sends it itself
+  warm_port = (taken.size() < NUM_PORTS) ? draw_free_port(taken) : input_port;
   cfg_role(input_port, ROLE_LOCAL);
   foreach (others[i]) begin
     outputs.push_back(dr15_column_port);

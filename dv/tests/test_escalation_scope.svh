@@ -25,6 +25,14 @@ localparam int ScopeBlockerLength = 8;
 function automatic int scope_row_port(input int row, input int taken[$]);
   int port;
   bit clash;
+  int free;
+  free = 0;
+  for (int c = 0; c < TILE_COLS; c++) if (!((row * TILE_COLS + c) inside {taken})) free++;
+  if (free == 0) begin
+    max_errors = 1;
+    sb_error($sformatf("no port left in row %0d", row));
+    return 0;
+  end
   do begin
     port = row * TILE_COLS + rand_range(0, TILE_COLS - 1);
     clash = 1'b0;
@@ -37,6 +45,16 @@ function automatic int scope_column_port(input int column, input int taken[$],
                                          input int rows_out[$]);
   int port;
   bit clash;
+  int free;
+  free = 0;
+  for (int r = 0; r < TILE_ROWS; r++) begin
+    if (!((r * TILE_COLS + column) inside {taken}) && !(r inside {rows_out})) free++;
+  end
+  if (free == 0) begin
+    max_errors = 1;
+    sb_error($sformatf("no port left in column %0d outside the rows taken", column));
+    return 0;
+  end
   do begin
     port = rand_range(0, TILE_ROWS - 1) * TILE_COLS + column;
     clash = 1'b0;
