@@ -10,6 +10,11 @@ localparam int CountersLatencyMax = 3;
 // An output may count a flit in the cycle before it reaches the pins
 localparam int CountersLatencyMin = -2;
 
+// Credit return by port number modulo the lanes: late on lane 1, quarter rate on the quarter
+// lane. The reduced build has four ports, so it takes four lanes and the quarter rate on 3.
+localparam int CountersLanes = (NUM_PORTS >= 8) ? 8 : 4;
+localparam int CountersQuarterLane = (NUM_PORTS >= 8) ? 5 : 3;
+
 function automatic logic [15:0] in_counter_addr(input int port, input int select);
   return 16'(REG_IN_COUNTER_BASE + 128 * port + 4 * select);
 endfunction
@@ -97,18 +102,18 @@ task automatic test_counters_random();
 
   cfg_mixed_fabric();
   check_fault_counters = 1'b1;
-  dead_terminal = 4 * rand_range(0, 15);
+  dead_terminal = 4 * rand_range(0, NUM_PORTS / 4 - 1);
   cfg_port_valid(dead_terminal, 1'b0);
 
   // Downstream credits: ideal on most ports, slow on some so that outputs stall
   for (int p = 0; p < NUM_PORTS; p++) begin
     quiet_credits[p] = 1'b0;
-    case (p % 8)
+    case (p % CountersLanes)
       1: begin
         bfm_return_mode[p] = RETURN_DELAYED;
         bfm_return_delay[p] = 40;
       end
-      5: bfm_return_mode[p] = RETURN_QUARTER;
+      CountersQuarterLane: bfm_return_mode[p] = RETURN_QUARTER;
       default: begin
         bfm_return_mode[p] = RETURN_IDEAL;
         quiet_credits[p] = 1'b1;
@@ -132,7 +137,8 @@ task automatic test_counters_random();
   // takes ten cycles, so reading all 4,096 counters would dominate the run.
   stalls_seen = 1'b0;
   for (int p = 0; p < NUM_PORTS; p++) begin
-    full = (p % 8 == 5 && p < 32) || (p % 8 == 1 && p < 16) || (p % 8 == 3 && p < 48);
+    full = (p % CountersLanes == CountersQuarterLane && p < 32) ||
+           (p % CountersLanes == 1 && p < 16) || (p % 8 == 3 && p < 48);
     for (int s = 0; s < NUM_REASONS; s++) begin
       if (!full && exp_in_count[p][s] == 0) continue;
       counter_expect(in_counter_addr(p, s), exp_in_count[p][s],
@@ -181,7 +187,7 @@ task automatic test_counters_random();
       sb_error($sformatf("port %0d: %0d stall cycles, %0d summed over its VCs", p, port_stall,
                          vc_stall));
     end
-    if (p % 8 == 5 && port_stall != 0) stalls_seen = 1'b1;
+    if (p % CountersLanes == CountersQuarterLane && port_stall != 0) stalls_seen = 1'b1;
   end
   if (!stalls_seen) sb_error("no output with quarter-rate credits counted a stall");
   tb_skip_counter_checks = 1'b1;

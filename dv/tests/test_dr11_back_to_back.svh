@@ -2,8 +2,11 @@
 // must follow every tail on the next cycle
 `include "link_fault_helpers.svh"
 
-localparam int Dr11Rows = 4;
-localparam int Dr11PacketsPerInput = 4;
+// The reduced build has two rows, one of them the output's, and buffers that hold a few flits
+// per input, so there it takes one input per row and shorter packets
+localparam int Dr11Rows = (TILE_ROWS > 4) ? 4 : TILE_ROWS;
+localparam int Dr11PacketsPerInput = (TILE_ROWS > 4) ? 4 : 2;
+localparam int Dr11MaxLength = (TILE_ROWS > 4) ? 6 : 2;
 localparam int Dr11Credits = 64;
 
 int dr11_out_port = -1;
@@ -33,18 +36,19 @@ task automatic test_dr11_back_to_back();
   int idle_total;
   int waited;
 
-  // Inputs in four different rows, none in the output's row
+  // Inputs in four different rows, none in the output's row where the build has the rows
   cfg_terminal_fabric();
   output_port = rand_range(0, NUM_PORTS - 1);
   rows[0] = (output_port / TILE_COLS + 1 + rand_range(0, 3)) % TILE_ROWS;
   for (int k = 1; k < Dr11Rows; k++) rows[k] = (rows[k-1] + 1) % TILE_ROWS;
   for (int k = 0; k < Dr11Rows; k++) begin
-    if (rows[k] == output_port / TILE_COLS) rows[k] = (rows[k] + Dr11Rows) % TILE_ROWS;
+    if (rows[k] == output_port / TILE_COLS && TILE_ROWS > Dr11Rows) begin
+      rows[k] = (rows[k] + Dr11Rows) % TILE_ROWS;
+    end
     input_ports[k] = rows[k] * TILE_COLS + rand_range(0, TILE_COLS - 1);
   end
   warm_port = input_ports[0];
-  $display("dr11: output %0d, inputs %0d %0d %0d %0d", output_port, input_ports[0], input_ports[1],
-           input_ports[2], input_ports[3]);
+  $display("dr11: output %0d, inputs %p", output_port, input_ports);
 
   // The output starts with no credit, so every packet waits inside the router
   bfm_set_allotment(output_port, 0, 0);
@@ -57,7 +61,7 @@ task automatic test_dr11_back_to_back();
   total = 0;
   for (int n = 0; n < Dr11PacketsPerInput; n++) begin
     for (int k = 0; k < Dr11Rows; k++) begin
-      length = (n == 0) ? 1 : rand_range(1, 6);
+      length = (n == 0) ? 1 : rand_range(1, Dr11MaxLength);
       header = hdr_make(terminal_address(output_port), terminal_address(input_ports[k]), length, 0,
                         rand_range(0, NUM_SCLASSES - 1));
       id = pkt_create(input_ports[k], 0, header);
@@ -109,6 +113,10 @@ task automatic test_dr11_back_to_back();
   if (idle_total != 0)
     tb_fail($sformatf("%0d idle cycles between back-to-back packets", idle_total));
   if (dr11_cycles[$] - dr11_cycles[0] + 1 != total) begin
+    for (int i = 0; i < dr11_cycles.size() && i < 40; i++) begin
+      $display("dr11: flit %0d out at %0d%s%s", i, dr11_cycles[i], dr11_heads[i] ? " head" : "",
+               dr11_tails[i] ? " tail" : "");
+    end
     tb_fail($sformatf("%0d flits took %0d cycles", total, dr11_cycles[$] - dr11_cycles[0] + 1));
   end
 endtask

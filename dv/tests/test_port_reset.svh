@@ -9,20 +9,33 @@ localparam int ResetTrafficBefore = 600;
 localparam int ResetTrafficAfter = 800;
 localparam int ResetDoneLimit = 20000;
 
-// Ports of each role in the mixed fabric that the tables and roles reach
+// Ports of each role in the mixed fabric that the tables and roles reach. The mixed fabric
+// gives every four ports one local and one global port, so the reduced build has ports 2 and 3.
+localparam int ResetPortQuads = NUM_PORTS / 4;
+
 function automatic int reset_pick_port(input int role);
   int port;
   case (role)
     ROLE_LOCAL: begin
-      do port = 4 * rand_range(0, 15) + 2; while (port == 4 * MIXED_ROUTER + 2);
+      do port = 4 * rand_range(0, ResetPortQuads - 1) + 2; while (port == 4 * MIXED_ROUTER + 2);
     end
     ROLE_GLOBAL: begin
       // Odd groups other than ours have two links, local 4g + 2 and global 4g + 3
-      do port = 4 * (2 * rand_range(0, 5) + 1) + 3; while (port == 4 * MIXED_GROUP + 3);
+      if (ResetPortQuads > 2 * 5 + 1) begin
+        do port = 4 * (2 * rand_range(0, 5) + 1) + 3; while (port == 4 * MIXED_GROUP + 3);
+      end else begin
+        port = 4 * (ResetPortQuads - 1) + 3;
+      end
     end
-    default: port = 4 * rand_range(0, 15) + rand_range(0, 1);
+    default: port = 4 * rand_range(0, ResetPortQuads - 1) + rand_range(0, 1);
   endcase
   return port;
+endfunction
+
+// A group whose entry holds a global port. Group g reaches ports (4g + 2) mod NUM_PORTS and,
+// for odd g, the port above it, so with fewer ports than groups group 1 reaches port 3.
+function automatic int reset_global_group(input int port);
+  return (ResetPortQuads > 2 * 5 + 1) ? (port - 3) / 4 : 1;
 endfunction
 
 // A deliverable packet from src that the model sends out on port
@@ -49,7 +62,8 @@ task automatic reset_down_packets(input int src, input int port, input int count
       case (int'(m_role[port]))
         ROLE_TERMINAL: dst = int'(make_address(MIXED_GROUP, MIXED_ROUTER, port));
         ROLE_LOCAL: dst = int'(make_address(MIXED_GROUP, (port - 2) / 4, rand_range(0, 63)));
-        default: dst = int'(make_address((port - 3) / 4, rand_range(0, 15), rand_range(0, 63)));
+        default: dst = int'(make_address(reset_global_group(port), rand_range(0, 15),
+                                         rand_range(0, 63)));
       endcase
       header = hdr_make(dst, int'(make_address(rand_range(0, 1023), rand_range(0, 15), src)),
                         rand_range(1, 8), 0, rand_range(0, NUM_SCLASSES - 1), n % 2);
@@ -268,7 +282,8 @@ task automatic port_reset_test(input int role, input string label);
   cfg_reset_min_time(ResetMinTime);
   check_fault_counters = 1'b1;
   port = reset_pick_port(role);
-  do probe_src = 4 * rand_range(0, 15) + rand_range(0, 1); while (probe_src == port);
+  do probe_src = 4 * rand_range(0, ResetPortQuads - 1) + rand_range(0, 1);
+  while (probe_src == port);
   $display("%s: port %0d (role %0d), probe from %0d", label, port, role, probe_src);
 
   traffic_setup(1'b1);
@@ -303,7 +318,7 @@ endtask
 
 // Input reset while its packets fill row buffers toward three stalled outputs. The input can
 // only end them once the outputs move again, and its row-bus credits must all come back.
-localparam int RowbufTargets = 3;
+localparam int RowbufTargets = (TILE_COLS > 3) ? 3 : TILE_COLS - 1;
 localparam int RowbufStallAllotment = 2;
 localparam int RowbufHoldLow = 300;
 
@@ -343,8 +358,7 @@ task automatic test_port_reset_rowbuf();
     taken.push_back(candidate);
   end
   stray_dst = draw_free_port(taken);
-  $display("port_reset_rowbuf: input %0d, targets %0d %0d %0d", port, targets[0], targets[1],
-           targets[2]);
+  $display("port_reset_rowbuf: input %0d, targets %p", port, targets);
 
   // Stalled outputs; two 33-flit packets per target on the two terminal VCs
   for (int k = 0; k < RowbufTargets; k++) begin
