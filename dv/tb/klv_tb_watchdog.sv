@@ -23,6 +23,14 @@ module klv_tb_watchdog
     else idle_cycles++;
     if (enable && idle_cycles > idle_limit) begin
       idle_cycles = 0;
+      for (int id = 1, shown = 0; id < next_id && shown < 8; id++) begin
+        if (pkt_done[id] || pkt_state[id] == PKT_CREATED) continue;
+        $display("  outstanding: %s state %0d sent %0d out %0d, credits held for it %0d",
+                 pkt_text(id), pkt_state[id], pkt_flits_sent[id], pkt_flits_out[id],
+                 (pkt_exp_port[id] >= 0 && pkt_exp_vc[id] >= 0) ?
+                     bfm_router_holds[pkt_exp_port[id]][pkt_exp_vc[id]] : -1);
+        shown++;
+      end
       sb_error($sformatf("watchdog: no flit moved for %0d cycles with %0d packets outstanding",
                          idle_limit, outstanding));
     end

@@ -5,6 +5,7 @@
 localparam int Dr15Column = 3 % TILE_COLS;
 localparam int Dr15WarmUp = 500;
 localparam int Dr15Window = 4000;
+localparam int Dr15Quiet = 200;
 
 // The input offers one flit per cycle; we allow 1% for flits that sit in the router's buffers
 // at the edges of the window
@@ -63,6 +64,8 @@ task automatic test_dr15_vc_past_stalled();
   real rate;
   real column_rate;
   real input_rate;
+  real alone_rate;
+  int quiet;
 
   // A local input, so that it takes level-1 arrivals; every exit is a terminal port at the
   // arrival level
@@ -97,7 +100,30 @@ task automatic test_dr15_vc_past_stalled();
   pkt_send(pkt_create(warm_port, 0, header));
   tb_drain(20000);
 
-  // The VC-0 packet goes in whole and stops inside the router
+  // With +DR15_BASELINE the same VC-1 traffic first runs alone, so that its rate with the
+  // stalled packet can be set against the rate this input reaches without it
+  if ($test$plusargs("DR15_BASELINE")) begin
+    dr15_input = input_port;
+    dr15_stop = 1'b0;
+    fork
+      dr15_refill(outputs);
+    join_none
+    tb_wait(Dr15WarmUp);
+    start_out = dr15_vc1_out;
+    tb_wait(Dr15Window);
+    alone_rate = real'(dr15_vc1_out - start_out) / real'(Dr15Window);
+    dr15_stop = 1'b1;
+    tb_wait(4);
+    tb_drain(20000);
+    dr15_input = -1;
+    $display("dr15: VC-1 flits out %0.3f per cycle with no stalled packet", alone_rate);
+    tb_figure("dr15_vc1_alone_flits_per_cycle", alone_rate, ">=",
+              Dr15FullRate - Dr15EdgeAllowance);
+  end
+
+  // The VC-0 packet goes in as far as the router takes it and stops there. The full build
+  // takes it whole. The reduced build holds a few of its flits, and the partner keeps the
+  // rest open on VC 0 with no credit.
   header = hdr_make(terminal_address(stalled_port), terminal_address(input_port), MAX_PKT_LEN, 0);
   stalled_id = pkt_create(input_port, 0, header);
   if (pkt_exp_port[stalled_id] != stalled_port || pkt_exp_vc[stalled_id] != 0) begin
@@ -106,8 +132,10 @@ task automatic test_dr15_vc_past_stalled();
   end
   pkt_send(stalled_id);
   waited = 0;
-  while (pkt_flits_sent[stalled_id] < MAX_PKT_LEN || |rx_valid) begin
+  quiet = 0;
+  while ((pkt_flits_sent[stalled_id] < MAX_PKT_LEN && quiet < Dr15Quiet) || |rx_valid) begin
     tb_wait(1);
+    quiet = rx_valid[input_port] ? 0 : quiet + 1;
     if (++waited > 5000) begin
       tb_fail($sformatf("partner sent only %0d flits of the VC-0 packet",
                         pkt_flits_sent[stalled_id]));
@@ -137,6 +165,8 @@ task automatic test_dr15_vc_past_stalled();
                             "%0d), input took %0.3f per cycle, VC-0 packet %0d of %0d flits out"},
                            rate, column_rate, dr15_column_port, input_rate,
                            pkt_flits_out[stalled_id], MAX_PKT_LEN));
+  $display("dr15: %0d flits of the VC-0 packet went in before it stopped",
+           pkt_flits_sent[stalled_id]);
   tb_figure("dr15_vc1_flits_per_cycle", rate, ">=", Dr15FullRate - Dr15EdgeAllowance);
   tb_figure("dr15_vc1_column_flits_per_cycle", column_rate, ">", 0.0);
   if (pkt_flits_out[stalled_id] != 0) begin
