@@ -136,7 +136,9 @@ function automatic int age_draw(input int taken[$], input int rows_out[$]);
   bit clash;
   int free;
   free = 0;
-  for (int q = 0; q < NUM_PORTS; q++) if (!(q inside {taken}) && !((q / TILE_COLS) inside {rows_out})) free++;
+  for (int q = 0; q < NUM_PORTS; q++) begin
+    if (!(q inside {taken}) && !((q / TILE_COLS) inside {rows_out})) free++;
+  end
   if (free == 0) begin
     max_errors = 1;
     sb_error($sformatf("no port left outside the %0d ports and %0d rows taken", taken.size(),
