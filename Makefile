@@ -89,12 +89,16 @@ TB_SMALL_BIN := $(BUILD)/tb_small/V$(TB_TOP)
 
 tb-small: $(TB_SMALL_BIN)
 
+# The binary takes the time the sources were read, so that a source edited during the
+# build makes it out of date
 $(TB_SMALL_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh)
 	mkdir -p $(BUILD)/tb_small
+	touch $(BUILD)/tb_small/sources_read
 	VERILATOR=$(VERILATOR) scripts/verilate_tb.sh $(BUILD)/tb_small $(TB_TOP) $(TB_FLAGS) +define+KLV_SMALL \
 	  -f $(RTL_F) -f $(TB_F) > $(BUILD)/tb_small/build.log 2>&1 || { tail -50 $(BUILD)/tb_small/build.log; exit 1; }
 	$(MAKE) -C $(BUILD)/tb_small -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) \
 	  >> $(BUILD)/tb_small/build.log 2>&1 || { tail -50 $(BUILD)/tb_small/build.log; exit 1; }
+	touch -r $(BUILD)/tb_small/sources_read $@
 
 test-small: tb-small
 	rm -rf $(BUILD)/tests_small
