@@ -307,6 +307,9 @@ package klv_tb_sb_pkg;
       pkt_in_vc[id] = vc;
       pkt_header[id] = header;
       pkt_flits[id] = (num_flits > 0) ? num_flits : int'(header[45:40]);
+      if (pkt_flits[id] <= 0) begin
+        sb_error($sformatf("packet %0d from port %0d has no flit to send", id, port));
+      end
       pkt_no_head[id] = 1'b0;
       pkt_no_tail[id] = 1'b0;
       pkt_tail_poison[id] = 1'b0;

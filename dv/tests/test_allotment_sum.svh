@@ -75,12 +75,15 @@ task automatic test_allotment_sum();
     allotment_expect_port(neighbour);
 
     // The partner still holds the old credits of the lowered VC; once it spends them the
-    // raised VC grows to its new allotment and no further
-    header = hdr_make(terminal_address(neighbour), terminal_address(port), ALLOTMENT_RESET - 2,
-                      other / NUM_LEVELS);
-    id = pkt_create(port, other, header);
-    pkt_send(id);
-    tb_drain(20000);
+    // raised VC grows to its new allotment and no further. The reduced build's reset
+    // allotment is already 2, so there is nothing to spend.
+    if (ALLOTMENT_RESET > 2) begin
+      header = hdr_make(terminal_address(neighbour), terminal_address(port), ALLOTMENT_RESET - 2,
+                        other / NUM_LEVELS);
+      id = pkt_create(port, other, header);
+      pkt_send(id);
+      tb_drain(20000);
+    end
     partner_wait_credits(port, vc, 2 * ALLOTMENT_RESET - 2);
     allotment_expect_credits(port, vc, 2 * ALLOTMENT_RESET - 2);
     allotment_expect_credits(port, other, 2);
