@@ -1,13 +1,19 @@
 // Ordered flows over the parallel links of a group entry: a link leaves and rejoins
 // PORT_VALID under traffic, and no flow hashed to a link that stays live may move
 
+// Terminal inputs 2 to 31 and global links 32 to 63, 0 and 1, so that entry B wraps. The
+// reduced build has one terminal input (port 0) and global links 1 to 3, entry A over all
+// three and entry B over 2 and 3, and only link 2 leaves the mask.
+localparam bit Dr6Reduced = NUM_PORTS < 64;
 localparam int Dr6Flows = 48;
 localparam int Dr6GroupA = 7;
-localparam int Dr6BaseA = 40;
-localparam int Dr6CountA = 4;
+localparam int Dr6BaseA = Dr6Reduced ? 1 : 40;
+localparam int Dr6CountA = Dr6Reduced ? 3 : 4;
 localparam int Dr6GroupB = 9;
-localparam int Dr6BaseB = 61;
-localparam int Dr6CountB = 5;
+localparam int Dr6BaseB = Dr6Reduced ? 2 : 61;
+localparam int Dr6CountB = Dr6Reduced ? 2 : 5;
+localparam int Dr6FirstTerminal = Dr6Reduced ? 0 : 2;
+localparam int Dr6LastTerminal = Dr6Reduced ? 0 : 31;
 localparam int Dr6Window = 64;
 
 int dr6_flow_input[Dr6Flows];
@@ -70,11 +76,11 @@ task automatic test_dr6_flows_stay();
   int port;
   bit on_dead;
 
-  // Terminal inputs 2 to 31; global links 32 to 63 and 0, 1 so that entry B wraps
   cfg_field_widths(6, 5, 9);
   cfg_router_id(0, 0);
   for (int p = 0; p < NUM_PORTS; p++) begin
-    m_role[p] = (p >= 2 && p < 32) ? 2'(ROLE_TERMINAL) : 2'(ROLE_GLOBAL);
+    m_role[p] = (p >= Dr6FirstTerminal && p <= Dr6LastTerminal) ? 2'(ROLE_TERMINAL)
+                                                                 : 2'(ROLE_GLOBAL);
   end
   cfg_roles_write();
   for (int bank = 0; bank < 2; bank++) begin
@@ -82,13 +88,17 @@ task automatic test_dr6_flows_stay();
     cfg_group_entry(Dr6GroupB, 1'b1, Dr6BaseB, Dr6CountB);
     if (bank == 0) cfg_swap();
   end
-  dead.push_back(Dr6BaseA + 2);
-  dead.push_back((Dr6BaseB + 2) % NUM_PORTS);
+  if (Dr6Reduced) begin
+    dead.push_back(Dr6BaseA + 1);
+  end else begin
+    dead.push_back(Dr6BaseA + 2);
+    dead.push_back((Dr6BaseB + 2) % NUM_PORTS);
+  end
 
   // Flows: source terminal, destination in one of the two groups, ordered
   for (int f = 0; f < Dr6Flows; f++) begin
     int mclass;
-    input_port = rand_range(2, 31);
+    input_port = rand_range(Dr6FirstTerminal, Dr6LastTerminal);
     mclass = rand_range(0, 1);
     group = (f % 2 == 0) ? Dr6GroupA : Dr6GroupB;
     dr6_flow_input[f] = input_port;
