@@ -6,8 +6,40 @@ localparam int RoutingRouter = 3;
 // Groups that have entries, then groups whose entry is invalid or empty
 int routing_groups[$] = '{0, 1, 2, 4, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20};
 
+// The reduced build has a terminal port 0, a local port 1 and global ports 2 and 3, 16 group
+// entries and 4 in-group entries. Its entries keep the kinds of the full tables: several links,
+// a narrower group 1 in the second bank, a candidate of the wrong role, an invalid entry, a
+// zero count, a base and a count past the ports, and router 0 left invalid in the second bank.
+localparam bit RoutingReduced = NUM_PORTS < 64;
+localparam int RoutingGroup1Links = RoutingReduced ? 2 : 8;
+localparam int RoutingGroup1Used = RoutingReduced ? 2 : 6;
+
+task automatic routing_tables_reduced(input bit second);
+  cfg_group_entry(0, 1'b1, 1, 3);
+  cfg_group_entry(1, 1'b1, 2, second ? 1 : RoutingGroup1Links);
+  cfg_group_entry(2, 1'b1, 0, 1);
+  cfg_group_entry(4, 1'b1, 2, 2);
+  cfg_group_entry(6, 1'b1, 2, 2);
+  cfg_group_entry(7, 1'b0, 1, 2);
+  cfg_group_entry(8, 1'b1, 1, 0);
+  cfg_group_entry(9, 1'b1, 20, 1);
+  cfg_group_entry(10, 1'b1, 1, 16);
+  for (int g = 11; g < GROUP_TABLE_DEPTH; g++) begin
+    cfg_group_entry(g, 1'b1, 1 + g % 3, (g % 3 == 2) ? 1 : 1 + g % 2);
+  end
+  cfg_group_entry(RoutingGroup, 1'b1, 1, 2);
+  cfg_ingroup_entry(0, !second, 1);
+  cfg_ingroup_entry(1, 1'b1, 2);
+  cfg_ingroup_entry(2, 1'b1, 1);
+  cfg_ingroup_entry(3, 1'b1, 1);
+endtask
+
 // Entries of one bank; the second bank narrows group 1 and moves router 0
 task automatic routing_tables(input bit second);
+  if (RoutingReduced) begin
+    routing_tables_reduced(second);
+    return;
+  end
   cfg_group_entry(0, 1'b1, 47, 4);
   cfg_group_entry(1, 1'b1, 51, second ? 4 : 8);
   cfg_group_entry(2, 1'b1, 16, 3);
@@ -124,15 +156,22 @@ task automatic test_routing();
   // Dragonfly roles: 16 terminal, 31 local, 16 global, one disabled
   cfg_field_widths(5, 5, 10);
   cfg_router_id(RoutingGroup, RoutingRouter);
-  for (int p = 0; p < NUM_PORTS; p++) begin
-    if (p < 16) m_role[p] = 2'(ROLE_TERMINAL);
-    else if (p < 47) m_role[p] = 2'(ROLE_LOCAL);
-    else if (p < 63) m_role[p] = 2'(ROLE_GLOBAL);
-    else m_role[p] = 2'(ROLE_DISABLED);
+  if (RoutingReduced) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      m_role[p] = (p == 0) ? 2'(ROLE_TERMINAL) : (p == 1) ? 2'(ROLE_LOCAL) : 2'(ROLE_GLOBAL);
+    end
+    cfg_roles_write();
+  end else begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (p < 16) m_role[p] = 2'(ROLE_TERMINAL);
+      else if (p < 47) m_role[p] = 2'(ROLE_LOCAL);
+      else if (p < 63) m_role[p] = 2'(ROLE_GLOBAL);
+      else m_role[p] = 2'(ROLE_DISABLED);
+    end
+    cfg_roles_write();
+    cfg_port_valid(49, 1'b0);
+    cfg_port_valid(20, 1'b0);
   end
-  cfg_roles_write();
-  cfg_port_valid(49, 1'b0);
-  cfg_port_valid(20, 1'b0);
 
   // Both banks hold the first tables, then the inactive one gets the second
   routing_tables(1'b0);
@@ -169,7 +208,10 @@ task automatic test_routing();
   $display("routing: %0d delivered, %0d unroutable, %0d route errors, %0d links to group 1",
            delivered, dropped[REASON_UNROUTABLE], dropped[REASON_ROUTE_ERROR], links_used);
   for (int v = 0; v < NUM_VCS; v++) $display("routing: out vc %0d %0d packets", v, vc_count[v]);
-  if (links_used < 6) tb_fail($sformatf("flow hash used %0d of 8 links to group 1", links_used));
+  if (links_used < RoutingGroup1Used) begin
+    tb_fail($sformatf("flow hash used %0d of %0d links to group 1", links_used,
+                      RoutingGroup1Links));
+  end
   if (dropped[REASON_UNROUTABLE] == 0 || dropped[REASON_ROUTE_ERROR] == 0) begin
     tb_fail("no route drops exercised");
   end
