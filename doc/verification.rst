@@ -93,6 +93,105 @@ log. A build without coverage points ignores it. A testbench built with
 them leaves one data file per line, which the coverage report can merge
 without running the list again.
 
+Reduced-build regression
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 64-port testbench takes 20 to 40 minutes to build, so a designer who
+changes the switch or the input waits about an hour for the first top-level
+run of a fix. ``make tb-small`` builds the same testbench with
+``+define+KLV_SMALL`` in ``build/tb_small`` (2 x 2 tiles, 4 ports, 2 VCs,
+4-flit buffers, 128-bit flits). On the loaded development machine it built
+in 8 to 13 minutes with ``JOBS=2``, and a run takes one to three seconds.
+``make test-small`` runs ``dv/tests/cases/regression_small.list`` on it
+through ``scripts/run_tests.sh``, so the result files, figures and tally
+have the same form as those of ``make regress``. It is not part of CI.
+
+The testbench, scoreboard and reference model take their sizes from the
+package. A 128-bit flit has no bits above the header, so the testbench puts
+the packet id and the flit index in header bits 127:90, which the interface
+specification reserves and the router carries unchanged. At full size they
+stay at 165:128. Tests that draw ports by row or column fail at once with
+"no port left" where the build has too few, rather than loop.
+
+The list keeps the seeds of the full-size list. It holds the tests whose
+pass rule holds at any size: all pairs, routing in both banks, zero-load
+latency, random lengths under backpressure, two-flit allotments, the
+allotment sum rule, the global and port resets, the link death and reset
+counts, the counters, the input timeout (DR-10), the per-link flow rule
+(DR-6) and the escalation of a head behind a stalled output. Routing and
+DR-6 use smaller tables on the reduced build, written in the tests. Tests
+that only exist at full size stay out, each named with its reason at the
+top of the list. These are the 63-to-1 hotspots and the other age tests,
+the adaptive runs, the framing cases (sized against an allotment of 32),
+DR-2 (with one level per message class, two arrival VCs of one class do not
+exist), DR-9 (with 4 slots and at least 2 credits per VC, no VC can be
+raised while another holds the buffer) and DR-14 (each input must hold 137
+flits).
+
+The rate targets need the full build's buffers. A reduced input grants at
+most 2 credits per VC, and one flow of ``dr17_one_flow`` took 1,050 cycles
+for 264 flits, so one VC carries about 0.25 flits per cycle. The tests with
+a rate rule and the two escalation-scope tests, which need four and five
+tile rows, still run from the list so that their traffic goes through the
+scoreboard. They are listed in ``dv/tests/cases/known_failures_small.list``,
+which ``make test-small`` adds to the full-size known failures.
+``dr15_vc_past_stalled`` runs there with ``+DR15_BASELINE``, which first
+runs its VC-1 traffic alone for the same window, so that the cost of the
+stalled VC-0 packet can be read on this build too.
+
+.. list-table:: Reduced-build figures, ``make test-small``
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured
+     - test
+   * - zero-load head latency, worst port pair
+     - at most 16 cycles
+     - 13 cycles
+     - ``latency``, ``dr13_latency``
+   * - ``rst_n`` release to ``ready``
+     - at most 3 cycles
+     - 3 cycles
+     - ``global_reset``
+   * - port reset, ``ready`` fall after the write and rise after the release
+     - at most 4 cycles
+     - 1 cycle each
+     - ``port_reset_*``, ``link_reset_counts``
+   * - error tail after the input timeout of 200 cycles
+     - at least 200 cycles
+     - 219 cycles
+     - ``dr10_partner_stops``
+   * - idle cycles between back-to-back packets on one link VC
+     - 0
+     - 0, but 6 flits took 8 cycles (a tail 3 cycles after its head)
+     - ``dr11_back_to_back`` (known failure here)
+   * - VC-1 flits per cycle past a stalled VC-0 packet, and alone
+     - at least 0.99
+     - 0.203 with the stalled packet, 0.250 alone
+     - ``dr15_vc_past_stalled`` (known failure here)
+   * - uniform random 8-flit traffic, accepted flits per port per cycle
+     - at least 0.87
+     - 0.361
+     - ``uniform_random`` (known failure here)
+   * - one flow of back-to-back packets, cycles per flit
+     - 1
+     - 3.973
+     - ``dr17_one_flow`` (known failure here)
+   * - input's rate beside its packets to a stalled output
+     - at least 0.99
+     - 0.013
+     - ``column_queue_stall`` (known failure here)
+   * - 33-flit packet after an input's port reset, head to tail
+     - at most 32 cycles
+     - 128 cycles
+     - ``port_reset_rowbuf`` (known failure here)
+
+The run of this tree gave ``19 passed, 0 failed``, with the 8 known
+failures run and reported. The changes to the shared tests keep every
+full-size draw, length and limit as it was, but the full-size lines have
+not been run on them from this branch.
+
 Coverage in CI
 ~~~~~~~~~~~~~~
 
