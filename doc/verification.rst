@@ -96,9 +96,9 @@ without running the list again.
 Reduced-build regression
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The 64-port testbench takes 20 to 40 minutes to build, so a designer who
-changes the switch or the input waits about an hour for the first top-level
-run of a fix. ``make tb-small`` builds the same testbench with
+The 64-port testbench takes tens of minutes to build (2,239 s of CPU in
+the CI run below), so a designer who changes the switch or the input waits
+a long time for the first top-level run of a fix. ``make tb-small`` builds the same testbench with
 ``+define+KLV_SMALL`` in ``build/tb_small`` (2 x 2 tiles, 4 ports, 2 VCs,
 4-flit buffers, 128-bit flits). On the loaded development machine it built
 in 8 to 13 minutes with ``JOBS=2``, and a run takes one to three seconds.
@@ -131,11 +131,12 @@ flits).
 The rate targets need the full build's buffers. A reduced input grants at
 most 2 credits per VC, and one flow of ``dr17_one_flow`` took 1,050 cycles
 for 264 flits, so one VC carries about 0.25 flits per cycle. The tests with
-a rate rule and the two escalation-scope tests, which need four and five
-tile rows, still run from the list so that their traffic goes through the
-scoreboard. They are listed in ``dv/tests/cases/known_failures_small.list``,
-which ``make test-small`` adds to the full-size known failures.
-``dr15_vc_past_stalled`` runs there with ``+DR15_BASELINE``, which first
+a rate rule still run from the list so that their traffic goes through the
+scoreboard. The two escalation-scope tests need four and five tile rows and
+stop at once with "no port left". All of these are listed in
+``dv/tests/cases/known_failures_small.list``, which ``make test-small`` adds
+to the full-size known failures. ``dr15_vc_past_stalled`` runs with
+``+DR15_BASELINE``, which first
 runs its VC-1 traffic alone for the same window, so that the cost of the
 stalled VC-0 packet can be read on this build too.
 
