@@ -47,6 +47,7 @@
 `include "test_stalled_output.svh"
 `include "test_column_queue_stall.svh"
 `include "test_escalation_scope.svh"
+`include "test_port_words.svh"
 
 // Each test runs from its own process, which keeps the generated code of one test apart
 // from the others and lets the C++ build run in parallel
@@ -113,3 +114,4 @@
 `KLV_TEST(column_queue_stall)
 `KLV_TEST(escalation_row_front)
 `KLV_TEST(escalation_row_slots)
+`KLV_TEST(port_words)
