@@ -117,7 +117,8 @@ The list keeps the seeds of the full-size list. It holds the tests whose
 pass rule holds at any size: all pairs, routing in both banks, zero-load
 latency, random lengths under backpressure, two-flit allotments, the
 allotment sum rule, the global and port resets, the link death and reset
-counts, the counters, the input timeout (DR-10), the per-link flow rule
+counts, the counters, the register words of ports the build lacks
+(``port_words``), the input timeout (DR-10), the per-link flow rule
 (DR-6) and the escalation of a head behind a stalled output. Routing and
 DR-6 use smaller tables on the reduced build, written in the tests. Tests
 that only exist at full size stay out, each named with its reason at the
@@ -188,7 +189,7 @@ stalled VC-0 packet can be read on this build too.
      - 128 cycles
      - ``port_reset_rowbuf`` (known failure here)
 
-The run of this tree gave ``19 passed, 0 failed``, with the 8 known
+The run of this tree gave ``20 passed, 0 failed``, with the 8 known
 failures run and reported. The changes to the shared tests keep every
 full-size draw, length and limit as it was, but the full-size lines have
 not been run on them from this branch.
