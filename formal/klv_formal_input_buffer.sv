@@ -372,6 +372,258 @@ module klv_formal_input_buffer
     end
   endfunction
 
+  // Induction lemmas. Ghost state follows every slot into its list, with its
+  // position from the front, or into the free stack, with its depth. The
+  // lemmas tie the buffer's heads, tails, links, tail bits and free stack to
+  // that picture, and the tracked flits to their slots and RAM words. Only
+  // the unbounded attempt reads them, since they slow the bounded check.
+`ifdef KLV_FORMAL_LEMMAS
+  localparam int SLOT_W = IBUF_ADDR_W;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+
+  logic  [IBUF_DEPTH-1:0]              ghost_listed_q;
+  list_t [IBUF_DEPTH-1:0]              ghost_list_q;
+  logic  [IBUF_DEPTH-1:0][COUNT_W-1:0] ghost_position_q;
+  logic  [IBUF_DEPTH-1:0]              ghost_stacked_q;
+  logic  [IBUF_DEPTH-1:0][COUNT_W-1:0] ghost_depth_q;
+  slot_t                               first_slot_q;
+  slot_t                               second_slot_q;
+  slot_t                               alloc_slot;
+  slot_t                               pop_slot;
+
+  assign alloc_slot = u_buffer.alloc_slot;
+  assign pop_slot   = u_buffer.pop_slot;
+
+  for (genvar s = 0; s < IBUF_DEPTH; s++) begin : g_ghost
+    logic allocated;
+    logic popped;
+
+    assign allocated = store && (alloc_slot == SLOT_W'(s));
+    assign popped = pop && ghost_listed_q[s] && (ghost_list_q[s] == pop_list);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ghost_listed_q[s]   <= 1'b0;
+        ghost_list_q[s]     <= '0;
+        ghost_position_q[s] <= '0;
+      end else if (allocated) begin
+        ghost_listed_q[s]   <= 1'b1;
+        ghost_list_q[s]     <= write_list;
+        ghost_position_q[s] <= (pop && (pop_list == write_list)) ? model_count_q[write_list] - ONE
+                                                                 : model_count_q[write_list];
+      end else if (popped) begin
+        if (ghost_position_q[s] == '0) begin
+          ghost_listed_q[s] <= 1'b0;
+        end else begin
+          ghost_position_q[s] <= ghost_position_q[s] - ONE;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ghost_stacked_q[s] <= 1'b0;
+        ghost_depth_q[s]   <= '0;
+      end else if (u_buffer.push_freed && (u_buffer.freed_slot_q == SLOT_W'(s))) begin
+        ghost_stacked_q[s] <= 1'b1;
+        ghost_depth_q[s]   <= u_buffer.free_count_q;
+      end else if (u_buffer.take_stack && (u_buffer.free_top_q == SLOT_W'(s))) begin
+        ghost_stacked_q[s] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_slot_q  <= '0;
+      second_slot_q <= '0;
+    end else begin
+      if (pick_first) begin
+        first_slot_q <= alloc_slot;
+      end
+      if (pick_second) begin
+        second_slot_q <= alloc_slot;
+      end
+    end
+  end
+
+  // A RAM word as written, before any truncation mark
+  function automatic logic word_matches(input tracked_flit_t tracked, input int_flit_t word);
+    return (word.head == tracked.flit.head) && (word.tail == tracked.flit.tail)
+           && (word.poison == tracked.flit.poison) && (word.vc == tracked.flit.vc)
+           && (word.out_vc == tracked.flit.out_vc) && (word.out_port == tracked.flit.out_port)
+           && (word.sclass == tracked.flit.sclass)
+           && (word.data[DATA_W-1:0] == tracked.flit.data[DATA_W-1:0]);
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] listed_in(input list_t list);
+    listed_in = '0;
+    for (int s = 0; s < IBUF_DEPTH; s++) begin
+      if (ghost_listed_q[s] && (ghost_list_q[s] == list)) begin
+        listed_in = listed_in + ONE;
+      end
+    end
+  endfunction
+
+  logic [COUNT_W-1:0] listed_total;
+  logic [COUNT_W-1:0] stacked_total;
+
+  always_comb begin
+    listed_total  = '0;
+    stacked_total = '0;
+    for (int s = 0; s < IBUF_DEPTH; s++) begin
+      listed_total  = listed_total + COUNT_W'(ghost_listed_q[s]);
+      stacked_total = stacked_total + COUNT_W'(ghost_stacked_q[s]);
+    end
+  end
+
+  // A tracked flit waiting in its list, or in the read address stage
+  function automatic logic tracked_in_slot(input tracked_flit_t tracked, input slot_t slot);
+    int_flit_t word;
+    list_t     list;
+    logic      is_last;
+    word    = int_flit_t'(u_buffer.g_ram_group[0].u_data_ram.g_flops.memory[slot]);
+    list    = ghost_list_q[slot];
+    is_last = (u_buffer.last_list_q[tracked.flit.vc] == list)
+              && (ghost_position_q[slot] + ONE == model_count_q[list]);
+    if (tracked.state == TRACK_WAITING) begin
+      return ghost_listed_q[slot] && (list == tracked_list_q)
+             && (ghost_position_q[slot] == tracked.ahead) && word_matches(tracked, word)
+             && (u_buffer.info_q[slot].mark == tracked.marked)
+             && (u_buffer.info_q[slot].tail == (tracked.flit.tail || tracked.marked))
+             && (tracked.last == is_last) && !tracked.reading && !tracked.check;
+    end
+    if (tracked.reading) begin
+      return u_buffer.address_valid_q && (u_buffer.address_slot_q == slot)
+             && (u_buffer.address_mark_q == tracked.marked)
+             && u_buffer.g_ram_group[0].read_enable_q
+             && (u_buffer.g_ram_group[0].read_addr_q == slot) && word_matches(tracked, word)
+             && (tracked.state == TRACK_LEFT);
+    end
+    return 1'b1;
+  endfunction
+
+  always_comb begin
+    if (rst_n) begin
+      lemma_held : assert (model_held_q == listed_total + COUNT_W'(u_buffer.address_valid_q));
+      lemma_reading : assert (pop_reading_q == u_buffer.address_valid_q);
+      lemma_stack_count : assert (stacked_total == u_buffer.free_count_q);
+      lemma_fill : assert (u_buffer.fill_q <= COUNT_W'(IBUF_DEPTH));
+      lemma_last_list : assert (last_list_q == u_buffer.last_list_q);
+      lemma_release : assert (u_buffer.release_q == expected_release_q);
+      lemma_first : assert (tracked_in_slot(first_q, first_slot_q));
+      lemma_second : assert (tracked_in_slot(second_q, second_slot_q));
+      lemma_second_list :
+      assert (second_q.state != TRACK_WAITING || first_q.state != TRACK_WAITING
+              || second_slot_q != first_slot_q);
+      lemma_states :
+      assert (first_q.state inside {TRACK_IDLE, TRACK_WAITING, TRACK_LEFT}
+              && second_q.state inside {TRACK_IDLE, TRACK_WAITING, TRACK_LEFT});
+      lemma_second_idle : assert (first_q.state != TRACK_IDLE || second_q.state == TRACK_IDLE);
+      lemma_first_flags : assert (first_q.state != TRACK_IDLE || (!first_q.reading && !first_q.check));
+      lemma_second_flags :
+      assert (second_q.state != TRACK_IDLE || (!second_q.reading && !second_q.check));
+      lemma_second_vc : assert (second_q.state == TRACK_IDLE || second_q.flit.vc == first_q.flit.vc);
+      lemma_first_list :
+      assert (first_q.state == TRACK_IDLE || tracked_list_q == list_of(
+          first_q.flit.out_port, first_q.flit.vc, first_q.flit.sclass
+      ));
+      lemma_second_list_of :
+      assert (second_q.state == TRACK_IDLE || tracked_list_q == list_of(
+          second_q.flit.out_port, second_q.flit.vc, second_q.flit.sclass
+      ));
+    end
+  end
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc_lemma
+    always_comb begin
+      if (rst_n) begin
+        lemma_open_list :
+        assert (!open_q[v] || last_list_q[v] == list_of(open_port_q[v], vc_t'(v), open_class_q[v]));
+      end
+    end
+  end
+
+  for (genvar l = 0; l < NUM_LISTS; l++) begin : g_list_lemma
+    always_comb begin
+      if (rst_n) begin
+        lemma_list_count : assert (listed_in(list_t'(l)) == model_count_q[l]);
+      end
+    end
+  end
+
+  for (genvar s = 0; s < IBUF_DEPTH; s++) begin : g_slot_lemma
+    list_t list;
+    logic  reading;
+    logic  freed;
+    logic  unfilled;
+
+    assign list     = ghost_list_q[s];
+    assign reading  = u_buffer.address_valid_q && (u_buffer.address_slot_q == SLOT_W'(s));
+    assign freed    = u_buffer.freed_valid_q && (u_buffer.freed_slot_q == SLOT_W'(s));
+    assign unfilled = (COUNT_W'(s) >= u_buffer.fill_q);
+
+    always_comb begin
+      if (rst_n) begin
+        lemma_one_place :
+        assert (3'(ghost_listed_q[s]) + 3'(reading) + 3'(freed) + 3'(ghost_stacked_q[s])
+                + 3'(unfilled) == 3'd1);
+        lemma_position : assert (!ghost_listed_q[s] || ghost_position_q[s] < model_count_q[list]);
+        lemma_front :
+        assert (!ghost_listed_q[s] || ghost_position_q[s] != '0
+                || (u_buffer.list_head_q[list] == SLOT_W'(s)
+                    && u_buffer.front_tail_q[list] == u_buffer.info_q[s].tail));
+        lemma_back :
+        assert (!ghost_listed_q[s] || ghost_position_q[s] + ONE != model_count_q[list]
+                || u_buffer.list_tail_q[list] == SLOT_W'(s));
+        lemma_depth :
+        assert (!ghost_stacked_q[s] || ghost_depth_q[s] < u_buffer.free_count_q);
+        lemma_stack_top :
+        assert (!ghost_stacked_q[s] || ghost_depth_q[s] + ONE != u_buffer.free_count_q
+                || u_buffer.free_top_q == SLOT_W'(s));
+        lemma_mark_tail :
+        assert (!ghost_listed_q[s] || !u_buffer.info_q[s].mark || u_buffer.info_q[s].tail);
+      end
+    end
+
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      always_comb begin
+        if (rst_n) begin
+          lemma_before :
+          assert (!ghost_listed_q[s] || list != u_buffer.last_list_q[v]
+                  || vc_t'(list >> SCLASS_W) != vc_t'(v)
+                  || ghost_position_q[s] + COUNT_W'(2) != model_count_q[list]
+                  || u_buffer.last_before_q[v] == SLOT_W'(s));
+        end
+      end
+    end
+
+    for (genvar t = 0; t < IBUF_DEPTH; t++) begin : g_pair
+      if (t != s) begin : g_other
+        always_comb begin
+          if (rst_n) begin
+            lemma_positions_differ :
+            assert (!ghost_listed_q[s] || !ghost_listed_q[t] || ghost_list_q[t] != list
+                    || ghost_position_q[s] != ghost_position_q[t]);
+            lemma_link :
+            assert (!ghost_listed_q[s] || !ghost_listed_q[t] || ghost_list_q[t] != list
+                    || ghost_position_q[t] != ghost_position_q[s] + ONE
+                    || (u_buffer.link_q[s] == SLOT_W'(t)
+                        && u_buffer.next_tail_q[s] == u_buffer.info_q[t].tail));
+            lemma_depths_differ :
+            assert (!ghost_stacked_q[s] || !ghost_stacked_q[t]
+                    || ghost_depth_q[s] != ghost_depth_q[t]);
+            lemma_stack_link :
+            assert (!ghost_stacked_q[s] || !ghost_stacked_q[t]
+                    || ghost_depth_q[t] + ONE != ghost_depth_q[s] || u_buffer.link_q[s] == SLOT_W'(t));
+          end
+        end
+      end
+    end
+  end
+`endif
+
   klv_formal_reset u_reset (
       .clk  (clk),
       .rst_n(rst_n)
