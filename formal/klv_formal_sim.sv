@@ -81,6 +81,7 @@ module klv_formal_sim;
   klv_pkg::vc_t [klv_pkg::TILE_COLS-1:0][klv_pkg::NUM_VCS-1:0] subswitch_arrive_out_vc;
   klv_pkg::sclass_t [klv_pkg::TILE_COLS-1:0][klv_pkg::NUM_VCS-1:0] subswitch_arrive_class;
   logic [klv_pkg::TILE_COLS-1:0][klv_pkg::NUM_VCS-1:0] subswitch_arrive_old;
+  logic [klv_pkg::TILE_COLS-1:0][klv_pkg::NUM_VCS-1:0] subswitch_lift;
   logic [klv_pkg::TILE_COLS-1:0][klv_pkg::NUM_VCS-1:0][klv_pkg::RBUF_CNT_W-1:0] subswitch_queue_count;
 
   logic [klv_pkg::NUM_PORTS-1:0] router_send_request;
@@ -203,6 +204,7 @@ module klv_formal_sim;
     subswitch_arrive_out_vc <= $bits(subswitch_arrive_out_vc)'($urandom);
     subswitch_arrive_class <= $bits(subswitch_arrive_class)'($urandom);
     subswitch_arrive_old <= ($urandom % 6 == 0) ? $bits(subswitch_arrive_old)'($urandom) : '0;
+    subswitch_lift <= ($urandom % 8 == 0) ? $bits(subswitch_lift)'($urandom) : '0;
     subswitch_queue_count <= $bits(subswitch_queue_count)'($urandom);
     router_send_request <= $bits(router_send_request)'($urandom);
     router_send_vc <= $bits(router_send_vc)'($urandom);
@@ -333,6 +335,7 @@ module klv_formal_sim;
       .arrive_out_vc (subswitch_arrive_out_vc),
       .arrive_class  (subswitch_arrive_class),
       .arrive_old    (subswitch_arrive_old),
+      .lift          (subswitch_lift),
       .queue_count   (subswitch_queue_count),
       .column_read   (switch_column_read),
       .column_blocked(switch_column_blocked)

@@ -6,7 +6,8 @@
 // carries well-formed packets. The queue depth behind the front is free. Each
 // column buffer is a count per VC that returns a credit for any flit it
 // holds, with free blocked bits. Heads get a free one-bit stamp against a
-// zero cutoff, so the solver chooses which heads are escalated by stamp.
+// zero cutoff, so the solver chooses which heads are escalated by stamp,
+// and the lift requests of the row inputs are free as well.
 module klv_formal_subswitch
   import klv_pkg::*;
 #(
@@ -20,6 +21,7 @@ module klv_formal_subswitch
     input vc_t     [TILE_COLS-1:0][NUM_VCS-1:0]                 arrive_out_vc,
     input sclass_t [TILE_COLS-1:0][NUM_VCS-1:0]                 arrive_class,
     input logic    [TILE_COLS-1:0][NUM_VCS-1:0]                 arrive_old,
+    input logic    [TILE_COLS-1:0][NUM_VCS-1:0]                 lift,
     input logic    [TILE_COLS-1:0][NUM_VCS-1:0][RBUF_CNT_W-1:0] queue_count,
     input logic    [TILE_ROWS-1:0][NUM_VCS-1:0]                 column_read,
     input logic    [TILE_ROWS-1:0][NUM_VCS-1:0]                 column_blocked
@@ -135,7 +137,7 @@ module klv_formal_subswitch
       .age_cutoff       ('0),
       .colbuf_credit    (colbuf_credit),
       .colbuf_blocked   (column_blocked),
-      .front_lift       ('0),
+      .front_lift       (lift),
       .read_valid       (read_valid),
       .read_vc          (read_vc),
       .column_valid     (column_valid),
