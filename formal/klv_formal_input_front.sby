@@ -1,17 +1,17 @@
-# Input front: every flit written or counted as dropped, credits, allotment and reservations (bounded, depth 16)
+# Input front: every flit written or counted as dropped, credits, allotment and reservations (unbounded, k-induction)
 
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 16
+prove: mode prove
+prove: depth 3
 cover: mode cover
 cover: depth 20
 
 [engines]
-bmc: abc bmc3
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]

@@ -258,9 +258,11 @@ module klv_formal_input_front
       .rst_n(rst_n)
   );
 
-  // Properties, restated as concurrent assertions in the checker
+  // Properties, restated as concurrent assertions in the checker. They and
+  // the lemmas below are checked in the cycle itself rather than at the next
+  // edge, so that k-induction assumes them on every step it unrolls.
 `ifdef FORMAL
-  always_ff @(posedge clk) begin
+  always_comb begin
     if (rst_n) begin
       flit_written_or_dropped : assert (outcome_ok);
       dropped_head_has_reason : assert (reason_ok);
@@ -276,22 +278,45 @@ module klv_formal_input_front
   // Strengthening for the unbounded proof: the front's own counts and
   // pipeline against the partner and the flits sent
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_lemma
-    always_ff @(posedge clk) begin
+    always_comb begin
       if (rst_n) begin
         outstanding_lemma :
         assert (SUM_W'(u_front.outstanding_q[v]) == SUM_W'(partner_credit_q[v]) + SUM_W'(rx_credit[v])
                 + SUM_W'(sent_q[1].valid && (sent_q[1].vc == vc_t'(v))));
-        timer_lemma : assert (u_front.idle_cycles_q[v] < TIMEOUT_W'(4));
+        committed_lemma :
+        assert (SUM_W'(u_front.committed_q[v]) == SUM_W'(u_front.outstanding_q[v])
+                + SUM_W'(u_front.slot_s3.forward && u_front.slot_s3.vc == vc_t'(v))
+                + SUM_W'(u_front.slot_s4.forward && u_front.slot_s4.vc == vc_t'(v))
+                + SUM_W'(buffer_valid && buffer_flit.vc == vc_t'(v)) + SUM_W'(held_q[v]));
+        timer_lemma :
+        assert (u_front.idle_cycles_q[v] == '0 || u_front.idle_cycles_q[v] < timeout_q);
       end
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     if (rst_n) begin
       sums_lemma :
       assert (!(u_front.link_up_s2 && (u_front.settle_q == '0))
               || ((SUM_W'(u_front.total_now) == committed_total)
                   && (SUM_W'(u_front.claim_now) == claimed_total)));
+      config_lemma :
+      assert ((!u_front.link_up_s2
+               || (u_front.allotment_q == allotment_q && u_front.reservation_q == reservation_q))
+              && timeout_q <= TIMEOUT_W'(3)
+              && SUM_W'(reservation_q[0]) + SUM_W'(reservation_q[1]) <= SUM_W'(IBUF_DEPTH)
+              && allotment_q[0] <= ALLOT_W'(7) && allotment_q[1] <= ALLOT_W'(7));
+      reason_s3_lemma :
+      assert (!(sent_q[2].valid && sent_q[2].head && u_front.drop_s3)
+              || |(front_event.reason & STAGE2_REASONS));
+      reason_s4_lemma :
+      assert (!(sent_q[3].valid && sent_q[3].head && u_front.drop_s4) || sent_q[3].stage2_reason);
+      start_lemma :
+      assert (u_front.link_up_s2 || (committed_total == '0 && held_total == '0
+              && partner_credit_q == '0 && u_front.outstanding_q == '0 && !sent_q[1].valid
+              && !sent_q[2].valid && !sent_q[3].valid && !sent_q[4].valid
+              && u_front.grant_q == '0 && u_front.delta_total_q == '0
+              && u_front.delta_claim_q == '0));
       link_stage_lemma :
       assert ((u_front.link_valid_s2 == sent_q[1].valid)
               && (!sent_q[1].valid || (u_front.link_vc_s2 == sent_q[1].vc)));
