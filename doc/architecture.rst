@@ -1447,16 +1447,18 @@ leaving or a VC waiting on an empty credit counter.
    * - ``klv_formal_input_buffer``
      - ``klv_input_buffer``, 4 slots, 16 lists (2 columns x 2 VCs x 4
        classes), 2 data bits; the harness writes only into a free slot,
-       keeps packets framed per arrival VC, truncates only an open packet,
-       and pops or bypasses as the row-bus arbiter may; no flush; bounded
-     - Two tracked flits of one list leave the read stage exactly once, in
-       order, with their data, head bit, route and class, and with the tail
-       and poison bits set exactly when a truncation marked them. The front
-       tail bit of the list is right while the first waits at its front. The
-       list valid bits match shadow counts, the bypass is offered exactly
-       into an empty list, every truncation gives an error tail exactly
-       when the last flit of its VC has left, and every pop or bypass
-       returns one slot on its VC one cycle later.
+       counting a popped slot as taken until its read is done two cycles
+       later, keeps packets framed per arrival VC, truncates only an open
+       packet, and pops, or bypasses into an empty list, as the row-bus
+       arbiter may; no flush; bounded
+     - Two tracked flits of one list leave the read stage exactly once, two
+       cycles after their pop, in order, with their data, head bit, route
+       and class, and with the tail and poison bits set exactly when a
+       truncation marked them. The front tail bit of the list is right while
+       the first waits at its front. The list valid bits match shadow
+       counts, the bypass is offered with every write, every truncation
+       gives an error tail exactly when the last flit of its VC has left,
+       and every pop or bypass returns one slot on its VC one cycle later.
    * - ``klv_formal_input_front``
      - ``klv_input_front`` with a link partner that sends any flit on a held
        credit (header length 0 to 3, free classes), a route stand-in that
@@ -1498,7 +1500,7 @@ leaving or a VC waiting on an empty credit counter.
    * - ``klv_formal_subswitch``
      - ``klv_subswitch_alloc``, 2 row inputs x 2 arrival VCs, 2 column
        outputs x 2 VCs, 4-flit column buffers, class weights 8:4:2:1, age
-       threshold 4, free stamps and queue depths
+       threshold 4, free stamps, queue depths and lift requests
      - A head takes a column VC only while no packet holds it, and every
        other flit on that VC comes from the row input and arrival VC of its
        head. A row input gets at most one grant, reads exactly when granted
@@ -1510,7 +1512,7 @@ leaving or a VC waiting on an empty credit counter.
      - ``klv_tile_switch`` as tile (0, 0): row buffers, allocator and
        crossbar, row-bus senders that keep the row-bus credit rule and also
        send flits for the other column, free column-buffer reads and blocked
-       bits; bounded, depth 12
+       bits, lift requests held low; bounded, depth 12
      - A tracked flit leaves on the column channel of its row exactly once,
        intact, at the position its row input and arrival VC predict. On the
        channel a column VC has one owner from head to tail. A row-buffer
@@ -1524,10 +1526,11 @@ leaving or a VC waiting on an empty credit counter.
        and one APB write; bounded, depth 20
      - See "Router harness" below.
 
-We ran every task of ``make formal-prove`` on 21 December 2026 with
-``scripts/run_formal.sh`` two at a time at a machine load of 18 to 30 on the
-8 cores, and the tasks of ``make formal-deep`` one by one with ``sby`` under
-``/usr/bin/time``. Every figure is CPU time, which sets the CI budget, and
+We ran every task of ``make formal-prove`` on the tree with the column-queue
+pipelining and the output rework merged, with ``scripts/run_formal.sh`` two
+at a time at a machine load of 15 to 28 on 6 cores. The ``make formal-deep``
+column gives the last result of each attempt, from the tree before unless
+it says otherwise. Every figure is CPU time, which sets the CI budget, and
 wall time is given only for the tasks stopped by a limit. CPU times grow
 with the load on this machine, so the figures are on the high side.
 
@@ -1539,7 +1542,7 @@ with the load on this machine, so the figures are on the high side.
      - cover task
      - ``make formal-deep``
    * - ``klv_formal_vc_buffer``
-     - proved, 220 s
+     - proved, 214 s
      - every cover reached, 0 s
      -
    * - ``klv_formal_rr_arbiter``
@@ -1547,38 +1550,39 @@ with the load on this machine, so the figures are on the high side.
      - every cover reached, 0 s
      -
    * - ``klv_formal_output``
-     - proved, 48 s
+     - proved, 69 s
      - every cover reached, 3 s
      -
    * - ``klv_formal_output_link``
-     - proved, 13 s
-     - every cover reached, 3 s
-     -
-   * - ``klv_formal_subswitch``
-     - proved, 6 s
+     - proved, 14 s
      - every cover reached, 2 s
      -
+   * - ``klv_formal_subswitch``
+     - proved, 5 s
+     - every cover reached, 1 s
+     -
    * - ``klv_formal_switch``
-     - no failure to depth 12, 102 s
+     - no failure to depth 12, 105 s
      - every cover reached, 7 s
      - undecided, stopped after 228 s of CPU (651 s wall) to free the machine
    * - ``klv_formal_router``
-     - no failure to depth 20, 271 s
+     - no failure to depth 20, 256 s (899 s wall)
      - in ``make formal-deep``
      - no failure to depth 22, 357 s; every cover reached, 211 s
    * - ``klv_formal_input_buffer``
-     - no failure to depth 8, 16 s
-     - every cover reached, 1 s
-     - undecided, stopped by the 900 s wall-clock limit
+     - no failure to depth 8, 10 s
+     - every cover reached, 2 s
+     - with the induction lemmas, on this tree: k-induction over 2 steps
+       (``smtbmc yices``) undecided after 11 minutes, ``abc pdr`` undecided
+       after 19 minutes, both stopped by hand
    * - ``klv_formal_input_front``
-     - no failure to depth 16, 48 s
+     - proved by k-induction over 3 steps, 4 s
      - every cover reached, 3 s
-     - undecided, stopped by the 900 s wall-clock limit
+     - 
 
-``make formal-sim`` (build and 20,000 random cycles) took 115 s of CPU, of
-which the C++ compile of the nine harnesses was 107 s. With it the CI tasks
-add up to about 860 s of CPU against a budget of 900 s. The router check
-took 1,148 s of wall time at that load, more than the ten minutes that
+``make formal-sim`` (build and 20,000 random cycles) took 109 s of CPU. With
+it the CI tasks add up to 804 s of CPU against a budget of 900 s. The router
+check took 899 s of wall time at that load, more than the ten minutes that
 ``scripts/run_formal.sh`` gives a task by default, so a loaded machine
 needs a larger ``FORMAL_TIMEOUT``. The router cover
 task left CI for ``make formal-deep`` because with it the sum passed the
@@ -1716,8 +1720,20 @@ The proofs leave out the following:
   marks a tracked flit, and a tracked flit is written into a slot taken
   from the free stack (its cover task reaches each by step 5), but longer
   runs of the free stack are not checked. Its bounded model check slows
-  down sharply past step 7 (step 8 did not finish in two minutes), and
-  the unbounded attempt was undecided after 900 s. The front proof keeps the link up and
+  down sharply past step 7. Its unbounded attempt in ``make formal-deep``
+  reads induction lemmas (``KLV_FORMAL_LEMMAS``): ghost state gives every
+  slot its list and position, or its depth in the free stack, and the
+  lemmas tie heads, tails, links, successor tail bits, the free stack and
+  each tracked flit's slot and RAM word to that picture. They hold in a
+  bounded check to depth 8, but induction over them did not finish (see the
+  table). The front is proved by k-induction over 3 steps with smtbmc. Its
+  lemmas make the committed count of each VC exact (outstanding credits,
+  plus the forwarded flits in stages 3 and 4 and in the write register,
+  plus the flits held), tie the front's registered allotment and
+  reservations to the configuration, carry a stage 2 drop reason down the
+  pipeline, and state that nothing is counted in the first cycle after
+  reset. The assertions are written in ``always_comb`` so that induction
+  assumes them on every step it unrolls. The front proof keeps the link up and
   leaves out the flush, the dead-link end and configuration writes after
   reset. Neither proof covers the full-size buffer of 256 slots, and the
   joint order of the lists through the row-bus arbiter rests on the

@@ -217,23 +217,43 @@ the earlier runs are in `doc/implementation.rst`.
 
 ### Formal
 
-`make formal` on the reduced build (2 x 2 tiles, 2 VCs, 4-flit buffers),
-CPU times from the 8-core CI run:
+`make formal` on the reduced build (2 x 2 tiles, 2 VCs, 4-flit buffers,
+128-bit flits, of which the harnesses drive 1 or 2 data bits), on this
+tree. We ran `make formal-sim` and the tasks of
+`make formal-prove` through `scripts/run_formal.sh` two at a time, at a
+machine load of 15 to 28 on 6 cores, so the wall times are long and the CPU
+times on the high side.
 
-| check | result | CPU s |
-|---|---|---|
-| VC buffer (`klv_formal_vc_buffer`) | proved (unbounded) | 250 |
-| round-robin arbiter (`klv_formal_rr_arbiter`) | proved (unbounded) | 0 |
-| output port, link up and link drops (`klv_formal_output`, `klv_formal_output_link`) | proved (unbounded) | 52, 12 |
-| subswitch allocator: column-VC ownership and column-buffer credits | proved (unbounded) | 6 |
-| input buffer: list order, no loss or duplication, truncation, slot returns | bounded, no failure to depth 8 | 16 |
-| input front: every flit written or counted as dropped, credits, allotment, reservation | bounded, no failure to depth 16 | 50 |
-| switch slice: tracked flit, column-VC owners, both credit loops | bounded, no failure to depth 12 | 83 |
-| reduced router with link partners: tracked packet once and intact, flow order, column-VC and link-VC owners, credits on every loop | bounded, no failure to depth 20 | 252 |
-| every property of the harnesses as assertions in a Verilator run of 20,000 cycles (`make formal-sim`) | pass | within the step's 868 |
+| task | result | CPU s | cover task, CPU s |
+|---|---|---|---|
+| VC buffer (`klv_formal_vc_buffer`) | proved (unbounded) | 214 | every cover reached, 0 |
+| round-robin arbiter (`klv_formal_rr_arbiter`) | proved (unbounded) | 0 | every cover reached, 0 |
+| output port, link up (`klv_formal_output`) | proved (unbounded) | 69 | every cover reached, 3 |
+| output port, link drops (`klv_formal_output_link`) | proved (unbounded) | 14 | every cover reached, 2 |
+| subswitch allocator: column-VC ownership and column-buffer credits, with free lift requests (`klv_formal_subswitch`) | proved (unbounded) | 5 | every cover reached, 1 |
+| input buffer: list order, no loss or duplication, truncation, slot returns (`klv_formal_input_buffer`) | bounded, no failure to depth 8 | 10 | every cover reached, 2 |
+| input front: every flit written or counted as dropped, credits, allotment, reservation (`klv_formal_input_front`) | proved (unbounded, k-induction over 3 steps with lemmas) | 4 | every cover reached, 3 |
+| switch slice: tracked flit, column-VC owners, both credit loops (`klv_formal_switch`) | bounded, no failure to depth 12 | 105 | every cover reached, 7 |
+| reduced router with link partners: tracked packet once and intact, flow order, column-VC and link-VC owners, credits on every loop (`klv_formal_router`) | bounded, no failure to depth 20 (899 s wall) | 256 | in `make formal-deep` |
+| every property of the harnesses as assertions in a Verilator run of 20,000 cycles (`make formal-sim`) | pass | 109 (build and run) |  |
 
-`make formal-deep` holds the unbounded attempts of the bounded checks; each
-was left undecided at 900 s.
+The 17 proof tasks took 695 s of CPU together, and 804 s with
+`make formal-sim`, against the budget of about 900 s. The input front and
+subswitch figures are from their reruns after the changes named in their
+rows, the others from the run of the whole set. The router check does not
+reach the pins within depth 20, so the tracked packet leaving, flow order
+and link ownership rest on the Verilator run there. The switch harness still holds the lift requests low, because
+with them free its bounded check took three times as long to step 10.
+
+`make formal-deep` holds the unbounded attempts of the bounded checks. The
+input buffer attempt now carries induction lemmas (ghost positions of every
+slot in its list or in the free stack, tied to the heads, tails, links, tail
+bits and the tracked flits' RAM words), which hold in a bounded check to
+depth 8. On this tree its k-induction task (`smtbmc yices`, 2 steps) was
+undecided after 11 minutes and its `abc pdr` task after 19 minutes, both
+stopped by hand, so the buffer stays a bounded check. The switch slice's
+unbounded attempt (undecided at 900 s) and the router's check to depth 22
+(no failure) were last run on the tree before this one.
 
 ### Mutants
 
@@ -281,7 +301,7 @@ left reset with every control output known (`gate_reset_x: PASS`).
 | An owner that starts after a waiting packet of the same input | `tb_switch_waiting_first` streams 33 flits in 41 cycles against at most 37 (known failure), the price of letting whole waiting packets leave the input queue |
 | CI on two cores | a clean-clone run restricted to two cores needs at least 143 minutes (17,157 s of CPU in the 8-core run), over the 100 minutes aimed at and the 120 minutes CI allows; see "Continuous integration". The column queues made each 64-port line 30 to 45% more expensive to simulate, and no faster model of the tile was found (`perf` puts 80% of the samples in the tile's clocked logic, spread over straight-line functions with none above 9%, and `-O2` gave no gain at twice the build time) |
 | Coverage | `make coverage` has not run on this RTL, so there are no line, branch or cover-point figures for it; the last figures (99.7% of lines, 99.0% of branches, 4 of 39 cover points never hit) are from the tree before the column queues. Coverage is not in CI, because the counters double the simulation's CPU time (`tb_tile_switch` 3.70 s to 7.84 s), which two cores cannot give |
-| Formal | the input buffer (depth 8), the input front (depth 16), the switch slice (depth 12) and the reduced router (depth 20) are bounded checks, not proofs; their unbounded attempts in `make formal-deep` were left undecided at 900 s. The router check does not reach the pins. The new properties run in the reduced-build Verilator run of the harnesses, not in the full-size testbench |
+| Formal | the input buffer (depth 8), the switch slice (depth 12) and the reduced router (depth 20) are bounded checks, not proofs; their unbounded attempts in `make formal-deep` were left undecided (the input buffer's, with its induction lemmas, after 11 minutes of k-induction and 19 minutes of `abc pdr` on this tree). The switch harness holds the row inputs' lift requests low. The router check does not reach the pins. The new properties run in the reduced-build Verilator run of the harnesses, not in the full-size testbench |
 | Mutant rows | M43 (an extra generate pass in `klv_output_alloc` that writes only past the end of an array) survives its test, and eqy did not prove it equivalent, neither in CI (191 s of CPU) nor in a longer run by hand (4,194 of 11,542 partitions proved and none failed at its 1,800 s limit); it is on the known-failures list. M19 and M34 are waived. The top-level rows M06, M09 and M16 run in `make mutants-top`, outside CI for their cost (4,192 s of CPU on this tree, where all three were killed) |
 | Layout (`make pnr`) | no complete run. On the layout build (the reduced build's input port with its 3 RAM macros, 17,172 cells) setup missed by 548 ps at best after the clock tree, on paths from the input ports through the row-bus arbiter's pick into the list tails, because the blocked bits and class weights are not landed in flops; routing was not reached. A version of the input port that lands them has no setup miss after synthesis (+329 ps flop to flop), but it is not in this tree. `make gate` and `make gate-x` pass on the reduced router's netlist |
 | Full-size lint and elaboration | Verilator and Yosys run on one full-size tile and on the whole reduced router, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB |
