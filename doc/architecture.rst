@@ -1578,7 +1578,7 @@ with the load on this machine, so the figures are on the high side.
    * - ``klv_formal_input_front``
      - proved by k-induction over 3 steps, 4 s
      - every cover reached, 3 s
-     - 
+     -
 
 ``make formal-sim`` (build and 20,000 random cycles) took 109 s of CPU. With
 it the CI tasks add up to 804 s of CPU against a budget of 900 s. The router
