@@ -918,14 +918,35 @@ chosen next owner also stays in the rounds while it waits, or a refill in
 that time would zero its count. With both, ``tb_output_alloc_shares`` gives
 every (row, VC) queue exactly its share.
 
-The same testbench also measures the lead that one row can take over
-another, which the derivation of ``AGE_THRESHOLD_MIN`` in the interface
-specification limits to one packet. With eight rows of eight inputs and
-33-flit packets, at most seven packets of other rows now leave between two
-packets of one row, so no row leads by even one packet. Before the change the
-figure was nine, a lead of two packets. This is a unit-level figure with every
-queue backlogged. The full-size ``hotspot_age_min`` figures have not been
-taken again on this design.
+Row lead and the minimum age threshold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The derivation of ``AGE_THRESHOLD_MIN`` in the interface specification
+allows the other rows one packet of lead over a head's own row, and with the
+row deficits above the router stays within it. With every row backlogged
+and requester counts of 8 (7 in the row of the output), every row's count
+follows the same course, so the rows take their turns in a nearly fixed
+order and each other row sends about one packet between two packets of a
+given row. ``tb_output_alloc_shares``
+sees at most seven packets of other rows between two packets of one row
+with eight rows of eight inputs. At full size ``hotspot_age_min`` with
+33-flit packets at the threshold 2,176 gives a longest wait of 2,080 cycles
+(mean 2,047), below the 2,128 of the derivation, and no head that surely
+escalated. The tree before this output rework gave 2,179 with 407 heads
+escalated for sure, so those waits came from the output's row shares and
+not from the derivation. ``AGE_THRESHOLD_MIN`` therefore stays at 2,176.
+
+The deficits alone bound the lead less tightly. Just before a refill every
+row's count lies between -32 and 0, so in ``R`` rounds a row whose
+requester count is ``Q`` sends at most ``R x Q + 32`` flits. A head's row
+that starts a wait at -32 needs 37 rounds for its 264 flits (the rest of the
+input's previous packet and one packet of each row-mate), and if every other
+row started that wait at 0 and ended it at -32 they would send 62 packets
+instead of 55. That is a lead of seven packets, a longest wait of 2,326 and
+a minimum threshold of 2,368. The steady hotspot cannot line the rows up
+like that, because their counts move in step. No run has shown a lead of
+more than one packet, but we have no proof that a change of requester
+counts in the middle of a hotspot cannot bring the rows closer to it.
 
 Escalation
 ~~~~~~~~~~
