@@ -470,20 +470,46 @@ VC one reserved slot and shares the other eight. A sender may use a shared
 slot for a VC only while that VC is not blocked. The subswitch marks an
 arrival VC blocked while its front head cannot take its column VC (busy, or
 reserved for another head), and the output marks a column-buffer VC blocked
-in the same way for the link VC. A packet that owns its VC therefore always
-finds shared slots. A blocked head does not block itself at zero load,
-because the head that can take its VC at once is never marked.
+in the same way for the link VC. A blocked head does not block itself at
+zero load, because the head that can take its VC at once is never marked.
+
+The subswitch also marks an arrival VC blocked while its front could go
+but its column VC has stalled downstream, so a packet that owns its column
+VC finds shared slots only while it moves. A column VC counts as stalled
+when the column buffer has no credit left for it, or when it holds flits
+and no credit has come back for six cycles, which is longer than the
+column-buffer credit loop. We need the mark for DR-15. Take a VC-0 packet of
+input ``i`` whose output has no downstream credit, with VC-1 packets of the
+same input behind it to another output of the same column. Without the mark
+the VC-0 packet takes shared slots until it holds all nine slots it may, and
+the VC-1 packets then pass the row buffer on their one reserved slot, one
+flit per 5-cycle credit loop (0.200 flits per cycle in
+``dr15_vc_past_stalled``). Their backlog fills the input's VC-1 allotment
+and slows VC 1 toward every other column as well.
+
+The second condition is there because the mark reaches the input two
+cycles late, and the flits of the credit loop are already on their way. If
+we waited for the column buffer to fill, we count that the stalled packet
+would end with about seven flits in the row buffer, which leaves the VC-1
+packets three slots, about 0.6 flits per cycle. The six-cycle rule raises
+the mark while the column buffer still has three free slots for the stalled
+VC, so the flits in flight drain into it. With both conditions
+``dr15_vc_past_stalled`` gives 1.000 flits per cycle of VC 1 (0.528 of them
+to the column-3 output), against 0.392 without the mark. A stream whose
+credits come back never sees the second condition. A stalled VC keeps its
+reserved slot, so the mark never starves it. It clears with the first
+credit back, and the next flit of the VC goes in as soon as the front
+moves.
 
 Two exceptions let a waiting packet move part of the way while it waits.
 In a row buffer a waiting packet is not marked blocked while it holds fewer
-than eight flits there and either no other packet of the same row input owns
-a column VC of that tile or it is the reserved next owner of its column VC
+than eight flits there and is the reserved next owner of its column VC
 behind another row input. In a column buffer a waiting packet is not
 marked blocked while it holds fewer than eight flits, its row owns no link
 VC of the output and no other VC of its row has a flit at the front, or
 while it is the chosen next owner of its link VC and holds fewer than three
-flits. The first cases let a whole 8-flit packet leave the queue behind it,
-so the input queue or the row-buffer queue can move on to another
+flits. The case of a row sending alone lets a whole 8-flit packet leave the
+row-buffer queue behind it, so that queue can move on to another
 destination. The next-owner cases bring the body close before the current
 owner's tail, so the handover leaves no gap. The limits keep a packet that
 streams from the same sender clear of the DR-2 failure: where one streams,
@@ -1049,9 +1075,6 @@ row-buffer front for a column VC. The input then raises a lift bit for that
 lands in a flop in the tile. While it is set, the subswitch treats the head
 at the front of that row-buffer queue as escalated, so it takes its column
 VC ahead of heads that are not escalated and lifts the holder of that VC.
-The switch slice takes the bit today, but the input port does not drive it
-yet, so ``klv_tile`` holds it at zero and such a packet still leaves at its
-class share.
 
 At the output several rows can hold escalated heads for one link VC at
 once, and round robin among them would let a head that escalated late go
