@@ -501,6 +501,14 @@ reserved slot, so the mark never starves it. It clears with the first
 credit back, and the next flit of the VC goes in as soon as the front
 moves.
 
+The mark costs throughput under uniform traffic. ``uniform_random`` gives
+0.880 flits per port per cycle with it and 0.906 without, against the
+target of 0.87. We think most of the loss comes from heads that could take
+a free column VC but find the column buffer full. They are now marked too,
+so their bodies wait at the input until the column buffer drains. Marking
+only fronts that are bodies would still cover DR-15, where the stalled
+packet's head has long gone, but that variant has not been run.
+
 Two exceptions let a waiting packet move part of the way while it waits.
 In a row buffer a waiting packet is not marked blocked while it holds fewer
 than eight flits there and is the reserved next owner of its column VC
