@@ -1083,6 +1083,9 @@ row-buffer front for a column VC. The input then raises a lift bit for that
 lands in a flop in the tile. While it is set, the subswitch treats the head
 at the front of that row-buffer queue as escalated, so it takes its column
 VC ahead of heads that are not escalated and lifts the holder of that VC.
+With the lift wired from the input, ``escalation_row_slots`` still measures
+a wait of 2,509 cycles against 2,240, so this case is not bounded yet. We
+have not found out where the wait goes.
 
 At the output several rows can hold escalated heads for one link VC at
 once, and round robin among them would let a head that escalated late go
