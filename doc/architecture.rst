@@ -1048,7 +1048,11 @@ turn by its stamp at the column-buffer front like any other.
 lift reaches the mark four cycles after the escalated head is granted at the
 subswitch, so a holder whose tail is picked within those cycles still hands
 the VC to a next owner that is not escalated. The escalated head then lifts
-that owner, which costs at most one packet at the full link rate.
+that owner, which costs at most one packet at the full link rate. In
+``escalation_row_front`` the next owner still takes the link VC first (its
+head leaves one cycle after the holder's tail), and the escalated head
+leaves after 2,238 cycles, inside the bound of 2,240. We have not checked
+whether that run falls in the four-cycle window.
 
 The rule at each arbitration point is then:
 
