@@ -58,12 +58,6 @@ module klv_subswitch_alloc
   localparam int NEXT_FILL = (RBUF_DEPTH / 2 > 1) ? RBUF_DEPTH / 2 : 1;
   localparam int TOKEN_W = REQCOUNT_W;
 
-  // A column VC that holds flits and has had no credit back for this many
-  // cycles counts as stalled. It must exceed the column-buffer credit loop,
-  // or every packet would look stalled until its first credit came back.
-  localparam int STALL_CYCLES = 6;
-  localparam int STALL_W = $clog2(STALL_CYCLES + 1);
-
   // Column VC state
   logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 busy_q;
   logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0][     COL_W-1:0] holder_col_q;
@@ -74,7 +68,6 @@ module klv_subswitch_alloc
   logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0][CBUF_CNT_W-1:0] occupancy_q;
   logic    [   TILE_ROWS-1:0][  CBUF_CNT_W-1:0]                 shared_q;
   logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 credit_ok;
-  logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 stalled;
   logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 colbuf_credit_q;
   logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 colbuf_blocked_q;
 
@@ -84,7 +77,6 @@ module klv_subswitch_alloc
   logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 target_mine;
   logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 target_displace;
   logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 target_credit;
-  logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 target_stalled;
   logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 switch_eligible;
   logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 vc_waiting;
 
@@ -155,23 +147,8 @@ module klv_subswitch_alloc
   // Column buffer credit rule
   for (genvar row = 0; row < TILE_ROWS; row++) begin : g_credit_ok
     for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
-      logic [STALL_W-1:0] idle_q;
-
       assign credit_ok[row][vc] = (occupancy_q[row][vc] == '0)
           || ((shared_q[row] < SHARED_LIMIT) && !colbuf_blocked_q[row][vc]);
-
-      // Cycles without a credit back while the column VC holds flits
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          idle_q <= '0;
-        end else if (colbuf_credit_q[row][vc] || (occupancy_q[row][vc] == '0)) begin
-          idle_q <= '0;
-        end else if (!stalled[row][vc]) begin
-          idle_q <= idle_q + STALL_W'(1);
-        end
-      end
-
-      assign stalled[row][vc] = (idle_q == STALL_W'(STALL_CYCLES));
     end
   end
 
@@ -190,7 +167,6 @@ module klv_subswitch_alloc
           && (reserved_col_q[row][out_vc] == COL_W'(col))
           && (reserved_vc_q[row][out_vc] == VC_W'(vc));
       assign target_credit[col][vc] = credit_ok[row][out_vc];
-      assign target_stalled[col][vc] = stalled[row][out_vc];
 
       // A head may take a column VC that is idle and reserved for no other head
       assign may_take = !target_busy[col][vc]
@@ -209,19 +185,11 @@ module klv_subswitch_alloc
           && target_busy[col][vc] && (!target_reserved[col][vc] || target_displace[col][vc]);
 
       // A reserved next owner streams in, unless the owner is the same row
-      // input, whose shared slots the owner needs. A front that could go but
-      // has no column buffer credit, or whose column VC has stalled, is
-      // blocked as well, because a packet stalled downstream would otherwise
-      // keep filling the shared slots that the other VCs of its row input
-      // need to pass it. The stall is seen before the column buffer is full,
-      // which leaves room for the flits already on their way.
-      assign queue_blocked[col][vc] = front_valid[col][vc]
-          && ((front_head[col][vc] && !may_take
-               && !(target_mine[col][vc] && target_busy[col][vc]
-                    && (holder_col_q[row][out_vc] != COL_W'(col))
-                    && (int'(front_count[col][vc]) < NEXT_FILL)))
-              || ((!front_head[col][vc] || may_take)
-                  && (!target_credit[col][vc] || target_stalled[col][vc])));
+      // input, whose shared slots the owner needs
+      assign queue_blocked[col][vc] = front_valid[col][vc] && front_head[col][vc] && !may_take
+          && !(target_mine[col][vc] && target_busy[col][vc]
+               && (holder_col_q[row][out_vc] != COL_W'(col))
+               && (int'(front_count[col][vc]) < NEXT_FILL));
 
       // Wait of the head, from its stamp and at this row buffer front
       assign head_waiting[col][vc] = front_valid[col][vc] && front_head[col][vc];
