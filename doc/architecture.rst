@@ -473,41 +473,21 @@ reserved for another head), and the output marks a column-buffer VC blocked
 in the same way for the link VC. A blocked head does not block itself at
 zero load, because the head that can take its VC at once is never marked.
 
-The subswitch also marks an arrival VC blocked while its front could go
-but its column VC has stalled downstream, so a packet that owns its column
-VC finds shared slots only while it moves. A column VC counts as stalled
-when the column buffer has no credit left for it, or when it holds flits
-and no credit has come back for six cycles, which is longer than the
-column-buffer credit loop. We need the mark for DR-15. Take a VC-0 packet of
-input ``i`` whose output has no downstream credit, with VC-1 packets of the
-same input behind it to another output of the same column. Without the mark
-the VC-0 packet takes shared slots until it holds all nine slots it may, and
-the VC-1 packets then pass the row buffer on their one reserved slot, one
-flit per 5-cycle credit loop (0.200 flits per cycle in
-``dr15_vc_past_stalled``). Their backlog fills the input's VC-1 allotment
-and slows VC 1 toward every other column as well.
-
-The second condition is there because the mark reaches the input two
-cycles late, and the flits of the credit loop are already on their way. If
-we waited for the column buffer to fill, we count that the stalled packet
-would end with about seven flits in the row buffer, which leaves the VC-1
-packets three slots, about 0.6 flits per cycle. The six-cycle rule raises
-the mark while the column buffer still has three free slots for the stalled
-VC, so the flits in flight drain into it. With both conditions
-``dr15_vc_past_stalled`` gives 1.000 flits per cycle of VC 1 (0.528 of them
-to the column-3 output), against 0.392 without the mark. A stream whose
-credits come back never sees the second condition. A stalled VC keeps its
-reserved slot, so the mark never starves it. It clears with the first
-credit back, and the next flit of the VC goes in as soon as the front
-moves.
-
-The mark costs throughput under uniform traffic. ``uniform_random`` gives
-0.880 flits per port per cycle with it and 0.906 without, against the
-target of 0.87. We think most of the loss comes from heads that could take
-a free column VC but find the column buffer full. They are now marked too,
-so their bodies wait at the input until the column buffer drains. Marking
-only fronts that are bodies would still cover DR-15, where the stalled
-packet's head has long gone, but that variant has not been run.
+A packet that owns its VC is never marked, so it keeps taking shared slots
+while it has stalled downstream, and this is the DR-15 failure. A VC-0
+packet of input ``i`` whose output has no downstream credit fills the
+shared slots of its row buffer, and VC-1 packets of the same input to
+another output of that column then pass on their one reserved slot
+(``dr15_vc_past_stalled`` gives 0.392 flits per cycle of VC 1 against
+0.99). We tried marking a VC blocked while its front could go but its
+column VC had no credit, or had had none back for six cycles. That gave
+1.000 in ``dr15_vc_past_stalled``, but ``uniform_random`` fell from 0.906 to
+0.880, the follower of ``dr2_owner_streams`` needed 1.091 cycles per flit,
+and ``escalation_row_front`` saw the next owner take the link VC first. We
+think the cause is that the rule also marked a head that could take a free
+column VC but found the column buffer full, so its body waited at the
+input. Marking only fronts that are bodies would still cover DR-15, but
+that has not been built.
 
 Two exceptions let a waiting packet move part of the way while it waits.
 In a row buffer a waiting packet is not marked blocked while it holds fewer
@@ -1048,11 +1028,7 @@ turn by its stamp at the column-buffer front like any other.
 lift reaches the mark four cycles after the escalated head is granted at the
 subswitch, so a holder whose tail is picked within those cycles still hands
 the VC to a next owner that is not escalated. The escalated head then lifts
-that owner, which costs at most one packet at the full link rate. In
-``escalation_row_front`` the next owner still takes the link VC first (its
-head leaves one cycle after the holder's tail), and the escalated head
-leaves after 2,238 cycles, inside the bound of 2,240. We have not checked
-whether that run falls in the four-cycle window.
+that owner, which costs at most one packet at the full link rate.
 
 The rule at each arbitration point is then:
 
@@ -1088,8 +1064,10 @@ lands in a flop in the tile. While it is set, the subswitch treats the head
 at the front of that row-buffer queue as escalated, so it takes its column
 VC ahead of heads that are not escalated and lifts the holder of that VC.
 With the lift wired from the input, ``escalation_row_slots`` still measures
-a wait of 2,509 cycles against 2,240, so this case is not bounded yet. We
-have not found out where the wait goes.
+a wait of 2,505 cycles against 2,240, so this case is not bounded yet. In
+that run the packet holding the slots arrives at cycle 1,132 and its head
+leaves at 3,333, five cycles before the measured head, so the lift does not
+get it out early. We have not found out why.
 
 At the output several rows can hold escalated heads for one link VC at
 once, and round robin among them would let a head that escalated late go
