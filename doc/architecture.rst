@@ -470,20 +470,34 @@ VC one reserved slot and shares the other eight. A sender may use a shared
 slot for a VC only while that VC is not blocked. The subswitch marks an
 arrival VC blocked while its front head cannot take its column VC (busy, or
 reserved for another head), and the output marks a column-buffer VC blocked
-in the same way for the link VC. A packet that owns its VC therefore always
-finds shared slots. A blocked head does not block itself at zero load,
-because the head that can take its VC at once is never marked.
+in the same way for the link VC. A blocked head does not block itself at
+zero load, because the head that can take its VC at once is never marked.
+
+A packet that owns its VC is never marked, so it keeps taking shared slots
+while it has stalled downstream, and this is the DR-15 failure. A VC-0
+packet of input ``i`` whose output has no downstream credit fills the
+shared slots of its row buffer, and VC-1 packets of the same input to
+another output of that column then pass on their one reserved slot
+(``dr15_vc_past_stalled`` gives 0.392 flits per cycle of VC 1 against
+0.99). We tried marking a VC blocked while its front could go but its
+column VC had no credit, or had had none back for six cycles. That gave
+1.000 in ``dr15_vc_past_stalled``, but ``uniform_random`` fell from 0.906 to
+0.880, the follower of ``dr2_owner_streams`` needed 1.091 cycles per flit,
+and ``escalation_row_front`` saw the next owner take the link VC first. We
+think the cause is that the rule also marked a head that could take a free
+column VC but found the column buffer full, so its body waited at the
+input. Marking only fronts that are bodies would still cover DR-15, but
+that has not been built.
 
 Two exceptions let a waiting packet move part of the way while it waits.
 In a row buffer a waiting packet is not marked blocked while it holds fewer
-than eight flits there and either no other packet of the same row input owns
-a column VC of that tile or it is the reserved next owner of its column VC
+than eight flits there and is the reserved next owner of its column VC
 behind another row input. In a column buffer a waiting packet is not
 marked blocked while it holds fewer than eight flits, its row owns no link
 VC of the output and no other VC of its row has a flit at the front, or
 while it is the chosen next owner of its link VC and holds fewer than three
-flits. The first cases let a whole 8-flit packet leave the queue behind it,
-so the input queue or the row-buffer queue can move on to another
+flits. The case of a row sending alone lets a whole 8-flit packet leave the
+row-buffer queue behind it, so that queue can move on to another
 destination. The next-owner cases bring the body close before the current
 owner's tail, so the handover leaves no gap. The limits keep a packet that
 streams from the same sender clear of the DR-2 failure: where one streams,
@@ -923,14 +937,35 @@ chosen next owner also stays in the rounds while it waits, or a refill in
 that time would zero its count. With both, ``tb_output_alloc_shares`` gives
 every (row, VC) queue exactly its share.
 
-The same testbench also measures the lead that one row can take over
-another, which the derivation of ``AGE_THRESHOLD_MIN`` in the interface
-specification limits to one packet. With eight rows of eight inputs and
-33-flit packets, at most seven packets of other rows now leave between two
-packets of one row, so no row leads by even one packet. Before the change the
-figure was nine, a lead of two packets. This is a unit-level figure with every
-queue backlogged. The full-size ``hotspot_age_min`` figures have not been
-taken again on this design.
+Row lead and the minimum age threshold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The derivation of ``AGE_THRESHOLD_MIN`` in the interface specification
+allows the other rows one packet of lead over a head's own row, and with the
+row deficits above the router stays within it. With every row backlogged
+and requester counts of 8 (7 in the row of the output), every row's count
+follows the same course, so the rows take their turns in a nearly fixed
+order and each other row sends about one packet between two packets of a
+given row. ``tb_output_alloc_shares``
+sees at most seven packets of other rows between two packets of one row
+with eight rows of eight inputs. At full size ``hotspot_age_min`` with
+33-flit packets at the threshold 2,176 gives a longest wait of 2,080 cycles
+(mean 2,047), below the 2,128 of the derivation, and no head that surely
+escalated. The tree before this output rework gave 2,179 with 407 heads
+escalated for sure, so those waits came from the output's row shares and
+not from the derivation. ``AGE_THRESHOLD_MIN`` therefore stays at 2,176.
+
+The deficits alone bound the lead less tightly. Just before a refill every
+row's count lies between -32 and 0, so in ``R`` rounds a row whose
+requester count is ``Q`` sends at most ``R x Q + 32`` flits. A head's row
+that starts a wait at -32 needs 37 rounds for its 264 flits (the rest of the
+input's previous packet and one packet of each row-mate), and if every other
+row started that wait at 0 and ended it at -32 they would send 62 packets
+instead of 55. That is a lead of seven packets, a longest wait of 2,326 and
+a minimum threshold of 2,368. The steady hotspot cannot line the rows up
+like that, because their counts move in step. No run has shown a lead of
+more than one packet, but we have no proof that a change of requester
+counts in the middle of a hotspot cannot bring the rows closer to it.
 
 Escalation
 ~~~~~~~~~~
@@ -1033,9 +1068,11 @@ row-buffer front for a column VC. The input then raises a lift bit for that
 lands in a flop in the tile. While it is set, the subswitch treats the head
 at the front of that row-buffer queue as escalated, so it takes its column
 VC ahead of heads that are not escalated and lifts the holder of that VC.
-The switch slice takes the bit today, but the input port does not drive it
-yet, so ``klv_tile`` holds it at zero and such a packet still leaves at its
-class share.
+With the lift wired from the input, ``escalation_row_slots`` still measures
+a wait of 2,505 cycles against 2,240, so this case is not bounded yet. In
+that run the packet holding the slots arrives at cycle 1,132 and its head
+leaves at 3,333, five cycles before the measured head, so the lift does not
+get it out early. We have not found out why.
 
 At the output several rows can hold escalated heads for one link VC at
 once, and round robin among them would let a head that escalated late go
