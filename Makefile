@@ -21,7 +21,9 @@ TB_BIN       := $(BUILD)/tb/V$(TB_TOP)
 TB_FLAGS     := --main --exe --timing --assert --hierarchical --x-assign unique --x-initial unique \
                 -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT --top-module $(TB_TOP) dv/tb/sim.vlt
 # The generated makefiles default to -Os, which compiles this code 1.3 to 8 times
-# slower than -O1. Construction code runs once, so it is built at -O0.
+# slower than -O1. Construction code runs once, so it is built at -O0. The tile
+# library, where nearly all of the simulation time goes, also ran 11 to 16% slower
+# at -O2 and at -Os than at -O1, so it keeps -O1 as well.
 TB_OPT       := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 TB_OBJCACHE  ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
