@@ -98,14 +98,18 @@ one tally, `N passed, N failed`. A test on
 CI, and each has a row in the known issues. `CI_JOBS` caps the parallel
 jobs. How the steps are packed is in `doc/verification.rst`.
 
-The last clean-clone runs of this tree, each with an empty `HOME`:
+The last clean-clone runs, each with an empty `HOME`, were made on the tree
+before the input-side pipeline, the output-side fairness rework and the
+row-bus lift wiring were merged. No clean-clone run of the present tree has
+finished yet.
 
 | run | wall time | CPU time (user and system) | result |
 |---|---|---|---|
 | `bash .ci/run` on the 8-core machine, with cores 0 and 1 held by the two-core run below, so 6 cores in effect (`CI_JOBS` unset, 8 jobs) | 63 min 11 s | 17,157 s | `127 passed, 0 failed`, with the 6 known failures run and reported |
 | `CI_JOBS=2 taskset -c 0,1 bash .ci/run` on the same machine | stopped by hand after 115 minutes, unfinished | not measured to the end | testbench built after 33 minutes; the proofs, the 22 unit testbenches, 35 of the 39 unit mutant rows and 25 of the 65 regression lines (8,920 s of their CPU) done, with no failure but the known ones |
 
-The CPU time of each step, from the `ci: cpu` lines of the 8-core run:
+The CPU time of each step of the 8-core run, from its `ci: cpu` lines and
+its result files:
 
 | step | CPU s |
 |---|---|
@@ -114,18 +118,56 @@ The CPU time of each step, from the `ci: cpu` lines of the 8-core run:
 | unit testbenches, 22 builds and runs | 924 |
 | unit mutant rows, 30 live (with the eqy checks of the survivors) | 1,042 |
 | `make formal`, 17 tasks and the Verilator run of the checkers | 868 |
-| regression step, 65 lines | 14,046, of which 11,987 in the lines' own runs: the 4 share lines 1,066 to 1,105 each, the 4 age lines 584 to 649 each, the other 57 lines 16 to 221 each |
+| regression step, 65 lines | 11,987 in the lines' own runs: the 4 share lines 1,066 to 1,105 each, the 4 age lines 584 to 649 each, the other 57 lines 16 to 221 each |
 | whole run | 17,157 |
 
-On two cores that is at least 143 minutes, over the 100 minutes aimed at
-and the 120 minutes CI allows. The column queues made every 64-port line
-30 to 45% more expensive to simulate (the share lines took 727 to 778 s of
-CPU on the tree before them). The second seeds and adaptive-on copies of
+That run printed 14,046 s for the regression step. The step was timed in
+the main shell, which also collected the finished background steps while
+it waited, so lint, elaboration, the unit testbenches and the mutant rows
+(2,060 s together) were counted twice. `.ci/run` now times the regression
+in a subshell of its own. With the regression at its lines' own 11,987 s,
+the steps add up to the total within 3 s.
+
+On two cores the whole run is at least 143 minutes, over the 100 minutes
+aimed at and the 120 minutes CI allows. The regression takes 70% of the
+CPU time, and the four share lines alone take a quarter. The column queues
+made every 64-port line 30 to 45% more expensive to simulate (the share
+lines took 727 to 778 s of CPU on the tree before them). On the present
+tree a `make regress` run on a loaded 6-core machine took 1,223 to 1,244 s
+of CPU for three of the share lines, 12 to 13% more than above, though
+some of that can be the load.
+
+Nearly all of a 64-port simulation is spent in the tile library (about 90%
+of the samples of `perf record` on `hotspot_fair`). We rebuilt only that
+library at other optimisation levels and ran each testbench beside the
+`-O1` one on the same line at the same time, with the plusargs of `make
+regress`. Every run passed with the same cycle and packet counts. The
+`-O1` figure moves between pairs with the load of the machine.
+
+| tile library | line | CPU s against `-O1` | size of the tile's clocked code |
+|---|---|---|---|
+| `-O2` | `uniform_random uniform_a` | 117.7 against 102.6 (+15%) | 3.35 MB against 3.45 MB |
+| `-O2` | `all_pairs pairs_a` | 55.6 against 50.0 (+11%) | |
+| `-Os` | `uniform_random uniform_a` | 128.5 against 110.5 (+16%) | 2.67 MB |
+
+The unit testbench `tb_tile_switch` shows the same order. Seeds 1 to 8
+took 4.3 to 4.6 s at `-O1`, 5.1 s at `-O2` and 5.2 s at `-Os`, and its
+build took 203 s of CPU at `-O1`, 397 s at `-O2` and 276 s at `-Os`. The
+tile library therefore stays at `-O1`. Verilator's own options for the
+tile, profile-guided compilation and `-O3` have not been tried. We left out
+`--x-assign fast`, because it would fix every explicit X assignment that
+the random runs now vary from seed to seed. The unit builds were also tried
+with fewer and larger C++ files (`--output-split 400000`, 13 files instead
+of 49 for `tb_tile_output`). At `-O0` that build took 112.8 s of CPU
+against 114.7 s, which is within the noise of the loaded machine, so the
+default split stays.
+
+The second seeds and adaptive-on copies of
 `dv/tests/cases/regression_extra.list` (`make regress-extra`) have not run
 on this tree. The top-level mutant rows run outside CI in `make mutants-top`, each a
-64-port build with the mutant in it. On this tree, from the cache of the
-8-core run, it took 38 minutes and 4,192 s of CPU (M06 2,128 s, M09 1,910 s,
-M16 154 s) and killed all three.
+64-port build with the mutant in it. On the tree of the runs above, from the
+cache of the 8-core run, it took 38 minutes and 4,192 s of CPU (M06 2,128 s,
+M09 1,910 s, M16 154 s) and killed all three.
 
 
 ## Measured results
