@@ -162,6 +162,16 @@ of 49 for `tb_tile_output`). At `-O0` that build took 112.8 s of CPU
 against 114.7 s, which is within the noise of the loaded machine, so the
 default split stays.
 
+A profile of 60 s of `uniform_random` (`perf record` with call graphs on
+the `-O1` build) puts 85% of the time in the tiles' clock-edge evaluation,
+5.7% in the evaluation that hands each tile its inputs just before that
+edge and 3.2% in the falling-edge evaluation for `rx_credit`. Sampling for
+the assertions runs in all three and takes 5.3%. Merging the two calls at
+the rising edge and leaving the sampling out at the falling edge could
+therefore save at most about 9%. It has not been tried, because the
+sampled values of logic driven by tile inputs must stay those before the
+edge.
+
 The second seeds and adaptive-on copies of
 `dv/tests/cases/regression_extra.list` (`make regress-extra`) have not run
 on this tree. The top-level mutant rows run outside CI in `make mutants-top`, each a
