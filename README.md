@@ -133,9 +133,10 @@ aimed at and the 120 minutes CI allows. The regression takes 70% of the
 CPU time, and the four share lines alone take a quarter. The column queues
 made every 64-port line 30 to 45% more expensive to simulate (the share
 lines took 727 to 778 s of CPU on the tree before them). On the present
-tree a `make regress` run on a loaded 6-core machine took 1,223 to 1,244 s
-of CPU for three of the share lines, 12 to 13% more than above, though
-some of that can be the load.
+tree a `make regress` run on a loaded 6-core machine took 12,460 s of CPU
+for the 65 lines. Its share lines took 1,223 to 1,244 s each, 12 to 13%
+more than above, and most other lines stayed within a few percent. The
+wall-clock limits of the lines that passed in that run are sized from it.
 
 Nearly all of a 64-port simulation is spent in the tile library (about 90%
 of the samples of `perf record` on `hotspot_fair`). We rebuilt only that
