@@ -1,7 +1,10 @@
 #!/usr/bin/env bash
 # Draws the one-line RTL faults of the mutant table with shuf
 # Usage: draw_mutants.sh                                  first draw, 15 control and 15 data rows
-#        draw_mutants.sh add NAME CONTROL DATA [SKIP]     later draw, appended to the table
+#        draw_mutants.sh add NAME CONTROL DATA [SKIP [ONLY]]
+#                                                         later draw, appended to the table;
+#                                                         files matching SKIP are left out and,
+#                                                         with ONLY, only files matching it drawn
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
@@ -9,13 +12,14 @@ table=dv/mutants/mutants.tsv
 mode="${1:-first}"
 if [[ "$mode" == add ]]; then
   if [[ $# -lt 4 || ! -s "$table" ]]; then
-    echo "draw_mutants: usage: draw_mutants.sh add NAME CONTROL DATA [SKIP], with a table to add to" >&2
+    echo "draw_mutants: usage: draw_mutants.sh add NAME CONTROL DATA [SKIP [ONLY]], with a table to add to" >&2
     exit 1
   fi
   draw_name="$2"
   count_control="$3"
   count_data="$4"
   skip="${5:-}"
+  only="${6:-}"
   if grep -q "^# Draw $draw_name:" "$table"; then
     echo "draw_mutants: draw $draw_name is already in $table" >&2
     exit 1
@@ -25,6 +29,7 @@ else
   count_control=15
   count_data=15
   skip=""
+  only=""
   if [[ -e "$table" ]]; then
     echo "draw_mutants: $table exists; later draws only add rows (draw_mutants.sh add ...)" >&2
     exit 1
@@ -38,6 +43,9 @@ data_ops=(' + @ - ' ' - @ + ' ' & @ | ' ' | @ & ' ' > @ >= ' ' < @ <= ')
 units=$(ls rtl/klv_*.sv | grep -vE 'klv_pkg|_checker|klv_router\.sv|klv_tile\.sv')
 if [[ -n "$skip" ]]; then
   units=$(grep -vE "$skip" <<< "$units")
+fi
+if [[ -n "$only" ]]; then
+  units=$(grep -E "$only" <<< "$units")
 fi
 
 # A line already in the table, by file and text, is not drawn again
@@ -70,13 +78,14 @@ draw() {
 # A row's catching test is its unit testbench where the file has one, else a top-level test
 test_for() {
   case "$1" in
-    *input_buffer* | *rowbus_arbiter*) echo tb_input_buffer ;;
+    *input_buffer*) echo tb_input_buffer ;;
+    *rowbus_arbiter*) echo tb_ibuf_rowbus ;;
     *input_busy*) echo tb_input_busy ;;
     *input_front*) echo tb_klv_input_front ;;
     *input_port* | *adaptive_unit*) echo tb_klv_adaptive_port ;;
     *vc_buffer*) echo tb_vc_buffer ;;
     *subswitch_alloc* | *tile_switch* | *crossbar*) echo tb_tile_switch ;;
-    *output_alloc* | *tile_output* | *output_port*) echo tb_tile_output ;;
+    *output_alloc* | *tile_output* | *output_port* | *share_deficits*) echo tb_tile_output ;;
     *escalation_check* | *age_clock*) echo tb_klv_escalation ;;
     *ram_1r1w* | *ram_1rw* | *klv_fifo*) echo tb_klv_fifo_ram ;;
     *lfsr* | *popcount* | *reset_sync*) echo tb_klv_misc ;;
@@ -120,7 +129,7 @@ if [[ "$mode" == add ]]; then
   id=$(($(grep '^M' "$table" | cut -f1 | tr -d M | sort -n | tail -1 | sed 's/^0*//') + 1))
   before=$(grep -c '^M' "$table")
   {
-    echo "# Draw $draw_name: $count_control control and $count_data data rows${skip:+, files matching $skip left out}"
+    echo "# Draw $draw_name: $count_control control and $count_data data rows${skip:+, files matching $skip left out}${only:+, only files matching $only}"
     rows
   } >> "$table"
   echo "draw_mutants: added $(($(grep -c '^M' "$table") - before)) rows to $table"

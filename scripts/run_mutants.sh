@@ -93,9 +93,16 @@ run_row() {
     }
     END { if (best != "") print best }' "$copy/$file")
 
-  if [[ -z "$found" ]]; then
+  # A drawn line that moved out of the window is still in the design, so the row fails
+  # until its line number is brought up to date, rather than leaving the table unseen
+  local elsewhere
+  elsewhere=$(WANT="$text" awk '$0 == ENVIRON["WANT"] { printf "%s%d", sep, NR; sep = "," }' "$copy/$file")
+  if [[ -z "$found" && -n "$elsewhere" ]]; then
+    verdict=line-moved
+    detail="$file reads as drawn at line $elsewhere only, over $MUTANT_WINDOW lines from $line"
+  elif [[ -z "$found" ]]; then
     verdict=line-gone
-    detail="no line of $file within $MUTANT_WINDOW lines of $line reads as drawn"
+    detail="no line of $file reads as drawn"
   else
     local before after
     before=$(sed -n "${found}p" "$copy/$file")
