@@ -150,6 +150,16 @@ module klv_output_alloc_checker
   queued_flit_discarded :
   cover property (@(posedge clk) disable iff (in_reset) pick_drop);
 
+  // The owner to follow a packet is chosen from another row while it streams
+  logic [NUM_VCS-1:0] next_from_other_row;
+
+  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_next_cover
+    assign next_from_other_row[vc] = held[vc] && next_valid[vc] && (next_owner[vc] != owner[vc]);
+  end
+
+  next_owner_chosen_while_streaming :
+  cover property (@(posedge clk) disable iff (in_reset) next_from_other_row != '0);
+
 endmodule
 
 bind klv_output_alloc klv_output_alloc_checker u_output_alloc_checker (

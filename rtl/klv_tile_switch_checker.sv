@@ -16,7 +16,9 @@ module klv_tile_switch_checker
     input logic [TILE_ROWS-1:0][NUM_VCS-1:0]                 colbuf_credit,
     input logic [TILE_ROWS-1:0][NUM_VCS-1:0]                 colbuf_blocked,
     input logic [TILE_ROWS-1:0][NUM_VCS-1:0][CBUF_CNT_W-1:0] design_occupancy,
-    input logic [TILE_COLS-1:0][NUM_VCS-1:0]                 escalated
+    input logic [TILE_COLS-1:0][NUM_VCS-1:0]                 escalated,
+    input logic [TILE_COLS-1:0][NUM_VCS-1:0]                 row_lift,
+    input logic [TILE_ROWS-1:0][NUM_VCS-1:0]                 column_lift
 );
 
   localparam int SHARED_SLOTS = CBUF_DEPTH - NUM_VCS;
@@ -171,6 +173,12 @@ module klv_tile_switch_checker
   column_vc_blocked :
   cover property (@(posedge clk) disable iff (in_reset) colbuf_blocked != '0);
 
+  row_bus_lift_reaches_subswitch :
+  cover property (@(posedge clk) disable iff (in_reset) row_lift != '0);
+
+  column_lift_sent_to_output :
+  cover property (@(posedge clk) disable iff (in_reset) column_lift != '0);
+
 endmodule
 
 bind klv_tile_switch klv_tile_switch_checker u_tile_switch_checker (
@@ -187,5 +195,7 @@ bind klv_tile_switch klv_tile_switch_checker u_tile_switch_checker (
     .colbuf_credit   (u_alloc.colbuf_credit_q),
     .colbuf_blocked  (u_alloc.colbuf_blocked_q),
     .design_occupancy(u_alloc.occupancy_q),
-    .escalated       (u_alloc.escalated)
+    .escalated       (u_alloc.escalated),
+    .row_lift        (rowbus_lift_q),
+    .column_lift     (colch_lifted_q)
 );
