@@ -289,11 +289,12 @@ Two things made up that figure.
   file bound into the router or the testbench top out of the tile library,
   which removed that part for every build.
 * Every model registers every coverage point of the tile with the coverage
-  context. A full-size tile has about 28,600 points and registers each
-  twice (its own counter and the symbol table's), about 57,100
-  registrations of 288 bytes each (a record of 33 key and 33 value indices
-  and a counter pointer), so the 64 tiles held about 1.05 GB of point
-  records whose counts are added per source line in the end anyway.
+  context. A full-size tile of this tree has 31,908 points (line, branch
+  and cover-property points, no toggle points) and registers each twice
+  (its own counter and the symbol table's), about 63,800 registrations of
+  288 bytes each (a record of 33 key and 33 value indices and a counter
+  pointer), so 64 tiles would hold about 1.18 GB of point records whose
+  counts are added per source line in the end anyway.
 
 ``scripts/share_tile_coverage.sh`` therefore edits the generated tile
 library after verilation: the counter arrays become static members, so every
@@ -303,6 +304,10 @@ when the model set-up it skips does anything but register coverage. On the
 reduced build the data file of one run was the same point for point and
 count for count with and without the change, and the run went from 52 MB to
 46 MB. The per-tile hierarchy names are lost, which the report does not use.
+On this tree the script found the generated tile in the expected form and
+made its edits, so only the first of the 64 tiles registers its 31,908
+points. A full-size run's memory with the edits
+has still not been measured.
 
 The tile library's final call deletes its model, but the generated ``main()``
 writes the coverage data after the final blocks, so the coverage rule also
@@ -311,15 +316,42 @@ removes that delete and fails if it is not found exactly once.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-This tree has no full-size coverage figures. Its coverage build, with the
-shared tile counters, waited for one of the machine's slots for heavy builds
-from 13:38 and had not started when the work on it stopped, so neither the
-build's cost nor a run's memory at full size was measured, and no line of
-the regression list ran on it. The last figures, on an older tree and on 44
-lines of the list, were 99.7% of lines and 99.0% of branches in total, with
-``queue_escalated``, ``column_head_escalated``, ``blocked_vc_in_row_buffer``
-and ``buffer_full`` never hit. The column queues and the pipelined
-allocators have no cover points of their own yet.
+This tree has no full-size coverage figures yet. Its coverage testbench
+was verilated once (the tile with the shared counters, 31,908 points), but
+its compile was stopped to leave the machine to the unit mutant run, so
+neither the build's cost nor a run's memory and CPU time at full size was
+measured, and no line of the regression list ran on it. The last figures,
+on an older tree and on 44 lines of the list, were 99.7% of lines and
+99.0% of branches in total, with ``queue_escalated``,
+``column_head_escalated``, ``blocked_vc_in_row_buffer`` and
+``buffer_full`` never hit.
+
+The column queues have two cover points of their own in the row-bus
+arbiter's checker (``stalled_column_passed_by_other_column`` and
+``pair_lock_passes_tail_to_queued_head``). This tree adds five for the
+lift and the pipelined allocators, none of them measured yet:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - cover point
+     - what it needs
+   * - ``row_buffer_lift_requested``
+     - an escalated head at an input asks its tile to lift the packet that
+       holds its row-buffer slots (``klv_rowbus_arbiter_checker``)
+   * - ``shared_pool_exhausted``
+     - every shared slot of a row buffer taken, as the input counts it from
+       its landed credits (``klv_rowbus_arbiter_checker``)
+   * - ``row_bus_lift_reaches_subswitch``
+     - a row-bus lift registered at the switch slice
+       (``klv_tile_switch_checker``)
+   * - ``column_lift_sent_to_output``
+     - a lifted column VC reported down the column channel
+       (``klv_tile_switch_checker``)
+   * - ``next_owner_chosen_while_streaming``
+     - the output allocator holds a next owner for a link VC whose packet
+       still streams (``klv_output_alloc_checker``)
 
 Mutants
 -------
@@ -332,15 +364,27 @@ half in data logic (``+``, ``-``, ``&``, ``|``, ``>``, ``<``), and every
 draw was committed before any run. The first draw gave rows M01 to M30,
 the second five data rows outside the input port and the switch and output
 slices (M31 to M35), and the third four control and four data rows on the
-column-queue input and the pipelined allocators (M36 to M43). Later draws
-only add rows. A row names the unit testbench of its file where there is
-one, and a top-level test otherwise.
+column-queue input and the pipelined allocators (M36 to M43). The fourth
+drew four control and four data rows from the files of the column-queue
+input, the escalation check, the share deficits, the lift and the
+pipelined allocators alone (M44 to M51), with the script's pattern of the
+only files to draw from. Later draws only add rows. A row names the unit
+testbench of its file where there is one, and a top-level test otherwise.
+Rows of ``klv_rowbus_arbiter`` name ``tb_ibuf_rowbus``, the testbench
+written for that arbiter, and rows of ``klv_share_deficits`` name
+``tb_tile_output``.
 
 A row keeps the text of its line as drawn, and ``scripts/run_mutants.sh``
 applies the change to the line with exactly that text nearest to the drawn
 number, within 200 lines, so rows follow their lines while files are edited.
-A row leaves the table only when its line is gone or the mutant does not
-build. A row is killed only by a failing check of its testbench or by the
+A row whose text is still in its file, but further than 200 lines from its
+number, fails as ``line-moved`` until its number is brought up to date, so
+a row never leaves the table while its line is still in the design. A row
+leaves the table only when its line is gone or the mutant does not build.
+The numbers were last brought up to date on this tree. M10 and M13 had
+moved 206 and 209 lines, and M27 had followed its text, a loop header that
+the subswitch allocator has six times, to another loop. It is back on the
+column-VC ownership loop it was drawn on. A row is killed only by a failing check of its testbench or by the
 testbench's cycle watchdog, whose limit is three times the longest clean
 run of the catching testbenches. A build error or a wall-clock time-out is
 no kill.
