@@ -400,11 +400,13 @@ testbench built with the mutant in it.
 Mutant results
 ~~~~~~~~~~~~~~
 
-The unit rows were run by ``scripts/run_mutants.sh unit`` on this tree, two
-rows at a time on a machine at a load of 25 to 32. The CPU time of a row is
-that of its copy, build, run and any eqy check. The whole run, with the
-clean runs of the 13 catching testbenches (455 s), took 1,677 s of CPU and
-80 minutes of wall time, and 515 MB at most.
+On this tree ``make mutants`` (``BUILD=/work/build-covmut``, two jobs) ran
+on the development machine at a load of 18 to 30, in passes ordered by
+risk: first the rows of the fourth draw and the three rows whose numbers
+were brought up to date, then the older rows in files this tree changed,
+then the rest. The clean runs of the 24 unit testbenches took 887 s of CPU.
+When this was written the first pass had not finished. The CPU time of a
+row is that of its copy, build, run and any eqy check.
 
 .. list-table::
    :header-rows: 1
@@ -413,48 +415,58 @@ clean runs of the 13 catching testbenches (455 s), took 1,677 s of CPU and
    * - result
      - rows
    * - killed by a check
-     - M01, M04, M05, M07, M08, M10, M11, M13, M22, M23, M25, M27, M29,
-       M33, M35, M36, M37, M38, M39, M40, M41, M42 (3 to 94 s of CPU each)
-   * - killed by the cycle watchdog
-     - M26 (the extra generate pass of the row inputs in ``klv_tile_switch``
-       hangs the switch, and ``tb_tile_switch`` stopped at 46,951 cycles)
-   * - proved equivalent by eqy
-     - M21, M24 (``klv_input_front``), M31 (``klv_wrr_arbiter``), M32
-       (``klv_fault_ctrl``)
+     - M10, M13, M27 (``tb_tile_switch``, an assertion of its checker,
+       105 to 109 s of CPU each), M45 (``tb_ibuf_rowbus``, 48 s)
+   * - known failures
+     - M43 and M50, equivalent mutants of ``klv_output_alloc`` (see below)
    * - waived
      - M19 and M34, each an extra loop pass that only writes an element
        past the end of an array (``dv/mutants/waivers.tsv``)
-   * - left, does not build
+   * - left, does not build (earlier tree)
      - M18 (the macro build of ``klv_ram_1r1w``), M30 (the width check of
        ``klv_lfsr`` rejects the 32-bit LFSR of ``tb_klv_misc``)
    * - left, line gone
      - M02, M03, M12, M14, M15, M17 (the input buffer was rewritten for
        the column queues), M20 (the counter read-back left ``klv_regs``),
        M28 (the macro choice moved into ``klv_pkg``)
+   * - not run on this tree
+     - the other unit rows, and the top-level rows M06, M09 and M16
 
-   * - survived, not proved
-     - M43, an extra generate pass of the escalation order in
-       ``klv_output_alloc`` that only writes ``before_q[TILE_ROWS]``, past
-       the end of the array. Its eqy check proved 4,194 of the 11,542
-       partitions, failed none, and stopped at its 1,800 s limit as M19's
-       did. Both waivers are taken, so this row fails ``make mutants``
-       until eqy proves it in time.
+That leaves 41 rows in the table, 38 of them with a unit testbench.
 
-That leaves 33 live rows. M26 first ran into the 900 s wall-clock limit,
-because the watchdog was then set from the longest clean run of any unit
-testbench (about 1,038,000 cycles of ``tb_input_buffer``) and
-``tb_tile_switch`` needs 12,317. Each testbench now gets three times its own
-clean count plus 10,000 cycles.
+M21 and M24 (``klv_input_front``) and M43 (``klv_output_alloc``) move a
+loop or generate bound by one, and the extra pass writes only
+``pair_total_q[NUM_PAIRS]``, ``committed_q[NUM_VCS]`` and the like, or
+``before_q[TILE_ROWS]``, past the end of their arrays. The language drops
+such a write (IEEE 1800-2017, 7.4.6 and 11.5.1), and nothing in the pass
+is read elsewhere, so each is equivalent. The eqy checks prove this only
+for slang's elaboration, which drops the write as the standard says, so
+the proof shows that nothing else changed. M50 changes ``>`` to ``>=`` in
+``ALONE_FILL = (CBUF_DEPTH / 2 > 1) ? CBUF_DEPTH / 2 : 1``, whose arms
+agree whenever ``CBUF_DEPTH / 2`` is 1, so it is equivalent for every
+depth.
 
-The rows caught by top-level tests are M06 (``routing``), and M09 and M16
-(``allotment_sum``). Each was tried on the unit testbench of its file first
-and survived there (``tb_klv_input_front`` for the route unit,
-``tb_klv_regs`` for the register block), so they keep their top-level test.
-M39 of the same draw, also in the route unit, was killed by
-``tb_klv_input_front`` (2,360 route writes against 2,339 in the model), so
-it names that testbench. The lines of M06, M09 and M16 still read as drawn,
-and ``make mutants-top`` killed all three on this tree.
+eqy on ``klv_output_alloc`` does not finish in a CI limit. Its check read
+``klv_share_deficits`` only from this tree on, so it failed to elaborate
+before. With the default partitions it cut M43's miter into 12,110
+partitions, which took 21 minutes at a load of 27, and then proved about
+two partitions a second. Collecting the escalation checks and the link-VC
+logic into 18 groups cut the partitioning to one minute and 1,588
+partitions, of which 1,049 were proved and none failed before the first
+large group held the solver for six minutes and the run was stopped. One
+partition for the whole allocator gave a SAT problem of 2.8 million
+variables, and ABC's PDR on it timed out on every output in its first
+frame. M43 and M50 therefore stay on the known-failures list.
 
+The catching testbenches are built at ``-O0`` through ccache, which helps
+only where the one-line change leaves most generated files alone. A row
+of ``tb_tile_switch`` took 105 to 109 s of CPU against 106 s for the clean
+build, because Verilator inlines the switch slice into a few large files.
+On ``tb_klv_input_front`` a clean build took 38.9 s and a mutant build
+(M25's change) 7.2 s, and with ``-fno-inline`` 51.5 s and 6.9 s, so
+``-fno-inline`` gains nothing there. It was not tried on the switch and
+output testbenches, where it could keep the mutated module in files of its
+own.
 
 Input buffer and row-bus arbiter
 --------------------------------

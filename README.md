@@ -238,18 +238,37 @@ was left undecided at 900 s.
 ### Mutants
 
 `dv/mutants/mutants.tsv` holds deliberate test bugs, one-line RTL faults
-drawn by `scripts/draw_mutants.sh`, each applied to a copy of the tree. In
-the 8-core CI run, of the 30 live rows with a unit testbench, 23 were
-killed by their test, 4 proved equivalent by eqy (M21, M24, M31, M32), 2
-waived with their reason (M19, M34), and M43 survived without an eqy proof
-(known failure). M02, M03, M12, M14, M15, M17 and M28 left the table with
-their lines, and M18 and M30 do not build. M06, M09 and M16 are the live
-top-level rows of `make mutants-top` (M20's line is gone), so 33 rows stand.
+drawn by `scripts/draw_mutants.sh`, each applied to a copy of the tree and
+never to the product. This tree adds a fourth draw of eight rows (M44 to
+M51) on the column-queue input, the lift and the pipelined allocators, so
+41 rows stand: 38 with a unit testbench (`make mutants`, in CI) and M06,
+M09 and M16 with a top-level test (`make mutants-top`, outside CI). M02,
+M03, M12, M14, M15, M17, M20 and M28 left the table with their lines, and
+M18 and M30 do not build. M19 and M34 are waived, and M43 is a known
+failure (an equivalent mutant that eqy has not proved within its limit).
+
+`make mutants` (unit rows, `BUILD=/work/build-covmut`, this tree) had not
+finished when the results below were taken, because the machine was at a
+load of 18 to 30. The clean runs of the 24 unit testbenches took 887 s of
+CPU.
+
+| rows | verdict | CPU s each |
+|---|---|---|
+| M10, M13, M27 (`tb_tile_switch`) | killed by a checker assertion | 105 to 109 |
+| M45 (`tb_ibuf_rowbus`) | killed | 48 |
+| the other 34 unit rows | not run on this tree | |
+
+The top-level rows were not run on this tree. Method, waivers and the
+earlier results are in `doc/verification.rst`.
 
 ### Coverage
 
-`make coverage` has not run on this RTL (see the known issues). The method
-and the last figures are in `doc/verification.rst`.
+`make coverage` has not run on this RTL (see the known issues). The
+coverage testbench of this tree verilates with one shared set of tile
+counters (31,908 points a tile, line, branch and cover-property points,
+no toggle points), but its build was stopped before it compiled, so the
+memory and CPU time of a full-size coverage line are not measured. The
+method and the last figures are in `doc/verification.rst`.
 
 ### Layout and gate level
 
@@ -280,9 +299,9 @@ left reset with every control output known (`gate_reset_x: PASS`).
 | Minimum age threshold | `hotspot_age_min` holds the bound (2,179 cycles with 33-flit packets against 2,240) only by escalation: 407 of its 33-flit heads escalated for sure, where fair service within the derivation of `AGE_THRESHOLD_MIN` would escalate none. The last `make age-probe`, on the tree before the column queues, showed the output's row deficits letting a row fall 4 to 13 packets behind where the derivation allows one. Neither a tighter row fairness nor a corrected derivation is in this tree |
 | An owner that starts after a waiting packet of the same input | `tb_switch_waiting_first` streams 33 flits in 41 cycles against at most 37 (known failure), the price of letting whole waiting packets leave the input queue |
 | CI on two cores | a clean-clone run restricted to two cores needs at least 143 minutes (17,157 s of CPU in the 8-core run), over the 100 minutes aimed at and the 120 minutes CI allows; see "Continuous integration". The column queues made each 64-port line 30 to 45% more expensive to simulate, and no faster model of the tile was found (`perf` puts 80% of the samples in the tile's clocked logic, spread over straight-line functions with none above 9%, and `-O2` gave no gain at twice the build time) |
-| Coverage | `make coverage` has not run on this RTL, so there are no line, branch or cover-point figures for it; the last figures (99.7% of lines, 99.0% of branches, 4 of 39 cover points never hit) are from the tree before the column queues. Coverage is not in CI, because the counters double the simulation's CPU time (`tb_tile_switch` 3.70 s to 7.84 s), which two cores cannot give |
+| Coverage | `make coverage` has not run on this RTL, so there are no line, branch or cover-point figures for it, and the five cover points added for the lift and the pipelined allocators are not measured; the last figures (99.7% of lines, 99.0% of branches, 4 of 39 cover points never hit) are from the tree before the column queues. The memory and CPU time of a full-size coverage line are not measured either, because the coverage build was stopped to leave the machine to the unit mutant run. Coverage is not in CI, because the counters double the simulation's CPU time (`tb_tile_switch` 3.70 s to 7.84 s), which two cores cannot give |
 | Formal | the input buffer (depth 8), the input front (depth 16), the switch slice (depth 12) and the reduced router (depth 20) are bounded checks, not proofs; their unbounded attempts in `make formal-deep` were left undecided at 900 s. The router check does not reach the pins. The new properties run in the reduced-build Verilator run of the harnesses, not in the full-size testbench |
-| Mutant rows | M43 (an extra generate pass in `klv_output_alloc` that writes only past the end of an array) survives its test, and eqy did not prove it equivalent, neither in CI (191 s of CPU) nor in a longer run by hand (4,194 of 11,542 partitions proved and none failed at its 1,800 s limit); it is on the known-failures list. M19 and M34 are waived. The top-level rows M06, M09 and M16 run in `make mutants-top`, outside CI for their cost (4,192 s of CPU on this tree, where all three were killed) |
+| Mutant rows | `make mutants` has not finished on this tree; of its 38 unit rows only M10, M13, M27 and M45 ran (all killed). M43 and M50 are equivalent mutants of `klv_output_alloc` (an extra generate pass that writes only past the end of an array, and a constant whose two arms agree for every depth) that eqy cannot prove within a CI limit: its check cut the allocator into 12,110 partitions in 21 minutes at a load of 27 and proved about two a second. Both are on the known-failures list. M19 and M34 are waived. A mutant row of `tb_tile_switch` rebuilds the whole testbench (105 to 109 s of CPU against 106 s for the clean build), so the unit rows' CPU grows with every row in the switch and output slices. The top-level rows M06, M09 and M16 run in `make mutants-top`, outside CI, and were not run on this tree |
 | Layout (`make pnr`) | no complete run. On the layout build (the reduced build's input port with its 3 RAM macros, 17,172 cells) setup missed by 548 ps at best after the clock tree, on paths from the input ports through the row-bus arbiter's pick into the list tails, because the blocked bits and class weights are not landed in flops; routing was not reached. A version of the input port that lands them has no setup miss after synthesis (+329 ps flop to flop), but it is not in this tree. `make gate` and `make gate-x` pass on the reduced router's netlist |
 | Full-size lint and elaboration | Verilator and Yosys run on one full-size tile and on the whole reduced router, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB |
 | `make regress-extra` | not run on this tree |
