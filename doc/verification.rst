@@ -446,9 +446,9 @@ the proof shows that nothing else changed. M50 changes ``>`` to ``>=`` in
 agree whenever ``CBUF_DEPTH / 2`` is 1, so it is equivalent for every
 depth.
 
-eqy on ``klv_output_alloc`` does not finish in a CI limit. Its check read
-``klv_share_deficits`` only from this tree on, so it failed to elaborate
-before. With the default partitions it cut M43's miter into 12,110
+eqy on ``klv_output_alloc`` does not finish in a CI limit. Its check now
+also reads ``klv_share_deficits``, which the allocator instantiates on
+this tree and without which it did not elaborate. With the default partitions it cut M43's miter into 12,110
 partitions, which took 21 minutes at a load of 27, and then proved about
 two partitions a second. Collecting the escalation checks and the link-VC
 logic into 18 groups cut the partitioning to one minute and 1,588
