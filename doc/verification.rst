@@ -416,9 +416,17 @@ row is that of its copy, build, run and any eqy check.
      - rows
    * - killed by a check
      - M10, M13, M27 (``tb_tile_switch``, an assertion of its checker,
-       105 to 109 s of CPU each), M45 (``tb_ibuf_rowbus``, 48 s)
+       105 to 109 s of CPU each), M45 (``tb_ibuf_rowbus``, 48 s), M44
+       (``tb_output_alloc_lift``, 38 s)
    * - known failures
-     - M43 and M50, equivalent mutants of ``klv_output_alloc`` (see below)
+     - M43 and M50, equivalent mutants of ``klv_output_alloc`` (see
+       below), and M46, a survivor
+   * - survived, not proved
+     - M46 (``link_vc_next.next_valid`` left set when a parked owner with
+       nothing queued is replaced) passed ``tb_tile_output``,
+       ``tb_output_alloc_pending``, ``tb_output_alloc_age`` and
+       ``tb_output_alloc_shares``. It needs a sharper test of an owner
+       parked on its link VC and is on the known-failures list
    * - waived
      - M19 and M34, each an extra loop pass that only writes an element
        past the end of an array (``dv/mutants/waivers.tsv``)
@@ -433,6 +441,12 @@ row is that of its copy, build, run and any eqy check.
      - the other unit rows, and the top-level rows M06, M09 and M16
 
 That leaves 41 rows in the table, 38 of them with a unit testbench.
+
+M44 first named ``tb_tile_output``, as drawn, and survived it (131 s of
+CPU), because that testbench ties the column lifts off. It now names
+``tb_output_alloc_lift``, which kills it: with every held link VC counted
+as lifted, the class-3 owner of that test loses the standing its lift
+should give it.
 
 M21 and M24 (``klv_input_front``) and M43 (``klv_output_alloc``) move a
 loop or generate bound by one, and the extra pass writes only
