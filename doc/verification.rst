@@ -446,8 +446,8 @@ M44 first named ``tb_tile_output``, as drawn, and survived it (131 s of
 CPU), because that testbench ties the column lifts off. It now names
 ``tb_output_alloc_lift``, which kills it. With every held link VC counted
 as lifted, the lifted class-3 owner of that test no longer stands above
-the other VC, and 31 of its flits were still queued at cycle 203, against
-its tail by cycle 242.
+the other VC. The test found 31 of its flits left at cycle 203 and no
+tail, which it expects by cycle 242.
 
 M21 and M24 (``klv_input_front``) and M43 (``klv_output_alloc``) move a
 loop or generate bound by one, and the extra pass writes only
