@@ -244,8 +244,9 @@ M51) on the column-queue input, the lift and the pipelined allocators, so
 41 rows stand: 38 with a unit testbench (`make mutants`, in CI) and M06,
 M09 and M16 with a top-level test (`make mutants-top`, outside CI). M02,
 M03, M12, M14, M15, M17, M20 and M28 left the table with their lines, and
-M18 and M30 do not build. M19 and M34 are waived, and M43 is a known
-failure (an equivalent mutant that eqy has not proved within its limit).
+M18 and M30 do not build. M19 and M34 are waived. M43 and M50 are known
+failures, equivalent mutants of `klv_output_alloc` that eqy cannot prove
+within a CI limit, and so is M46, a survivor.
 
 `make mutants` (unit rows, this tree) could not be run whole in the
 session, because the machine was at a load of 18 to 30, so the rows ran
