@@ -416,17 +416,24 @@ row is that of its copy, build, run and any eqy check.
      - rows
    * - killed by a check
      - M10, M13, M27 (``tb_tile_switch``, an assertion of its checker,
-       105 to 109 s of CPU each), M45 (``tb_ibuf_rowbus``, 48 s), M44
-       (``tb_output_alloc_lift``, 38 s)
+       105 to 109 s of CPU each), M45 (``tb_ibuf_rowbus``, 48 s), M47
+       (``tb_tile_output``, 116 s), M44 (``tb_output_alloc_lift``, 38 s),
+       M48 and M49 (``tb_output_alloc_age``, 31 s each)
    * - known failures
      - M43 and M50, equivalent mutants of ``klv_output_alloc`` (see
-       below), and M46, a survivor
+       below), and the survivors M46 and M51
    * - survived, not proved
      - M46 (``link_vc_next.next_valid`` left set when a parked owner with
        nothing queued is replaced) passed ``tb_tile_output``,
        ``tb_output_alloc_pending``, ``tb_output_alloc_age`` and
        ``tb_output_alloc_shares``. It needs a sharper test of an owner
-       parked on its link VC and is on the known-failures list
+       parked on its link VC and is on the known-failures list.
+       M51 adds a pass to a loop of ``klv_subswitch_alloc`` that reads
+       ``vc_grant[row][NUM_VCS][col]``, one element past the end of a
+       packed array. The language makes that read X, so the mutant is not
+       equivalent, but in Verilator's two-state simulation
+       ``tb_tile_switch`` saw nothing (28 s). It is on the known-failures
+       list
    * - waived
      - M19 and M34, each an extra loop pass that only writes an element
        past the end of an array (``dv/mutants/waivers.tsv``)
@@ -447,7 +454,11 @@ CPU), because that testbench ties the column lifts off. It now names
 ``tb_output_alloc_lift``, which kills it. With every held link VC counted
 as lifted, the lifted class-3 owner of that test no longer stands above
 the other VC. The test found 31 of its flits left at cycle 203 and no
-tail, which it expects by cycle 242.
+tail, which it expects by cycle 242. M48 and M49, in the order of
+escalated heads, also survived ``tb_tile_output`` (39 and 38 s), which runs
+at the reset age threshold so that no head escalates, and name
+``tb_output_alloc_age`` now, whose last case sent the heads in row order
+instead of the order they escalated.
 
 M21 and M24 (``klv_input_front``) and M43 (``klv_output_alloc``) move a
 loop or generate bound by one, and the extra pass writes only

@@ -246,7 +246,7 @@ M09 and M16 with a top-level test (`make mutants-top`, outside CI). M02,
 M03, M12, M14, M15, M17, M20 and M28 left the table with their lines, and
 M18 and M30 do not build. M19 and M34 are waived. M43 and M50 are known
 failures, equivalent mutants of `klv_output_alloc` that eqy cannot prove
-within a CI limit, and so is M46, a survivor.
+within a CI limit, and so are M46 and M51, survivors.
 
 `make mutants` (unit rows, this tree) could not be run whole in the
 session, because the machine was at a load of 18 to 30, so the rows ran
@@ -257,9 +257,10 @@ first. The clean runs of the 24 unit testbenches took 887 s of CPU.
 |---|---|---|
 | M10, M13, M27 (`tb_tile_switch`) | killed by a checker assertion | 105 to 109 |
 | M45 (`tb_ibuf_rowbus`) | killed | 48 |
-| M44 (`tb_output_alloc_lift`; it survived `tb_tile_output`, 131 s) | killed | 38 |
+| M47 (`tb_tile_output`) | killed | 116 |
+| M44 (`tb_output_alloc_lift`), M48 and M49 (`tb_output_alloc_age`); each survived `tb_tile_output` first | killed | 31 to 38 |
 | M46 | survived `tb_tile_output` and three output-allocator testbenches; known failure | 38 to 69 |
-| M47, M48, M49, M51 | running when this was written | |
+| M51 | survived `tb_tile_switch`, an X read past the end of an array; known failure | 28 |
 | the other 28 unit rows | not run on this tree | |
 
 The top-level rows were not run on this tree. Method, waivers and the
@@ -305,7 +306,7 @@ left reset with every control output known (`gate_reset_x: PASS`).
 | CI on two cores | a clean-clone run restricted to two cores needs at least 143 minutes (17,157 s of CPU in the 8-core run), over the 100 minutes aimed at and the 120 minutes CI allows; see "Continuous integration". The column queues made each 64-port line 30 to 45% more expensive to simulate, and no faster model of the tile was found (`perf` puts 80% of the samples in the tile's clocked logic, spread over straight-line functions with none above 9%, and `-O2` gave no gain at twice the build time) |
 | Coverage | `make coverage` has not run on this RTL, so there are no line, branch or cover-point figures for it, and the five cover points added for the lift and the pipelined allocators are not measured; the last figures (99.7% of lines, 99.0% of branches, 4 of 39 cover points never hit) are from the tree before the column queues. The memory and CPU time of a full-size coverage line are not measured either, because the coverage build was stopped to leave the machine to the unit mutant run. Coverage is not in CI, because the counters double the simulation's CPU time (`tb_tile_switch` 3.70 s to 7.84 s), which two cores cannot give |
 | Formal | the input buffer (depth 8), the input front (depth 16), the switch slice (depth 12) and the reduced router (depth 20) are bounded checks, not proofs; their unbounded attempts in `make formal-deep` were left undecided at 900 s. The router check does not reach the pins. The new properties run in the reduced-build Verilator run of the harnesses, not in the full-size testbench |
-| Mutant rows | `make mutants` has not run whole on this tree; of its 38 unit rows M10, M13, M27, M44 and M45 were killed and M46 survived every output-allocator testbench (known failure, it needs a sharper test of an owner parked on its link VC), and the other rows were not run. M43 and M50 are equivalent mutants of `klv_output_alloc` (an extra generate pass that writes only past the end of an array, and a constant whose two arms agree for every depth) that eqy cannot prove within a CI limit: its check cut the allocator into 12,110 partitions in 21 minutes at a load of 27 and proved about two a second. Both are on the known-failures list. M19 and M34 are waived. A mutant row of `tb_tile_switch` rebuilds the whole testbench (105 to 109 s of CPU against 106 s for the clean build), so the unit rows' CPU grows with every row in the switch and output slices. The top-level rows M06, M09 and M16 run in `make mutants-top`, outside CI, and were not run on this tree |
+| Mutant rows | `make mutants` has not run whole on this tree; of its 38 unit rows M10, M13, M27, M44, M45, M47, M48 and M49 were killed, M46 survived every output-allocator testbench (known failure, it needs a sharper test of an owner parked on its link VC), M51 survived `tb_tile_switch` (known failure, a read past the end of a packed array that two-state simulation cannot see), and the other 28 rows were not run. M43 and M50 are equivalent mutants of `klv_output_alloc` (an extra generate pass that writes only past the end of an array, and a constant whose two arms agree for every depth) that eqy cannot prove within a CI limit: its check cut the allocator into 12,110 partitions in 21 minutes at a load of 27 and proved about two a second. Both are on the known-failures list. M19 and M34 are waived. A mutant row of `tb_tile_switch` rebuilds the whole testbench (105 to 109 s of CPU against 106 s for the clean build), so the unit rows' CPU grows with every row in the switch and output slices. The top-level rows M06, M09 and M16 run in `make mutants-top`, outside CI, and were not run on this tree |
 | Layout (`make pnr`) | no complete run. On the layout build (the reduced build's input port with its 3 RAM macros, 17,172 cells) setup missed by 548 ps at best after the clock tree, on paths from the input ports through the row-bus arbiter's pick into the list tails, because the blocked bits and class weights are not landed in flops; routing was not reached. A version of the input port that lands them has no setup miss after synthesis (+329 ps flop to flop), but it is not in this tree. `make gate` and `make gate-x` pass on the reduced router's netlist |
 | Full-size lint and elaboration | Verilator and Yosys run on one full-size tile and on the whole reduced router, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB |
 | `make regress-extra` | not run on this tree |
