@@ -400,13 +400,12 @@ testbench built with the mutant in it.
 Mutant results
 ~~~~~~~~~~~~~~
 
-On this tree ``make mutants`` (``BUILD=/work/build-covmut``, two jobs) ran
-on the development machine at a load of 18 to 30, in passes ordered by
-risk: first the rows of the fourth draw and the three rows whose numbers
-were brought up to date, then the older rows in files this tree changed,
-then the rest. The clean runs of the 24 unit testbenches took 887 s of CPU.
-When this was written the first pass had not finished. The CPU time of a
-row is that of its copy, build, run and any eqy check.
+On this tree ``make mutants`` ran its clean unit runs (24 testbenches,
+887 s of CPU) on the development machine at a load of 18 to 30, and its
+rows then ran through ``scripts/run_mutants.sh unit`` with a row pattern,
+two at a time: the rows of the fourth draw and the three rows whose
+numbers were brought up to date. The older rows did not run on this tree.
+The CPU time of a row is that of its copy, build and run.
 
 .. list-table::
    :header-rows: 1
