@@ -431,8 +431,8 @@ The CPU time of a row is that of its copy, build and run.
        ``vc_grant[row][NUM_VCS][col]``, one element past the end of a
        packed array. The language makes that read X, so the mutant is not
        equivalent, but in Verilator's two-state simulation
-       ``tb_tile_switch`` saw nothing (28 s). It is on the known-failures
-       list
+       ``tb_tile_switch`` (28 s) and ``tb_subswitch_age`` (21 s) saw
+       nothing. It is on the known-failures list
    * - waived
      - M19 and M34, each an extra loop pass that only writes an element
        past the end of an array (``dv/mutants/waivers.tsv``)
