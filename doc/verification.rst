@@ -390,11 +390,12 @@ Two things made up that figure.
   file bound into the router or the testbench top out of the tile library,
   which removed that part for every build.
 * Every model registers every coverage point of the tile with the coverage
-  context. A full-size tile has about 28,600 points and registers each
-  twice (its own counter and the symbol table's), about 57,100
-  registrations of 288 bytes each (a record of 33 key and 33 value indices
-  and a counter pointer), so the 64 tiles held about 1.05 GB of point
-  records whose counts are added per source line in the end anyway.
+  context. A full-size tile of this tree has 31,908 points (line, branch
+  and cover-property points, no toggle points) and registers each twice
+  (its own counter and the symbol table's), about 63,800 registrations of
+  288 bytes each (a record of 33 key and 33 value indices and a counter
+  pointer), so 64 tiles would hold about 1.18 GB of point records whose
+  counts are added per source line in the end anyway.
 
 ``scripts/share_tile_coverage.sh`` therefore edits the generated tile
 library after verilation: the counter arrays become static members, so every
@@ -404,6 +405,10 @@ when the model set-up it skips does anything but register coverage. On the
 reduced build the data file of one run was the same point for point and
 count for count with and without the change, and the run went from 52 MB to
 46 MB. The per-tile hierarchy names are lost, which the report does not use.
+On this tree the script found the generated tile in the expected form and
+made its edits, so only the first of the 64 tiles registers its 31,908
+points. A full-size run's memory with the edits
+has still not been measured.
 
 The tile library's final call deletes its model, but the generated ``main()``
 writes the coverage data after the final blocks, so the coverage rule also
@@ -412,15 +417,42 @@ removes that delete and fails if it is not found exactly once.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-This tree has no full-size coverage figures. Its coverage build, with the
-shared tile counters, waited for one of the machine's slots for heavy builds
-from 13:38 and had not started when the work on it stopped, so neither the
-build's cost nor a run's memory at full size was measured, and no line of
-the regression list ran on it. The last figures, on an older tree and on 44
-lines of the list, were 99.7% of lines and 99.0% of branches in total, with
-``queue_escalated``, ``column_head_escalated``, ``blocked_vc_in_row_buffer``
-and ``buffer_full`` never hit. The column queues and the pipelined
-allocators have no cover points of their own yet.
+This tree has no full-size coverage figures yet. Its coverage testbench
+was verilated once (the tile with the shared counters, 31,908 points), but
+its compile was stopped to leave the machine to the unit mutant run, so
+neither the build's cost nor a run's memory and CPU time at full size was
+measured, and no line of the regression list ran on it. The last figures,
+on an older tree and on 44 lines of the list, were 99.7% of lines and
+99.0% of branches in total, with ``queue_escalated``,
+``column_head_escalated``, ``blocked_vc_in_row_buffer`` and
+``buffer_full`` never hit.
+
+The column queues have two cover points of their own in the row-bus
+arbiter's checker (``stalled_column_passed_by_other_column`` and
+``pair_lock_passes_tail_to_queued_head``). This tree adds five for the
+lift and the pipelined allocators, none of them measured yet:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - cover point
+     - what it needs
+   * - ``row_buffer_lift_requested``
+     - an escalated head at an input asks its tile to lift the packet that
+       holds its row-buffer slots (``klv_rowbus_arbiter_checker``)
+   * - ``shared_pool_exhausted``
+     - every shared slot of a row buffer taken, as the input counts it from
+       its landed credits (``klv_rowbus_arbiter_checker``)
+   * - ``row_bus_lift_reaches_subswitch``
+     - a row-bus lift registered at the switch slice
+       (``klv_tile_switch_checker``)
+   * - ``column_lift_sent_to_output``
+     - a lifted column VC reported down the column channel
+       (``klv_tile_switch_checker``)
+   * - ``next_owner_chosen_while_streaming``
+     - the output allocator holds a next owner for a link VC whose packet
+       still streams (``klv_output_alloc_checker``)
 
 Mutants
 -------
@@ -433,15 +465,27 @@ half in data logic (``+``, ``-``, ``&``, ``|``, ``>``, ``<``), and every
 draw was committed before any run. The first draw gave rows M01 to M30,
 the second five data rows outside the input port and the switch and output
 slices (M31 to M35), and the third four control and four data rows on the
-column-queue input and the pipelined allocators (M36 to M43). Later draws
-only add rows. A row names the unit testbench of its file where there is
-one, and a top-level test otherwise.
+column-queue input and the pipelined allocators (M36 to M43). The fourth
+drew four control and four data rows from the files of the column-queue
+input, the escalation check, the share deficits, the lift and the
+pipelined allocators alone (M44 to M51), with the script's pattern of the
+only files to draw from. Later draws only add rows. A row names the unit
+testbench of its file where there is one, and a top-level test otherwise.
+Rows of ``klv_rowbus_arbiter`` name ``tb_ibuf_rowbus``, the testbench
+written for that arbiter, and rows of ``klv_share_deficits`` name
+``tb_tile_output``.
 
 A row keeps the text of its line as drawn, and ``scripts/run_mutants.sh``
 applies the change to the line with exactly that text nearest to the drawn
 number, within 200 lines, so rows follow their lines while files are edited.
-A row leaves the table only when its line is gone or the mutant does not
-build. A row is killed only by a failing check of its testbench or by the
+A row whose text is still in its file, but further than 200 lines from its
+number, fails as ``line-moved`` until its number is brought up to date, so
+a row never leaves the table while its line is still in the design. A row
+leaves the table only when its line is gone or the mutant does not build.
+The numbers were last brought up to date on this tree. M10 and M13 had
+moved 206 and 209 lines, and M27 had followed its text, a loop header that
+the subswitch allocator has six times, to another loop. It is back on the
+column-VC ownership loop it was drawn on. A row is killed only by a failing check of its testbench or by the
 testbench's cycle watchdog, whose limit is three times the longest clean
 run of the catching testbenches. A build error or a wall-clock time-out is
 no kill.
@@ -457,11 +501,12 @@ testbench built with the mutant in it.
 Mutant results
 ~~~~~~~~~~~~~~
 
-The unit rows were run by ``scripts/run_mutants.sh unit`` on this tree, two
-rows at a time on a machine at a load of 25 to 32. The CPU time of a row is
-that of its copy, build, run and any eqy check. The whole run, with the
-clean runs of the 13 catching testbenches (455 s), took 1,677 s of CPU and
-80 minutes of wall time, and 515 MB at most.
+On this tree ``make mutants`` ran its clean unit runs (24 testbenches,
+887 s of CPU) on the development machine at a load of 18 to 30, and its
+rows then ran through ``scripts/run_mutants.sh unit`` with a row pattern,
+two at a time: the rows of the fourth draw and the three rows whose
+numbers were brought up to date. The older rows did not run on this tree.
+The CPU time of a row is that of its copy, build and run.
 
 .. list-table::
    :header-rows: 1
@@ -470,48 +515,84 @@ clean runs of the 13 catching testbenches (455 s), took 1,677 s of CPU and
    * - result
      - rows
    * - killed by a check
-     - M01, M04, M05, M07, M08, M10, M11, M13, M22, M23, M25, M27, M29,
-       M33, M35, M36, M37, M38, M39, M40, M41, M42 (3 to 94 s of CPU each)
-   * - killed by the cycle watchdog
-     - M26 (the extra generate pass of the row inputs in ``klv_tile_switch``
-       hangs the switch, and ``tb_tile_switch`` stopped at 46,951 cycles)
-   * - proved equivalent by eqy
-     - M21, M24 (``klv_input_front``), M31 (``klv_wrr_arbiter``), M32
-       (``klv_fault_ctrl``)
+     - M10, M13, M27 (``tb_tile_switch``, an assertion of its checker,
+       105 to 109 s of CPU each), M45 (``tb_ibuf_rowbus``, 48 s), M47
+       (``tb_tile_output``, 116 s), M44 (``tb_output_alloc_lift``, 38 s),
+       M48 and M49 (``tb_output_alloc_age``, 31 s each)
+   * - known failures
+     - M43 and M50, equivalent mutants of ``klv_output_alloc`` (see
+       below), and the survivors M46 and M51
+   * - survived, not proved
+     - M46 (``link_vc_next.next_valid`` left set when a parked owner with
+       nothing queued is replaced) passed ``tb_tile_output``,
+       ``tb_output_alloc_pending``, ``tb_output_alloc_age`` and
+       ``tb_output_alloc_shares``. It needs a sharper test of an owner
+       parked on its link VC and is on the known-failures list.
+       M51 adds a pass to a loop of ``klv_subswitch_alloc`` that reads
+       ``vc_grant[row][NUM_VCS][col]``, one element past the end of a
+       packed array. The language makes that read X, so the mutant is not
+       equivalent, but in Verilator's two-state simulation
+       ``tb_tile_switch`` (28 s) and ``tb_subswitch_age`` (21 s) saw
+       nothing. It is on the known-failures list
    * - waived
      - M19 and M34, each an extra loop pass that only writes an element
        past the end of an array (``dv/mutants/waivers.tsv``)
-   * - left, does not build
+   * - left, does not build (earlier tree)
      - M18 (the macro build of ``klv_ram_1r1w``), M30 (the width check of
        ``klv_lfsr`` rejects the 32-bit LFSR of ``tb_klv_misc``)
    * - left, line gone
      - M02, M03, M12, M14, M15, M17 (the input buffer was rewritten for
        the column queues), M20 (the counter read-back left ``klv_regs``),
        M28 (the macro choice moved into ``klv_pkg``)
+   * - not run on this tree
+     - the other unit rows, and the top-level rows M06, M09 and M16
 
-   * - survived, not proved
-     - M43, an extra generate pass of the escalation order in
-       ``klv_output_alloc`` that only writes ``before_q[TILE_ROWS]``, past
-       the end of the array. Its eqy check proved 4,194 of the 11,542
-       partitions, failed none, and stopped at its 1,800 s limit as M19's
-       did. Both waivers are taken, so this row fails ``make mutants``
-       until eqy proves it in time.
+That leaves 41 rows in the table, 38 of them with a unit testbench.
 
-That leaves 33 live rows. M26 first ran into the 900 s wall-clock limit,
-because the watchdog was then set from the longest clean run of any unit
-testbench (about 1,038,000 cycles of ``tb_input_buffer``) and
-``tb_tile_switch`` needs 12,317. Each testbench now gets three times its own
-clean count plus 10,000 cycles.
+M44 first named ``tb_tile_output``, as drawn, and survived it (131 s of
+CPU), because that testbench ties the column lifts off. It now names
+``tb_output_alloc_lift``, which kills it. With every held link VC counted
+as lifted, the lifted class-3 owner of that test no longer stands above
+the other VC. The test found 31 of its flits left at cycle 203 and no
+tail, which it expects by cycle 242. M48 and M49, in the order of
+escalated heads, also survived ``tb_tile_output`` (39 and 38 s), which runs
+at the reset age threshold so that no head escalates, and name
+``tb_output_alloc_age`` now, whose last case sent the heads in row order
+instead of the order they escalated.
 
-The rows caught by top-level tests are M06 (``routing``), and M09 and M16
-(``allotment_sum``). Each was tried on the unit testbench of its file first
-and survived there (``tb_klv_input_front`` for the route unit,
-``tb_klv_regs`` for the register block), so they keep their top-level test.
-M39 of the same draw, also in the route unit, was killed by
-``tb_klv_input_front`` (2,360 route writes against 2,339 in the model), so
-it names that testbench. The lines of M06, M09 and M16 still read as drawn,
-and ``make mutants-top`` killed all three on this tree.
+M21 and M24 (``klv_input_front``) and M43 (``klv_output_alloc``) move a
+loop or generate bound by one, and the extra pass writes only
+``pair_total_q[NUM_PAIRS]``, ``committed_q[NUM_VCS]`` and the like, or
+``before_q[TILE_ROWS]``, past the end of their arrays. The language drops
+such a write (IEEE 1800-2017, 7.4.6 and 11.5.1), and nothing in the pass
+is read elsewhere, so each is equivalent. The eqy checks prove this only
+for slang's elaboration, which drops the write as the standard says, so
+the proof shows that nothing else changed. M50 changes ``>`` to ``>=`` in
+``ALONE_FILL = (CBUF_DEPTH / 2 > 1) ? CBUF_DEPTH / 2 : 1``, whose arms
+agree whenever ``CBUF_DEPTH / 2`` is 1, so it is equivalent for every
+depth.
 
+eqy on ``klv_output_alloc`` does not finish in a CI limit. Its check now
+also reads ``klv_share_deficits``, which the allocator instantiates on
+this tree and without which it did not elaborate. With the default partitions it cut M43's miter into 12,110
+partitions, which took 21 minutes at a load of 27, and then proved about
+two partitions a second. Collecting the escalation checks and the link-VC
+logic into 18 groups cut the partitioning to one minute and 1,588
+partitions, of which 1,049 were proved and none failed before the first
+large group held the solver for six minutes and the run was stopped. One
+partition for the whole allocator gave a SAT problem of 2.8 million
+variables, and ABC's PDR on it timed out on every output in its first
+frame. M43 and M50 therefore stay on the known-failures list.
+
+The catching testbenches are built at ``-O0`` through ccache, which helps
+only where the one-line change leaves most generated files alone. A row
+of ``tb_tile_switch`` took 105 to 109 s of CPU against 106 s for the clean
+build, because Verilator inlines the switch slice into a few large files.
+On ``tb_klv_input_front`` a clean build took 38.9 s and a mutant build
+(M25's change) 7.2 s, and with ``-fno-inline`` 51.5 s and 6.9 s, so
+``-fno-inline`` gains nothing there. It was not tried on the switch and
+output testbenches, where it could keep the mutated module in files of its
+own.
 
 Input buffer and row-bus arbiter
 --------------------------------
