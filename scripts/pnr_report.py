@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Read the layout flow's reports and fail on any routing, DRC or timing miss."""
+import json
 import re
 import sys
 from pathlib import Path
@@ -19,11 +20,34 @@ def read(path):
     return path.read_text()
 
 
+def metric(metrics, path, key):
+    if key not in metrics:
+        fail(f"no {key} in {path.name}")
+    value = metrics[key]
+    if not isinstance(value, (int, float)):
+        fail(f"{key} in {path.name} is not a number: {value!r}")
+    return value
+
+
+def read_metrics(path):
+    try:
+        return json.loads(read(path))
+    except json.JSONDecodeError as error:
+        fail(f"cannot parse {path}: {error}")
+
+
+def agree(name, flow_value, own_value, tolerance):
+    if abs(flow_value - own_value) > tolerance:
+        fail(f"{name}: {flow_value} in the flow's report against {own_value} here")
+
+
 def main():
     if len(sys.argv) != 3:
         fail("usage: pnr_report.py FLOW_WORK_DIR DESIGN")
+    work = Path(sys.argv[1])
     design = sys.argv[2]
-    reports = Path(sys.argv[1]) / "reports/asap7" / design / "base"
+    reports = work / "reports/asap7" / design / "base"
+    logs = work / "logs/asap7" / design / "base"
     misses = []
 
     # Per-corner slack and unrouted nets, from the signoff hook
@@ -31,9 +55,12 @@ def main():
     counts = {}
     for line in read(reports / "6_klv_signoff.rpt").splitlines():
         fields = line.split()
-        if len(fields) == 4 and fields[0] == "slack":
-            slack[(fields[1], fields[2])] = float(fields[3])
-        elif len(fields) == 2 and fields[0] in ("nets_checked", "nets_unrouted"):
+        if len(fields) == 4 and fields[0] == "slack" and fields[1] in CORNERS and fields[2] in CHECKS:
+            try:
+                slack[(fields[1], fields[2])] = float(fields[3])
+            except ValueError:
+                fail(f"unparsed slack in 6_klv_signoff.rpt: {line!r}")
+        elif len(fields) == 2 and fields[0] in ("nets_checked", "nets_unrouted") and fields[1].isdigit():
             counts[fields[0]] = int(fields[1])
         elif len(fields) == 2 and fields[0] == "unrouted":
             continue
@@ -58,20 +85,26 @@ def main():
     drc = len(re.findall(r"^\s*violation type:", drc_text, re.MULTILINE))
     if drc == 0 and drc_text.strip():
         fail("5_route_drc.rpt is not empty but lists no violation")
+    route_json = logs / "5_2_route.json"
+    agree("router DRC violations",
+          metric(read_metrics(route_json), route_json, "detailedroute__route__drc_errors"), drc, 0)
     if drc > 0:
         misses.append(f"{drc} router DRC violations")
 
-    # The flow's own figure, worst over both corners, must agree
-    finish = read(reports / "6_finish.rpt")
-    flow_slack = {}
-    for check, min_max in (("setup", "max"), ("hold", "min")):
-        match = re.search(rf"^worst slack {min_max} (\S+)", finish, re.MULTILINE)
-        if not match:
-            fail(f"no 'worst slack {min_max}' in 6_finish.rpt")
-        flow_slack[check] = float(match.group(1))
-        worst = min(slack[(corner, check)] for corner in CORNERS)
-        if abs(flow_slack[check] - worst) > 1.0:
-            fail(f"{check} slack {flow_slack[check]} in 6_finish.rpt against {worst} per corner")
+    # The flow's own worst slack, over both corners, must agree
+    worst = {check: min(slack[(corner, check)] for corner in CORNERS) for check in CHECKS}
+    match = re.search(r"^worst slack max (\S+)", read(reports / "6_finish.rpt"), re.MULTILINE)
+    if not match:
+        fail("no 'worst slack max' in 6_finish.rpt")
+    try:
+        agree("worst setup slack in 6_finish.rpt", float(match.group(1)), worst["setup"], 1.0)
+    except ValueError:
+        fail(f"unparsed worst slack in 6_finish.rpt: {match.group(0)!r}")
+    report_json = logs / "6_report.json"
+    final = read_metrics(report_json)
+    for check in CHECKS:
+        key = f"finish__timing__{check}__ws"
+        agree(f"{key} in 6_report.json", metric(final, report_json, key), worst[check], 1.0)
 
     print(f"Layout of {design} (KLV_SMALL, KLV_LAYOUT), ASAP7, 2222 ps")
     print(f"{'check':<24}{'WC':>10}{'BC':>10}")
