@@ -330,17 +330,16 @@ Layout and gate-level checks
 ``make pnr`` takes one unit of the reduced build through the stock OpenROAD
 flow on ASAP7, from ``syn/pnr/config.mk`` and the constraints in
 ``syn/pnr/klv_layout.sdc``. The flow's synthesis of the whole reduced router
-gave 231,607 cells, 42,047 of them flops, with the input port before its
-column queues, which is far past the 30,000 or so cells that route in an hour
-on our 24 GB machines. The router with the column-queue input port has not
-been counted again. Most of that
-is the 137-bit flit path. The row and column buffers stay in flops at four
-flits, and every pipeline register and crossbar leg carries a whole flit.
-``FLIT_W`` cannot go below the 128-bit header, and one tile is still a quarter
-of the router. We therefore lay the router out unit by unit. The unit laid out
-today is the input port (``klv_input_port``), because it holds the input
-buffer macros. The switch slice, the output slice and the register block have
-no layout run yet.
+gives 218,711 cells, 37,803 of them flops, which is far past the 30,000 or so
+cells that route in an hour on our 24 GB machines. Most of that is the
+137-bit flit path. The row and column buffers stay in flops at four flits,
+and every pipeline register and crossbar leg carries a whole flit.
+``FLIT_W`` cannot go below the 128-bit header, and one tile is still a
+quarter of the router. We therefore lay the router out unit by unit. The unit
+laid out today is the input port (``klv_input_port``), because it holds the
+input buffer macros and the row-bus arbiter, the deepest logic of the tile.
+The switch slice, the output slice and the register block have no layout run
+yet.
 
 The layout build is the reduced build with ``KLV_LAYOUT`` defined as well.
 ``KLV_LAYOUT`` only deepens the input buffer from 4 to 32 flits, so that its
@@ -360,18 +359,19 @@ this build too (``lint-layout``).
      - cells
      - flops
      - macros
-   * - ``klv_router``, layout build, input port before its column queues
-     - gate-level checks
-     - 231,607
-     - 42,047
+   * - ``klv_router``, layout build
+     - ``make gate``, ``make gate-x``
+     - 218,711
+     - 37,803
      - 12
    * - ``klv_input_port``, layout build
      - ``make pnr``
-     - 17,172
-     - 2,510
+     - 18,295
+     - 2,614
      - 3
 
-Cell counts are those of the flow's synthesis step (``synth_stat.txt``).
+Cell counts are those of the flow's synthesis step (``synth_stat.txt``) on
+this tree.
 
 Constraints
 ~~~~~~~~~~~
@@ -430,11 +430,14 @@ What make pnr checks
 At the end of the flow's final report, ``syn/pnr/signoff.tcl`` writes the
 worst setup and hold slack at each corner (``WC`` and ``BC``) and every
 signal net with two or more pins and no wire to ``6_klv_signoff.rpt``.
-``scripts/pnr_report.py`` then reads that report, the detailed router's
-``5_route_drc.rpt`` and the flow's ``6_finish.rpt``. It fails on an unrouted
-net, a router DRC violation, negative setup or hold slack at either corner,
-a missing report, a line it cannot parse, or a worst slack in
-``6_finish.rpt`` that disagrees with the per-corner figures.
+``scripts/pnr_report.py`` then reads that report and the detailed router's
+``5_route_drc.rpt``, and checks both against the flow's own figures: the
+worst setup slack in ``6_finish.rpt``, the worst setup and hold slack in the
+final metrics (``6_report.json``) and the router's violation count in its
+metrics (``5_2_route.json``). It fails on an unrouted net, a router DRC
+violation, negative setup or hold slack at either corner, a missing report
+or metric, a line it cannot parse, or a figure that disagrees with the
+flow's.
 
 Results
 ~~~~~~~
