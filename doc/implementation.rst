@@ -416,10 +416,10 @@ The flow runs with the slow corner (``WC``) for optimization and both corners
 (``WC`` and ``BC``) for timing, the macros from the platform's LEF and
 Liberty files, 40 % core utilization and a placement density of 0.6. Setup
 repair is limited to the worst tenth of the failing endpoints
-(``TNS_END_PERCENT = 10``). While the row-bus arbiter misses by hundreds of
-picoseconds, a full repair kept the clock-tree step busy for a quarter of an
-hour and moved the worst slack by about 25 ps. The limit changes nothing once
-the design meets timing.
+(``TNS_END_PERCENT = 10``), because on this tree a repair of every failing
+endpoint, tried by hand after global route, ended only about 0.5 ps better
+(see "Results"). The limit changes nothing once the
+design meets timing.
 
 ``make pnr`` starts from a clean flow folder and takes more than an hour on
 a shared machine, so it runs outside CI.
@@ -442,16 +442,13 @@ flow's.
 Results
 ~~~~~~~
 
-No ``make pnr`` run has completed on the column-queue input port, so
-``make pnr`` has no pass on this tree. The latest run was started by
-``make pnr``, stopped in the clock-tree step, and resumed from the placed
-design with the flow's own make, first with the setup repair limited as
-above and then with setup repair turned off (``SETUP_SLACK_MARGIN=-700`` on
-the command line), because the setup misses below are in the RTL and the
-repair only used up time. It reached global routing before it was stopped, so
-there are no routed, DRC or signoff figures for it. The figures below come
-from the flow's reports of that run. Setup is at the slow corner and hold at
-both corners.
+``make pnr`` has no pass on this tree. Its latest run, started by
+``make pnr`` with the settings above, placed the input port with its three
+macros, built the clock tree and routed every net globally with no overflow,
+and it was still in detailed routing when these figures were taken, so there
+are no detailed-routing, DRC or signoff figures for it yet. The figures below
+come from the flow's reports and logs of that run. Setup is at the slow
+corner and hold at the fast corner.
 
 .. list-table::
    :header-rows: 1
@@ -460,43 +457,52 @@ both corners.
      - worst setup slack (ps)
      - setup violations
      - worst hold slack (ps)
-   * - after synthesis, ideal clock, no wires (OpenSTA on ``1_synth.odb``)
-     - -787
-     - 596
+   * - after floorplan, ideal clock, no wires (``2_floorplan_final.rpt``)
+     - +322.8
+     - 0
      - not timed
-   * - after detailed placement (``3_detailed_place.rpt``)
-     - -837
+   * - after global placement (``3_global_place.rpt``)
+     - -49.4
      - not reported
      - not timed
-   * - clock tree built, 2,714 hold buffers (+6.9 % area), no setup repair
+   * - after detailed placement (``3_detailed_place.rpt``)
+     - -64.2
+     - 314 at the clock-tree step
+     - not timed
+   * - clock tree built and repaired, 2,899 hold buffers (+7.2 % area)
        (``4_cts_final.rpt``)
-     - -681
-     - 581
-     - 0.00, no violation
+     - -0.3
+     - 1
+     - +0.03
+   * - global route, parasitics from the routes, before repair
+       (``5_1_grt.log``)
+     - -66.3
+     - 316
+     - not reported
+   * - global route after the flow's setup and hold repair (``5_1_grt.log``)
+     - -6.2
+     - 40
+     - +0.07
 
-The clock-tree step's setup repair, full in the first attempt and limited
-in the second, reached -548 ps at best in both before they were stopped; that design was not kept. After the clock
-tree the worst flop-to-flop path meets setup by 32 ps, so every setup
-violation starts at an input port.
+Global routing used 13.3 % of the routing resources with no overflow on any
+layer (22,777 nets, 113,786 um of wire).
 
-The worst setup paths start at the row-buffer blocked bits
-(``rowbuf_input_blocked``, which get the 1,333 ps array budget) and at the
-class weights in ``cfg_global``, and run through the row-bus arbiter's flit
-pick into the input buffer's pop slot and list-tail update, about 40 gates.
-The blocked bits reach that logic without a landing flop, against the
-architecture's rule for signals that cross the tile array, so the flow cannot
-close these paths. A version of the arbiter that lands the blocked bits and
-the class weights in flops first, and keeps each slot's successor tail beside
-its link, has no setup violation after synthesis in the same check (worst
-flop-to-flop slack +329 ps). It has not been laid out.
+The input ports are no longer on the failing paths, because the row-buffer
+blocked bits and the class weights now land in flops. Every setup violation
+after the clock tree is flop to flop inside the input port. It starts at the
+row-bus arbiter's deficit counters (``u_deficit.deficit_q``) or class weights
+(``class_weight_q``) and runs through the class pick, the flit pick and the
+pop slot into the input buffer's list state (``link_q``, ``list_head_q``,
+``next_tail_q`` and ``buffer_arbiter_list_tail``), about 38 gates. The worst
+one after the clock tree has 2,145 ps of data path in the 2,222 ps cycle.
 
-Before the hold repair, 1,028 endpoints missed hold by up to 216 ps. The
-misses are on inputs that go straight into flops, such as the
-configuration registers of the input front and the route unit. They come
-from the 50 ps minimum input delay against a clock tree of four buffer levels
-at the capturing flop. The launching flop in the neighbouring unit sits
-behind a similar tree, so these buffers are partly pessimism of the
-constraints, which have been left as they are.
+Two ways of closing it with the flow were tried. The flow's own repair at the
+clock tree and after global route, limited as above, gave -0.3 ps and then
+-6.2 ps. A repair of every failing endpoint (``repair_timing -repair_tns
+100``) on the globally routed design, run by hand outside ``make pnr``, went
+from -6.3 ps to -5.7 ps and stopped there. The path therefore needs a change
+in the RTL (one more stage, or the deficit compare taken off the flit pick),
+not in the flow settings.
 
 Gate level
 ~~~~~~~~~~
@@ -530,11 +536,21 @@ expected output of each packet comes from the routing rules of the interface
 specification. The testbench checks that every packet leaves once, on its
 output and on VC ``mclass``, with its data, head, tail and poison intact, that
 flows keep their order, that no flit leaves without a downstream credit, and
-that at the end every input has granted back exactly its ``ALLOTMENT``. The X check of
-``gate_reset_x`` stays on throughout.
+that at the end every input has granted back exactly its ``ALLOTMENT``. The X
+check of ``gate_reset_x`` stays on throughout.
 
-``make gate-rtl`` passes on this tree: 26 of 26 packets in 324 cycles, with
-a 32-flit input buffer. On the netlist of the same tree, from the flow's
-synthesis of the reduced router (213,326 cells, 13 minutes), ``make gate``
-passes with 26 of 26 packets in 325 cycles and ``make gate-x`` passes,
-every control output known from the end of reset on.
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - design
+     - result
+   * - ``make gate-rtl``
+     - RTL, layout build
+     - pass, 26 of 26 packets in 324 cycles
+   * - ``make gate``
+     - flow netlist of the reduced router, 218,711 cells
+     - pass, 26 of 26 packets in 325 cycles
+   * - ``make gate-x``
+     - the same netlist, from X
+     - pass, every control output known from the end of reset on

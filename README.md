@@ -54,7 +54,7 @@ its test.
 | Formal checks on the reduced build (`make formal`) | in CI; see "Formal" |
 | Synthesis and pre-placement timing (`make synth`) | runs; 450 MHz missed |
 | Code coverage and cover points (`make coverage`) | runs outside CI; not measured on this RTL |
-| Layout (`make pnr`) and gate-level checks (`make gate`, `make gate-x`) | layout: no complete run; gate level: passes |
+| Layout (`make pnr`) and gate-level checks (`make gate`, `make gate-x`) | layout: no complete run, setup missed by 6.2 ps after global route; gate level: passes |
 
 ## How to run
 
@@ -255,12 +255,14 @@ and the last figures are in `doc/verification.rst`.
 
 `make pnr` lays out the reduced build's input port with its RAM macros,
 because the reduced router is far past what routes here (see
-`doc/implementation.rst`). No run has completed on this RTL; the best setup
-figure after the clock tree was -548 ps, with hold at 0.00 ps after repair
-at both corners.
+`doc/implementation.rst`). No run has completed on this RTL. The latest one
+routed every net globally with no overflow, and after the flow's repair it
+missed setup by 6.2 ps on 40 endpoints, flop to flop from the row-bus
+arbiter's deficit counters into the input buffer's list state, with hold met
+(+0.07 ps) at both corners.
 
 `make gate` and `make gate-x` take the whole reduced router through the
-flow's synthesis (213,326 cells) and run the netlist in Icarus with the
+flow's synthesis (218,711 cells) and run the netlist in Icarus with the
 ASAP7 cell models and our RAM macro models. On this RTL the netlist passed
 the directed port testbench `dv/gate/klv_gate_tb.sv`, which stands in for a
 top-level test because Icarus cannot read the top-level testbench's package
@@ -283,7 +285,7 @@ left reset with every control output known (`gate_reset_x: PASS`).
 | Coverage | `make coverage` has not run on this RTL, so there are no line, branch or cover-point figures for it; the last figures (99.7% of lines, 99.0% of branches, 4 of 39 cover points never hit) are from the tree before the column queues. Coverage is not in CI, because the counters double the simulation's CPU time (`tb_tile_switch` 3.70 s to 7.84 s), which two cores cannot give |
 | Formal | the input buffer (depth 8), the input front (depth 16), the switch slice (depth 12) and the reduced router (depth 20) are bounded checks, not proofs; their unbounded attempts in `make formal-deep` were left undecided at 900 s. The router check does not reach the pins. The new properties run in the reduced-build Verilator run of the harnesses, not in the full-size testbench |
 | Mutant rows | M43 (an extra generate pass in `klv_output_alloc` that writes only past the end of an array) survives its test, and eqy did not prove it equivalent, neither in CI (191 s of CPU) nor in a longer run by hand (4,194 of 11,542 partitions proved and none failed at its 1,800 s limit); it is on the known-failures list. M19 and M34 are waived. The top-level rows M06, M09 and M16 run in `make mutants-top`, outside CI for their cost (4,192 s of CPU on this tree, where all three were killed) |
-| Layout (`make pnr`) | no complete run. On the layout build (the reduced build's input port with its 3 RAM macros, 17,172 cells) setup missed by 548 ps at best after the clock tree, on paths from the input ports through the row-bus arbiter's pick into the list tails, because the blocked bits and class weights are not landed in flops; routing was not reached. A version of the input port that lands them has no setup miss after synthesis (+329 ps flop to flop), but it is not in this tree. `make gate` and `make gate-x` pass on the reduced router's netlist |
+| Layout (`make pnr`) | no complete run. On the layout build (the reduced build's input port with its 3 RAM macros, 18,295 cells) the latest run placed the design, built the clock tree and routed every net globally with no overflow. Setup missed by 0.3 ps after the clock tree and by 6.2 ps on 40 endpoints after global route and the flow's repair, flop to flop from the row-bus arbiter's deficit counters and class weights through the flit pick into the input buffer's list state (about 38 gates). A repair of every failing endpoint by hand went no further than -5.7 ps, so the path needs an RTL change. Detailed routing had not finished when this was written, so there are no DRC or signoff figures. `make gate` and `make gate-x` pass on the reduced router's netlist |
 | Full-size lint and elaboration | Verilator and Yosys run on one full-size tile and on the whole reduced router, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB |
 | `make regress-extra` | not run on this tree |
 | Arrival order across service classes | packets of different service classes on one input VC may pass each other, as the interface specification states; `+ORDER_PER_VC` makes the scoreboard check the stricter order |
