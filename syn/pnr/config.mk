@@ -42,7 +42,7 @@ export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY     = 0.60
 
-# Setup repair works on the worst tenth of the failing endpoints. While the
-# row-bus arbiter's pick misses by over 500 ps, repairing every endpoint kept
-# the clock-tree step busy for a quarter of an hour for about 25 ps.
+# Setup repair works on the worst tenth of the failing endpoints. Repairing
+# every one after global route gained about 0.5 ps on the row-bus arbiter's
+# paths, where the limited repair already stops.
 export TNS_END_PERCENT = 10
