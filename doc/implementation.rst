@@ -487,20 +487,23 @@ corner and hold at the fast corner.
 Global routing used 13.3 % of the routing resources with no overflow on any
 layer (22,777 nets, 113,786 um of wire).
 
-The input ports are no longer on the failing paths, because the row-buffer
-blocked bits and the class weights now land in flops. Every setup violation
-after the clock tree is flop to flop inside the input port. It starts at the
-row-bus arbiter's deficit counters (``u_deficit.deficit_q``) or class weights
-(``class_weight_q``) and runs through the class pick, the flit pick and the
-pop slot into the input buffer's list state (``link_q``, ``list_head_q``,
-``next_tail_q`` and ``buffer_arbiter_list_tail``), about 38 gates. The worst
-one after the clock tree has 2,145 ps of data path in the 2,222 ps cycle.
+The input ports are no longer on the worst paths, because the row-buffer
+blocked bits and the class weights now land in flops. The worst paths after
+placement and after the clock tree are flop to flop inside the input port.
+They start at the row-bus arbiter's class weights (``class_weight_q``) or
+deficit counters (``u_deficit.deficit_q``) and run through the class pick,
+the flit pick and the pop slot into the input buffer's list state, about 38
+gates. Every worst endpoint that the repairs name at the clock tree and
+after global route is in that list state (``link_q``, ``list_head_q``,
+``next_tail_q`` and ``buffer_arbiter_list_tail``). The worst path after the clock tree has
+2,145 ps of data path in the 2,222 ps cycle.
 
-Two ways of closing it with the flow were tried. The flow's own repair at the
-clock tree and after global route, limited as above, gave -0.3 ps and then
--6.2 ps. A repair of every failing endpoint (``repair_timing -repair_tns
-100``) on the globally routed design, run by hand outside ``make pnr``, went
-from -6.3 ps to -5.7 ps and stopped there. The path therefore needs a change
+Two attempts were made with the flow. The first is the run itself, whose
+repair at the clock tree and after global route, limited as above, gave
+-0.3 ps and then -6.2 ps. In the second, a repair of every failing endpoint
+(``repair_timing -repair_tns 100``) on the globally routed design, run by
+hand outside ``make pnr``, went from -6.3 ps to -5.7 ps with 34 endpoints
+still failing and stopped there. The path therefore needs a change
 in the RTL (one more stage, or the deficit compare taken off the flit pick),
 not in the flow settings.
 
