@@ -245,20 +245,12 @@ stamp clock), and:
      - in, ``[C-1:0][V-1:0]``
      - from tile column ``t``: the front packet of VC ``v`` in this input's
        row buffer waits for a column VC
-   * - ``rowbus_lift``
-     - out, ``[C-1:0][V-1:0]``, registered
-     - to tile column ``t``: a head of this input on VC ``v`` for that tile
-       has reached the age threshold and cannot send, because the row
-       buffer refuses VC ``v`` a slot
 
-Both inputs from the row land in flops first. The row-bus arbiter keeps, per
-tile column and VC, the row buffer occupancy ``occ``, in which a credit
-counts from the cycle it lands. It may send a flit of VC ``v`` to tile ``t``
-when ``occ[t][v]`` is 0 (the reserved slot) or when the shared slots in use,
+The row-bus arbiter keeps, per tile column and VC, the row buffer occupancy
+``occ``. It may send a flit of VC ``v`` to tile ``t`` when ``occ[t][v]`` is 0
+(the reserved slot) or when the shared slots in use,
 ``sum over u of max(occ[t][u] - 1, 0)``, are below ``RBUF_DEPTH - V`` and
-the landed ``rowbuf_input_blocked[t][v]`` is low. ``rowbus_lift[t][v]`` is
-set in the cycle after a list of that (column, VC) pair holds an escalated
-head while the pair fails this rule, and is cleared by a flush. It sends the flits of one packet to
+``rowbuf_input_blocked[t][v]`` is low. It sends the flits of one packet to
 tile ``t`` on VC ``v`` without interleaving another packet of that tile and
 VC. Packets of one VC to different tiles may interleave on the row bus,
 because each tile keeps its own row-buffer queue per input and VC.
@@ -567,8 +559,7 @@ pair.
      - the front flit of the list is a tail, error marks included
    * - ``buffer_arbiter_bypass_valid``
      - out
-     - a flit is written this cycle (the arbiter decides whether its list is
-       empty)
+     - the flit written this cycle goes to a list that is empty
    * - ``buffer_arbiter_bypass_flit``
      - out
      - that flit, routed
@@ -578,7 +569,7 @@ pair.
        on that (column, VC)
    * - ``buffer_arbiter_read_valid``
      - out, registered
-     - the flit popped two cycles before is on ``buffer_arbiter_read_flit``
+     - the flit popped in the cycle before is on ``buffer_arbiter_read_flit``
    * - ``arbiter_buffer_pop``
      - in
      - read the front flit of list ``arbiter_buffer_pop_list``
@@ -615,34 +606,12 @@ Flit pick
    pairs whose class has deficit left, with round robin among equals. The
    class deficits of the input are charged per flit sent.
 
-The pick drives no RAM pin. Its slot goes into a read address register,
-one per group of six macros, and the RAM is read on the next edge, so a
-pick from the RAM lands in the row bus register three edges after the pick.
-The popped slot goes back to the free list only after its read, so a new
-write never meets the read of its slot on one edge. Note that the link
-credit for the slot goes out one cycle after the pop, a cycle before the
-slot is free. This is safe because a flit sent on that credit needs the
-link round trip and the input front's stages before its write, so it
-reaches the buffer well after the slot has returned. A harness that drives
-the buffer directly must count a slot as held until it is freed.
-
-A flit written to an empty list can instead go straight to the row bus
-register, one edge after its write, when its pair takes it at once: a head
-whose pair has no open packet and four empty lists, or a body flit of the
-open packet whose list is empty. The bypass is taken only in a cycle where
-no queue front or error tail requests and no pick is in flight. It is
-therefore decided beside the pair arbiter and not through it, and it can
-neither collide with nor overtake a RAM pick of its own pair. At zero load
-every flit of a packet takes it, so the zero-load latency does not see the
-read address register.
-
-The row-buffer credits and blocked bits come from the other tiles of the
-row and land in flops before any logic. The credit rule counts a landed
-credit as returned in the same cycle, so the landing costs the credit loop
-nothing. A blocked bit acts one cycle later than it would without the flop,
-which lets a VC that has just been blocked take one more shared slot. The
-read address register does lengthen the loop by one cycle for flits picked
-from the RAM, but not for flits that take the bypass.
+A pick from the RAM is read in the next cycle and lands in the row bus
+register one edge later. A flit written to an empty list can instead go
+straight to the row bus register, one edge after its write, when its pair
+takes it at once: a head whose pair has no open packet and four empty
+lists, or a body flit of the open packet whose list is empty. This bypass
+yields to a RAM pick that already holds the next edge.
 
 The arbiter keeps no flit data of its own. A flit is read only after its
 pick has taken its row-buffer credit, so a stalled pair holds nothing that

@@ -4,8 +4,7 @@
 // write, since it arrives with its final route. Heads, tails, non-empty bits
 // and the tail bit of every list front are flops, so the row-bus arbiter sees
 // all 256 lists without a RAM read. Free slots come from a fill counter after
-// reset and then from a stack threaded through the link flops. A pick is read
-// from the RAM a cycle later, through an address register per macro group.
+// reset and then from a stack threaded through the link flops.
 module klv_input_buffer
   import klv_pkg::*;
 (
@@ -38,14 +37,6 @@ module klv_input_buffer
   localparam int SLOT_W = IBUF_ADDR_W;
   localparam int FLIT_BITS = $bits(int_flit_t);
 
-  // The full-width RAM is split by bit range into groups of macros, each read
-  // through its own address register, so that no one net drives every macro.
-  // Narrow builds keep one RAM, so the layout build still maps to macros.
-  localparam int RAM_GROUPS = (FLIT_BITS > 384) ? 3 : 1;
-  localparam int MACRO_BITS = 64;
-  localparam int GROUP_BITS = (FLIT_BITS + RAM_GROUPS * MACRO_BITS - 1)
-      / (RAM_GROUPS * MACRO_BITS) * MACRO_BITS;
-
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [LIST_W-1:0] list_t;
   typedef logic [COL_W-1:0] column_t;
@@ -70,7 +61,6 @@ module klv_input_buffer
   slot_t      [ NUM_LISTS-1:0] list_tail_q;
   logic       [ NUM_LISTS-1:0] front_tail_q;
   slot_t      [IBUF_DEPTH-1:0] link_q;
-  logic       [IBUF_DEPTH-1:0] next_tail_q;
   slot_info_t [IBUF_DEPTH-1:0] info_q;
 
   // Free slots
@@ -81,12 +71,8 @@ module klv_input_buffer
   logic       [IBUF_CNT_W-1:0] fill_q;
 
   list_t      [   NUM_VCS-1:0] last_list_q;
-  slot_t      [   NUM_VCS-1:0] last_before_q;
   logic                        read_valid_q;
   logic                        read_mark_q;
-  logic                        address_valid_q;
-  slot_t                       address_slot_q;
-  logic                        address_mark_q;
   logic       [   NUM_VCS-1:0] release_q;
 
   // Write and pick decode
@@ -96,8 +82,9 @@ module klv_input_buffer
   slot_t                       pop_slot;
   slot_t                       pop_link;
   logic                        pop_single;
-  /* verilator lint_off UNUSEDSIGNAL */  // the mark of the slot read
+  /* verilator lint_off UNUSEDSIGNAL */  // the mark of the slot read, the tail of the next
   slot_info_t                  pop_info;
+  slot_info_t                  pop_link_info;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign write_list = list_of(
@@ -110,10 +97,10 @@ module klv_input_buffer
   assign pop_single = (pop_slot == list_tail_q[arbiter_buffer_pop_list]);
   assign pop_link = link_q[pop_slot];
   assign pop_info = info_q[pop_slot];
+  assign pop_link_info = info_q[pop_link];
 
-  // Free slots. A popped slot waits for its read in the address register and
-  // then one cycle in the freed register, where a write can take it back
-  // straight away. Its write then lands on the edge after its read.
+  // Free slots. A popped slot waits one cycle in the freed register, where a
+  // write can take it back straight away.
   logic  stack_nonempty;
   logic  take_stack;
   logic  take_fill;
@@ -137,19 +124,15 @@ module klv_input_buffer
 
   // Truncation marks the tail of the list that took the last flit of the
   // VC. A tail popped in this same cycle has been read already, so the
-  // arbiter sends an error tail instead. The tail bit of a slot behind the
-  // front is kept beside the link that names it, so the mark also sets that
-  // bit in the slot before it, which the VC remembers from its last write.
+  // arbiter sends an error tail instead.
   list_t mark_list;
   slot_t mark_slot;
-  slot_t mark_before;
   logic  mark_popped;
   logic  mark_unread;
   logic  mark_apply;
 
   assign mark_list   = last_list_q[front_buffer_trunc_vc];
   assign mark_slot   = list_tail_q[mark_list];
-  assign mark_before = last_before_q[front_buffer_trunc_vc];
   assign mark_popped = arbiter_buffer_pop && (arbiter_buffer_pop_list == mark_list) && pop_single;
   assign mark_unread = list_valid_q[mark_list] && !mark_popped;
   assign mark_apply  = front_buffer_trunc_valid && mark_unread;
@@ -179,8 +162,7 @@ module klv_input_buffer
     assign emptied = pop_here && pop_single;
     assign start_fresh = append_here && (!list_valid_q[l] || emptied);
     assign front_marked = mark_apply && (mark_list == list_t'(l)) && (mark_slot == list_head_q[l]);
-    assign link_marked = mark_apply && (mark_list == list_t'(l)) && (mark_slot != list_head_q[l])
-        && (mark_before == list_head_q[l]);
+    assign link_marked = mark_apply && (mark_list == list_t'(l)) && (mark_slot == pop_link);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -201,7 +183,7 @@ module klv_input_buffer
         front_tail_q[l] <= write_info.tail;
       end else if (pop_here && !pop_single) begin
         list_head_q[l]  <= pop_link;
-        front_tail_q[l] <= next_tail_q[pop_slot] || link_marked;
+        front_tail_q[l] <= pop_link_info.tail || link_marked;
       end else if (front_marked && !pop_here) begin
         front_tail_q[l] <= 1'b1;
       end
@@ -224,36 +206,22 @@ module klv_input_buffer
   assign append_link = store && list_valid_q[write_list] && !(arbiter_buffer_pop
       && (arbiter_buffer_pop_list == write_list) && pop_single);
 
-  logic mark_behind_front;
-
-  assign mark_behind_front = mark_apply && (mark_slot != list_head_q[mark_list]);
-
   for (genvar slot = 0; slot < IBUF_DEPTH; slot++) begin : g_slot
     logic link_append;
     logic link_free;
     logic info_write;
     logic info_mark;
-    logic link_mark;
 
     assign link_append = append_link && (append_after == SLOT_W'(slot));
     assign link_free   = push_freed && (freed_slot_q == SLOT_W'(slot));
     assign info_write  = store && (alloc_slot == SLOT_W'(slot));
     assign info_mark   = mark_apply && (mark_slot == SLOT_W'(slot));
-    assign link_mark   = mark_behind_front && (mark_before == SLOT_W'(slot));
 
     always_ff @(posedge clk) begin
       if (link_append) begin
         link_q[slot] <= alloc_slot;
       end else if (link_free) begin
         link_q[slot] <= free_top_q;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (link_append) begin
-        next_tail_q[slot] <= write_info.tail;
-      end else if (link_mark) begin
-        next_tail_q[slot] <= 1'b1;
       end
     end
 
@@ -274,9 +242,9 @@ module klv_input_buffer
     end else if (fault_input_flush) begin
       freed_valid_q <= 1'b0;
     end else begin
-      freed_valid_q <= address_valid_q;
-      if (address_valid_q) begin
-        freed_slot_q <= address_slot_q;
+      freed_valid_q <= arbiter_buffer_pop;
+      if (arbiter_buffer_pop) begin
+        freed_slot_q <= pop_slot;
       end
     end
   end
@@ -311,85 +279,41 @@ module klv_input_buffer
     end
   end
 
-  // List of the last flit written per VC, bypassed or stored, and the slot
-  // before it in that list
+  // List of the last flit written per VC, bypassed or stored
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_list_q   <= '0;
-      last_before_q <= '0;
+      last_list_q <= '0;
     end else if (front_buffer_valid) begin
-      last_list_q[front_buffer_flit.vc]   <= write_list;
-      last_before_q[front_buffer_flit.vc] <= append_after;
+      last_list_q[front_buffer_flit.vc] <= write_list;
     end
   end
 
-  // Read address stage. The slot leaves the free-list count here and comes
-  // back through the freed register once it has been read.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      address_valid_q <= 1'b0;
-      address_slot_q  <= '0;
-      address_mark_q  <= 1'b0;
-    end else begin
-      address_valid_q <= arbiter_buffer_pop;
-      if (arbiter_buffer_pop) begin
-        address_slot_q <= pop_slot;
-        address_mark_q <= pop_info.mark;
-      end
-    end
-  end
-
-  // Flit data, one RAM and one read address register per group
-  logic      [FLIT_BITS-1:0] ram_write_data;
+  // Flit data
   logic      [FLIT_BITS-1:0] ram_read_data;
   int_flit_t                 read_flit;
 
-  assign ram_write_data = front_buffer_flit;
+  klv_ram_1r1w #(
+      .DEPTH(IBUF_DEPTH),
+      .WIDTH(FLIT_BITS)
+  ) u_data_ram (
+      .clk         (clk),
+      .write_enable(store),
+      .write_addr  (alloc_slot),
+      .write_data  (front_buffer_flit),
+      .read_enable (arbiter_buffer_pop),
+      .read_addr   (pop_slot),
+      .read_data   (ram_read_data)
+  );
 
-  for (genvar group = 0; group < RAM_GROUPS; group++) begin : g_ram_group
-    localparam int LSB = group * GROUP_BITS;
-    localparam int WIDTH = (FLIT_BITS - LSB < GROUP_BITS) ? FLIT_BITS - LSB : GROUP_BITS;
-
-    (* keep *) logic  read_enable_q;
-    (* keep *) slot_t read_addr_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        read_enable_q <= 1'b0;
-      end else begin
-        read_enable_q <= arbiter_buffer_pop;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (arbiter_buffer_pop) begin
-        read_addr_q <= pop_slot;
-      end
-    end
-
-    klv_ram_1r1w #(
-        .DEPTH(IBUF_DEPTH),
-        .WIDTH(WIDTH)
-    ) u_data_ram (
-        .clk         (clk),
-        .write_enable(store),
-        .write_addr  (alloc_slot),
-        .write_data  (ram_write_data[LSB+:WIDTH]),
-        .read_enable (read_enable_q),
-        .read_addr   (read_addr_q),
-        .read_data   (ram_read_data[LSB+:WIDTH])
-    );
-  end
-
-  // Read data stage
+  // Read stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_q <= 1'b0;
       read_mark_q  <= 1'b0;
     end else begin
-      read_valid_q <= address_valid_q;
-      if (address_valid_q) begin
-        read_mark_q <= address_mark_q;
+      read_valid_q <= arbiter_buffer_pop;
+      if (arbiter_buffer_pop) begin
+        read_mark_q <= pop_info.mark;
       end
     end
   end
@@ -419,7 +343,7 @@ module klv_input_buffer
   // Outputs
   assign buffer_arbiter_list_valid   = list_valid_q;
   assign buffer_arbiter_list_tail    = front_tail_q;
-  assign buffer_arbiter_bypass_valid = front_buffer_valid;
+  assign buffer_arbiter_bypass_valid = front_buffer_valid && !list_valid_q[write_list];
   assign buffer_arbiter_bypass_flit  = front_buffer_flit;
   assign buffer_arbiter_read_valid   = read_valid_q;
   assign buffer_arbiter_read_flit    = read_flit;

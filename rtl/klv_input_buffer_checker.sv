@@ -13,7 +13,6 @@ module klv_input_buffer_checker
     input logic                               bypass,
     input logic [    LIST_W-1:0]              write_list,
     input logic [ NUM_LISTS-1:0]              list_valid,
-    input logic                               reading,
     input logic                               freed_valid,
     input logic [IBUF_CNT_W-1:0]              free_count,
     input logic [IBUF_CNT_W-1:0]              fill,
@@ -87,8 +86,7 @@ module klv_input_buffer_checker
 
   free_plus_held_is_depth :
   assert property (@(posedge clk) disable iff (in_reset)
-      int'(free_count) + IBUF_DEPTH - int'(fill) + int'(reading) + int'(freed_valid) + int'(held_q)
-      == IBUF_DEPTH)
+      int'(free_count) + IBUF_DEPTH - int'(fill) + int'(freed_valid) + int'(held_q) == IBUF_DEPTH)
   else
     $error("input buffer free %0d, fill %0d and held %0d do not add up", free_count, fill, held_q);
 
@@ -122,7 +120,6 @@ bind klv_input_buffer klv_input_buffer_checker u_input_buffer_checker (
     .bypass                  (arbiter_buffer_bypass),
     .write_list              (write_list),
     .list_valid              (list_valid_q),
-    .reading                 (address_valid_q),
     .freed_valid             (freed_valid_q),
     .free_count              (free_count_q),
     .fill                    (fill_q),

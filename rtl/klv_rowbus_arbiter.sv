@@ -5,10 +5,9 @@
 // and one pick over the 64 pairs chooses the flit of the cycle among those
 // that the row-buffer credit rule allows: escalated heads and the packets they
 // wait behind first, then classes with deficit left, round robin among equals.
-// A pick from the RAM, or a synthesized error tail, lands on the row bus three
-// edges later. A flit written into an empty list can instead go straight to
-// the row bus one edge later, in a cycle with no queue front to serve and no
-// pick in flight.
+// A pick from the RAM, or a synthesized error tail, lands on the row bus two
+// edges later. A flit written into an empty list can instead be picked in its
+// write cycle and land one edge later, when no two-edge pick holds that edge.
 module klv_rowbus_arbiter
   import klv_pkg::*;
 (
@@ -38,10 +37,9 @@ module klv_rowbus_arbiter
     input logic [TILE_COLS-1:0][NUM_VCS-1:0] rowbuf_input_blocked,
 
     // Row bus
-    output logic                                   input_rowbus_valid,
-    output int_flit_t                              input_rowbus_flit,
-    output stamp_t                                 input_rowbus_stamp,
-    output logic      [TILE_COLS-1:0][NUM_VCS-1:0] rowbus_lift
+    output logic      input_rowbus_valid,
+    output int_flit_t input_rowbus_flit,
+    output stamp_t    input_rowbus_stamp
 );
 
   localparam int SHARED_SLOTS = RBUF_DEPTH - NUM_VCS;
@@ -64,62 +62,29 @@ module klv_rowbus_arbiter
   vc_t       [NUM_INPUT_PAIRS-1:0]              lock_out_vc_q;
   logic      [NUM_INPUT_PAIRS-1:0]              error_tail_q;
 
-  // Row buffer credits and blocked bits, landed
-  logic      [      TILE_COLS-1:0][NUM_VCS-1:0] credit_q;
-  logic      [NUM_INPUT_PAIRS-1:0]              blocked_q;
-
-  // Picks in flight, at the read address and at the read data
+  // Two-edge picks in flight
   logic                                         staged_valid_q;
   pair_t                                        staged_pair_q;
   list_t                                        staged_list_q;
-  logic                                         read_stage_valid_q;
-  pair_t                                        read_stage_pair_q;
-  sclass_t                                      read_stage_class_q;
-  stamp_t                                       read_stage_stamp_q;
 
   logic                                         rowbus_valid_q;
   int_flit_t                                    rowbus_flit_q;
   stamp_t                                       rowbus_stamp_q;
 
   logic      [NUM_INPUT_PAIRS-1:0]              credit_ok;
-  logic      [NUM_INPUT_PAIRS-1:0]              queue_request;
+  logic      [NUM_INPUT_PAIRS-1:0]              blocked;
   pair_t                                        bypass_pair;
   logic                                         bypass_allowed;
   classes_t                                     class_positive;
 
-  // Credits and blocked bits cross the row in a wire budget of their own, so
-  // they land in flops before any logic. A blocked bit therefore acts one
-  // cycle later, and a blocked VC can take one more shared slot, which the
-  // shared pool covers.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      credit_q  <= '0;
-      blocked_q <= '0;
-    end else begin
-      credit_q  <= rowbuf_input_credit;
-      blocked_q <= rowbuf_input_blocked;
-    end
-  end
-
   // Row buffer credit rule: the reserved slot, or a shared slot for a VC
-  // that is not blocked. A landed credit counts as returned already, which
-  // keeps the landing flop out of the credit loop. The pool never holds more
-  // than its size, so a full pool has room again exactly when a credit of
-  // this cycle frees a shared slot.
+  // that is not blocked
+  assign blocked = rowbuf_input_blocked;
+
   for (genvar column = 0; column < TILE_COLS; column++) begin : g_credit
-    logic [NUM_VCS-1:0] frees_shared;
-    logic               shared_room;
-
-    for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_frees
-      assign frees_shared[vc] = credit_q[column][vc] && (int'(occupancy_q[column][vc]) > 1);
-    end
-
-    assign shared_room = (int'(shared_q[column]) < SHARED_SLOTS) || (|frees_shared);
-
     for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
       assign credit_ok[column*NUM_VCS+vc] = (occupancy_q[column][vc] == '0)
-          || ((int'(occupancy_q[column][vc]) == 1) && credit_q[column][vc])
-          || (shared_room && !blocked_q[column*NUM_VCS+vc]);
+          || ((int'(shared_q[column]) < SHARED_SLOTS) && !blocked[column*NUM_VCS+vc]);
     end
   end
 
@@ -140,19 +105,16 @@ module klv_rowbus_arbiter
         && !(lock_valid_q[PAIR] && (lock_class_q[PAIR] == CLASS));
     assign head_left[l] = staged_valid_q && (staged_list_q == list_t'(l));
 
-    // The wait starts here at the input, so there is no stamp to compare
-    klv_escalation_check #(
-        .STAMPED(1'b0)
+    klv_wait_counter #(
+        .W(AGE_W)
     ) u_wait (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .waiting   (head_waiting[l]),
-        .clear     (!head_waiting[l] || head_left[l]),
-        .threshold (cfg_age_threshold),
-        .age_cutoff(age_clock),
-        .stamp     (age_clock),
-        .escalated (escalated[l]),
-        .count     (wait_count[l])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .waiting  (head_waiting[l]),
+        .clear    (!head_waiting[l] || head_left[l]),
+        .threshold(cfg_age_threshold),
+        .escalated(escalated[l]),
+        .count    (wait_count[l])
     );
   end
 
@@ -160,10 +122,7 @@ module klv_rowbus_arbiter
   assign bypass_pair = pair_t'({
     column_t'(buffer_arbiter_bypass_flit.out_port), buffer_arbiter_bypass_flit.vc
   });
-  // The bypass takes the row bus only when no queue front asks for it and no
-  // pick is in flight, so it never waits on the pick over the pairs
-  assign bypass_allowed = buffer_arbiter_bypass_valid && !staged_valid_q && !read_stage_valid_q
-      && !(|queue_request) && !fault_input_flush;
+  assign bypass_allowed = buffer_arbiter_bypass_valid && !staged_valid_q;
 
   logic    [NUM_INPUT_PAIRS-1:0] ram_request;
   logic    [NUM_INPUT_PAIRS-1:0] bypass_request;
@@ -225,11 +184,14 @@ module klv_rowbus_arbiter
         && credit_ok[p];
 
     assign error_tail_request[p] = error_tail_q[p] && credit_ok[p];
-    assign queue_request[p] = ram_request[p] || error_tail_request[p];
-    assign request[p] = queue_request[p] && !fault_input_flush;
+    assign request[p] = (ram_request[p] || bypass_request[p] || error_tail_request[p])
+        && !fault_input_flush;
 
     always_comb begin
-      if (error_tail_request[p]) begin
+      if (bypass_request[p]) begin
+        request_tail[p]  = buffer_arbiter_bypass_flit.tail;
+        request_class[p] = buffer_arbiter_bypass_flit.sclass;
+      end else if (error_tail_request[p]) begin
         request_tail[p]  = 1'b1;
         request_class[p] = lock_class_q[p];
       end else if (lock_valid_q[p]) begin
@@ -253,10 +215,6 @@ module klv_rowbus_arbiter
   logic                                grant_valid;
   pair_t                               grant_index;
   logic     [NUM_INPUT_PAIRS-1:0][1:0] standing;
-  logic                                pick_bypass;
-  sclass_t                             pick_class;
-  logic                                charge_valid;
-  sclass_t                             charge_class;
 
   always_comb begin
     class_waiting = '0;
@@ -275,18 +233,6 @@ module klv_rowbus_arbiter
     end
   end
 
-  // The weights are taken from a register of our own, so that the refill
-  // add starts at a flop and not at the configuration wires
-  logic [NUM_SCLASSES-1:0][WEIGHT_W-1:0] class_weight_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      class_weight_q <= '0;
-    end else begin
-      class_weight_q <= cfg_class_weight;
-    end
-  end
-
   klv_deficit_counters #(
       .NUM_CLASSES(NUM_SCLASSES),
       .WEIGHT_W   (WEIGHT_W)
@@ -294,9 +240,9 @@ module klv_rowbus_arbiter
       .clk           (clk),
       .rst_n         (rst_n),
       .class_waiting (class_waiting),
-      .weight        (class_weight_q),
-      .charge_valid  (charge_valid),
-      .charge_class  (charge_class),
+      .weight        (cfg_class_weight),
+      .charge_valid  (grant_valid),
+      .charge_class  (request_class[grant_index]),
       .class_positive(class_positive)
   );
 
@@ -318,29 +264,19 @@ module klv_rowbus_arbiter
       .grant_index(grant_index)
   );
 
-  // Pick decode. The pair arbiter sees queue fronts and error tails only.
+  // Pick decode
   logic                       pick_ram;
+  logic                       pick_bypass;
   logic                       pick_error_tail;
   logic [NUM_INPUT_PAIRS-1:0] send;
 
   assign pick_ram = |(grant & ram_request);
-  assign pick_bypass = |bypass_request;
+  assign pick_bypass = |(grant & bypass_request);
   assign pick_error_tail = |(grant & error_tail_request);
-  assign send = grant | bypass_request;
-  assign charge_valid = grant_valid || pick_bypass;
-  assign charge_class = pick_bypass ? buffer_arbiter_bypass_flit.sclass : pick_class;
-
-  // The class of the pick is an OR over the one-hot grant, in parallel with
-  // the index, rather than a select by the index
-  always_comb begin
-    pick_class = '0;
-    for (int p = 0; p < NUM_INPUT_PAIRS; p++) begin
-      pick_class = pick_class | (request_class[p] & {SCLASS_W{grant[p]}});
-    end
-  end
+  assign send = grant;
 
   assign arbiter_buffer_pop = pick_ram;
-  assign arbiter_buffer_pop_list = list_t'({grant_index, pick_class});
+  assign arbiter_buffer_pop_list = list_t'({grant_index, request_class[grant_index]});
   assign arbiter_buffer_bypass = pick_bypass;
 
   // Heads reach the row bus from the bypass or from the RAM read
@@ -351,7 +287,7 @@ module klv_rowbus_arbiter
 
   assign route_capture = (pick_bypass && buffer_arbiter_bypass_flit.head)
       || (buffer_arbiter_read_valid && buffer_arbiter_read_flit.head);
-  assign route_pair = pick_bypass ? bypass_pair : read_stage_pair_q;
+  assign route_pair = pick_bypass ? bypass_pair : staged_pair_q;
   assign route_port = pick_bypass ? buffer_arbiter_bypass_flit.out_port
                                   : buffer_arbiter_read_flit.out_port;
   assign route_out_vc = pick_bypass ? buffer_arbiter_bypass_flit.out_vc
@@ -363,11 +299,6 @@ module klv_rowbus_arbiter
       if (!rst_n) begin
         lock_valid_q[p] <= 1'b0;
         lock_class_q[p] <= '0;
-      end else if (bypass_request[p]) begin
-        lock_valid_q[p] <= !buffer_arbiter_bypass_flit.tail;
-        if (!lock_valid_q[p]) begin
-          lock_class_q[p] <= buffer_arbiter_bypass_flit.sclass;
-        end
       end else if (grant[p]) begin
         lock_valid_q[p] <= !request_tail[p];
         if (!lock_valid_q[p]) begin
@@ -418,7 +349,7 @@ module klv_rowbus_arbiter
       count_t count_up;
       count_t count_down;
 
-      assign credit = credit_q[column][vc];
+      assign credit = rowbuf_input_credit[column][vc];
       assign count_up = credit ? occupancy_q[column][vc] : occupancy_q[column][vc] + count_t'(1);
       assign count_down = occupancy_q[column][vc] - count_t'(1);
 
@@ -456,8 +387,7 @@ module klv_rowbus_arbiter
     end
   end
 
-  // Picks in flight. The stamp of a head read from the RAM is taken at the
-  // read address, before its wait count clears, and waits beside the read.
+  // Second stage of two-edge picks
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       staged_valid_q <= 1'b0;
@@ -472,32 +402,16 @@ module klv_rowbus_arbiter
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_stage_valid_q <= 1'b0;
-      read_stage_pair_q  <= '0;
-      read_stage_class_q <= '0;
-      read_stage_stamp_q <= '0;
-    end else begin
-      read_stage_valid_q <= staged_valid_q;
-      if (staged_valid_q) begin
-        read_stage_pair_q  <= staged_pair_q;
-        read_stage_class_q <= sclass_t'(staged_list_q);
-        read_stage_stamp_q <= age_clock - stamp_t'(wait_count[staged_list_q]);
-      end
-    end
-  end
-
   int_flit_t error_tail_flit;
 
   always_comb begin
     error_tail_flit = '0;
     error_tail_flit.tail = 1'b1;
     error_tail_flit.poison = 1'b1;
-    error_tail_flit.vc = vc_t'(read_stage_pair_q);
-    error_tail_flit.out_vc = lock_out_vc_q[read_stage_pair_q];
-    error_tail_flit.out_port = lock_port_q[read_stage_pair_q];
-    error_tail_flit.sclass = read_stage_class_q;
+    error_tail_flit.vc = vc_t'(staged_pair_q);
+    error_tail_flit.out_vc = lock_out_vc_q[staged_pair_q];
+    error_tail_flit.out_port = lock_port_q[staged_pair_q];
+    error_tail_flit.sclass = sclass_t'(staged_list_q);
   end
 
   // Row bus register. The data select uses registered state only, so the
@@ -507,13 +421,13 @@ module klv_rowbus_arbiter
   int_flit_t rowbus_next;
   stamp_t    rowbus_stamp_next;
 
-  assign rowbus_valid_next = pick_bypass || read_stage_valid_q;
-  assign rowbus_load = buffer_arbiter_bypass_valid || read_stage_valid_q;
+  assign rowbus_valid_next = pick_bypass || staged_valid_q;
+  assign rowbus_load = buffer_arbiter_bypass_valid || staged_valid_q;
 
   always_comb begin
     if (buffer_arbiter_read_valid) begin
       rowbus_next = buffer_arbiter_read_flit;
-    end else if (read_stage_valid_q) begin
+    end else if (staged_valid_q) begin
       rowbus_next = error_tail_flit;
     end else begin
       rowbus_next = buffer_arbiter_bypass_flit;
@@ -534,9 +448,11 @@ module klv_rowbus_arbiter
     end
   end
 
-  // Stamp of the cycle the head reached its list front; a bypass head has
-  // not waited
-  assign rowbus_stamp_next = buffer_arbiter_read_valid ? read_stage_stamp_q : age_clock;
+  // Stamp of the cycle the head reached its list front. A RAM pick is read
+  // out one cycle after the grant, when its counter has counted that cycle
+  // too; a bypass head has not waited.
+  assign rowbus_stamp_next = buffer_arbiter_read_valid
+      ? age_clock - stamp_t'(wait_count[staged_list_q]) : age_clock;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -546,19 +462,6 @@ module klv_rowbus_arbiter
     end
   end
 
-  // Lift per (column, VC) while an escalated head of the pair waits for
-  // row-buffer credit, so that the tile lifts what holds those slots
-  logic [NUM_INPUT_PAIRS-1:0] lift_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lift_q <= '0;
-    end else begin
-      lift_q <= urgent & ~credit_ok & {NUM_INPUT_PAIRS{!fault_input_flush}};
-    end
-  end
-
-  assign rowbus_lift        = lift_q;
   assign input_rowbus_valid = rowbus_valid_q;
   assign input_rowbus_flit  = rowbus_flit_q;
   assign input_rowbus_stamp = rowbus_stamp_q;

@@ -29,7 +29,6 @@ module klv_rowbus_arbiter_checker
     input logic      [NUM_INPUT_PAIRS-1:0]                                 error_tail_pending,
     input logic      [NUM_INPUT_PAIRS-1:0]                                 error_tail_request,
     input logic                                                            staged_valid,
-    input logic                                                            read_stage_valid,
     input logic                                                            read_valid,
     input logic                                                            rowbus_valid,
     input logic      [NUM_INPUT_PAIRS-1:0]                                 lift,
@@ -83,11 +82,9 @@ module klv_rowbus_arbiter_checker
           credit[column][vc] |-> occupancy[column][vc] != '0)
       else $error("row buffer %0d VC %0d credit with nothing sent", column, vc);
 
-      // A credit that landed this cycle has returned its slot already
       blocked_vc_takes_no_shared_slot :
       assert property (@(posedge clk) disable iff (in_reset)
-          send[column][vc] && (int'(occupancy[column][vc]) > int'(credit[column][vc]))
-          |-> !blocked[column][vc])
+          send[column][vc] && (occupancy[column][vc] != '0) |-> !blocked[column][vc])
       else $error("row buffer %0d VC %0d is blocked and took a shared slot", column, vc);
     end
   end
@@ -175,16 +172,15 @@ module klv_rowbus_arbiter_checker
   else $error("row-bus pick sends to %b", send);
 
   one_flit_per_edge :
-  assert property (@(posedge clk) disable iff (in_reset)
-      !(pick_bypass && (staged_valid || read_stage_valid)))
-  else $error("row-bus bypass overtakes or collides with a pick in flight");
+  assert property (@(posedge clk) disable iff (in_reset) !(pick_bypass && staged_valid))
+  else $error("row-bus bypass collides with a staged pick");
 
   read_follows_pick :
-  assert property (@(posedge clk) disable iff (in_reset) ##2 read_valid == $past(pick_ram, 2))
+  assert property (@(posedge clk) disable iff (in_reset) ##1 read_valid == $past(pick_ram))
   else $error("input buffer read data %b without a RAM pick", read_valid);
 
   staged_covers_read :
-  assert property (@(posedge clk) disable iff (in_reset) read_valid |-> read_stage_valid)
+  assert property (@(posedge clk) disable iff (in_reset) read_valid |-> staged_valid)
   else $error("input buffer read data outside a staged pick");
 
   // Corner cases reached
@@ -262,11 +258,11 @@ bind klv_rowbus_arbiter klv_rowbus_arbiter_checker u_rowbus_arbiter_checker (
     .escalated         (escalated),
     .occupancy         (occupancy_q),
     .shared            (shared_q),
-    .credit            (credit_q),
-    .blocked           (blocked_q),
+    .credit            (rowbuf_input_credit),
+    .blocked           (rowbuf_input_blocked),
     .send              (send),
-    .grant_valid       (charge_valid),
-    .grant             (send),
+    .grant_valid       (grant_valid),
+    .grant             (grant),
     .pick_ram          (pick_ram),
     .pick_bypass       (pick_bypass),
     .pick_error_tail   (pick_error_tail),
@@ -279,7 +275,6 @@ bind klv_rowbus_arbiter klv_rowbus_arbiter_checker u_rowbus_arbiter_checker (
     .error_tail_pending(error_tail_q),
     .error_tail_request(error_tail_request),
     .staged_valid      (staged_valid_q),
-    .read_stage_valid  (read_stage_valid_q),
     .read_valid        (buffer_arbiter_read_valid),
     .rowbus_valid      (rowbus_valid_q),
     .lift              (lift_q),
