@@ -51,7 +51,6 @@ module klv_formal_input_buffer
     logic [COUNT_W-1:0] ahead;
     logic               last;
     logic               marked;
-    logic               reading;
     logic               check;
     int_flit_t          flit;
   } tracked_flit_t;
@@ -67,7 +66,6 @@ module klv_formal_input_buffer
   // Model state
   logic          [NUM_LISTS-1:0][COUNT_W-1:0] model_count_q;
   logic          [  COUNT_W-1:0]              model_held_q;
-  logic                                       pop_reading_q;
   logic          [  NUM_VCS-1:0]              open_q;
   port_t         [  NUM_VCS-1:0]              open_port_q;
   vc_t           [  NUM_VCS-1:0]              open_out_vc_q;
@@ -148,20 +146,16 @@ module klv_formal_input_buffer
       .arbiter_buffer_bypass      (bypass)
   );
 
-  // Shadow counts. A popped slot is read through the address register and
-  // comes back to the free list two cycles after its pop, so the harness
-  // holds it as taken until then.
+  // Shadow counts
   logic [COUNT_W-1:0] held_next;
 
-  assign held_next = model_held_q + COUNT_W'(store) - COUNT_W'(pop_reading_q);
+  assign held_next = model_held_q + COUNT_W'(store) - COUNT_W'(pop);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      model_held_q  <= '0;
-      pop_reading_q <= 1'b0;
+      model_held_q <= '0;
     end else begin
-      model_held_q  <= held_next;
-      pop_reading_q <= pop;
+      model_held_q <= held_next;
     end
   end
 
@@ -253,7 +247,6 @@ module klv_formal_input_buffer
 
   assign pick_first = track_first && store
                       && (REARM ? (first_q.state != TRACK_WAITING) && (second_q.state != TRACK_WAITING)
-                                  && !first_q.reading && !second_q.reading
                                 : (first_q.state == TRACK_IDLE));
   assign pick_second = track_second && store && (write_list == tracked_list_q)
                        && (first_q.state == TRACK_WAITING) && (second_q.state == TRACK_IDLE);
@@ -270,15 +263,13 @@ module klv_formal_input_buffer
   // A picked flit has its list's whole count ahead of it, less one when the
   // list is popped in the same cycle. A later write on its VC ends its time
   // as the VC's last flit, and a truncation while it is last and unread
-  // marks it. The read of its pop comes out two cycles later, so the check
-  // waits one cycle in reading.
+  // marks it.
   function automatic tracked_flit_t track_step(
       input tracked_flit_t flit, input logic pick, input logic [COUNT_W-1:0] count,
       input logic popped, input logic vc_written, input logic vc_truncated);
     tracked_flit_t next;
     next = flit;
-    next.check = flit.reading;
-    next.reading = 1'b0;
+    next.check = 1'b0;
     if (pick) begin
       next.flit   = front_flit;
       next.state  = TRACK_WAITING;
@@ -294,8 +285,8 @@ module klv_formal_input_buffer
       end
       if (popped) begin
         if (flit.ahead == '0) begin
-          next.state   = TRACK_LEFT;
-          next.reading = 1'b1;
+          next.state = TRACK_LEFT;
+          next.check = 1'b1;
         end else begin
           next.ahead = flit.ahead - ONE;
         end
@@ -637,7 +628,7 @@ module klv_formal_input_buffer
       second_leaves_intact : assert (second_intact);
       second_behind_first : assert (second_behind);
       list_valid_matches : assert (counts_match);
-      bypass_offer_matches : assert (bypass_valid == front_valid);
+      bypass_offer_matches : assert (bypass_valid == (front_valid && (model_count_q[write_list] == '0)));
       first_front_tail : assert (first_front_ok);
       truncation_outcome : assert (error_tail == (TILE_COLS * NUM_VCS)'(expected_error_tail));
       release_matches : assert (release_credit == expected_release_q);
