@@ -1032,16 +1032,20 @@ The rule at each arbitration point is then:
 
 An escalated head in an input list can also wait for row-buffer slots that
 a waiting packet of its own input holds, a packet whose head waits at the
-row-buffer front for a column VC. The input then raises a lift bit for that
-(column, VC) pair (``rowbus_lift``), which travels beside the row bus and
-lands in a flop in the tile. While it is set, the subswitch treats the head
-at the front of that row-buffer queue as escalated, so it takes its column
-VC ahead of heads that are not escalated and lifts the holder of that VC.
-With the lift wired from the input, ``escalation_row_slots`` still measures
-a wait of 2,505 cycles against 2,240, so this case is not bounded yet. In
-that run the packet holding the slots arrives at cycle 1,132 and its head
-leaves at 3,333, five cycles before the measured head, so the lift does not
-get it out early. We have not found out why.
+row-buffer front for a column VC. The tile switch takes a lift bit for
+that (column, VC) pair (``rowbus_lift``), which travels beside the row bus
+and lands in a flop in the tile. While it is set, the subswitch treats the
+head at the front of that row-buffer queue as escalated, so it takes its
+column VC ahead of heads that are not escalated and lifts the holder of
+that VC. The input port does not raise the bit yet: its lift output exists
+only with the input-side pipelining, which is not in this tree because it
+costs the follower of ``dr2_owner_streams`` one cycle (34 cycles for 33
+flits). The tile therefore holds ``input_rowbus_lift`` at zero, and
+``escalation_row_slots`` is not bounded. With the lift wired from the input
+it still measured 2,505 cycles against 2,240: the packet holding the slots
+arrived at cycle 1,132 and its head left at 3,333, five cycles before the
+measured head, and we have not found out why the lift did not get it out
+early.
 
 At the output several rows can hold escalated heads for one link VC at
 once, and round robin among them would let a head that escalated late go
