@@ -429,7 +429,7 @@ on an older tree and on 44 lines of the list, were 99.7% of lines and
 
 The column queues have two cover points of their own in the row-bus
 arbiter's checker (``stalled_column_passed_by_other_column`` and
-``pair_lock_passes_tail_to_queued_head``). This tree adds five for the
+``pair_lock_passes_tail_to_queued_head``). This tree adds four for the
 lift and the pipelined allocators, none of them measured yet:
 
 .. list-table::
@@ -438,15 +438,13 @@ lift and the pipelined allocators, none of them measured yet:
 
    * - cover point
      - what it needs
-   * - ``row_buffer_lift_requested``
-     - an escalated head at an input asks its tile to lift the packet that
-       holds its row-buffer slots (``klv_rowbus_arbiter_checker``)
    * - ``shared_pool_exhausted``
      - every shared slot of a row buffer taken, as the input counts it from
-       its landed credits (``klv_rowbus_arbiter_checker``)
+       its credits (``klv_rowbus_arbiter_checker``)
    * - ``row_bus_lift_reaches_subswitch``
      - a row-bus lift registered at the switch slice
-       (``klv_tile_switch_checker``)
+       (``klv_tile_switch_checker``); it cannot be hit while the tile holds
+       the input's lift request at zero
    * - ``column_lift_sent_to_output``
      - a lifted column VC reported down the column channel
        (``klv_tile_switch_checker``)

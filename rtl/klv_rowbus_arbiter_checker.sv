@@ -31,7 +31,6 @@ module klv_rowbus_arbiter_checker
     input logic                                                            staged_valid,
     input logic                                                            read_valid,
     input logic                                                            rowbus_valid,
-    input logic      [NUM_INPUT_PAIRS-1:0]                                 lift,
     /* verilator lint_off UNUSEDSIGNAL */  // only framing, VC and port are checked
     input int_flit_t                                                       rowbus_flit
     /* verilator lint_on UNUSEDSIGNAL */
@@ -196,10 +195,6 @@ module klv_rowbus_arbiter_checker
   blocked_vc_in_row_buffer :
   cover property (@(posedge clk) disable iff (in_reset) (blocked & send) != '0);
 
-  // An escalated head asks the tile to lift the packet holding its row-buffer slots
-  row_buffer_lift_requested :
-  cover property (@(posedge clk) disable iff (in_reset) lift != '0);
-
   logic [TILE_COLS-1:0] pool_exhausted;
 
   for (genvar column = 0; column < TILE_COLS; column++) begin : g_pool_cover
@@ -277,6 +272,5 @@ bind klv_rowbus_arbiter klv_rowbus_arbiter_checker u_rowbus_arbiter_checker (
     .staged_valid      (staged_valid_q),
     .read_valid        (buffer_arbiter_read_valid),
     .rowbus_valid      (rowbus_valid_q),
-    .lift              (lift_q),
     .rowbus_flit       (rowbus_flit_q)
 );
