@@ -77,13 +77,16 @@ tb: $(TB_BIN)
 # into the same folder at once. scripts/verilate_tb.sh verilates the tile without the
 # testbench packages and has its wrapper evaluate it on clock and reset events only.
 # The top's own makefile then builds the tile library and the top's objects under one
-# job server, so neither waits for the other.
+# job server, so neither waits for the other. The binary takes the time the sources
+# were read, so that a source edited during the build makes it out of date.
 $(TB_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh)
 	mkdir -p $(BUILD)/tb
+	touch $(BUILD)/tb/sources_read
 	VERILATOR=$(VERILATOR) scripts/verilate_tb.sh $(BUILD)/tb $(TB_TOP) $(TB_FLAGS) -f $(RTL_F) -f $(TB_F) \
 	  > $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
 	$(MAKE) -C $(BUILD)/tb -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) \
 	  >> $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
+	touch -r $(BUILD)/tb/sources_read $@
 
 # Reduced-build testbench (2 x 2 tiles) and its regression list, for quick turns on a fix.
 # A test that fails only here is listed in known_failures_small.list beside the full-size list.
