@@ -324,6 +324,56 @@ group of macros, and a registered copy of the column VC lift. None of them
 is in this tree.
 
 
+Input-side pipelining, outside this tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A version of the input port lands the row-buffer credits and blocked bits
+in flops, reads the input buffer through an address register per group of
+six macros, takes the row-bus class weights from a register and the
+row-bus escalation from ``klv_escalation_check``. It is kept out of this
+tree because it costs ``dr2_owner_streams`` a cycle (the follower took 34
+cycles for 33 flits in a full-size regression of the tree with it, against
+33 in this tree). A ``make synth`` of 21 December 2026 on the tree with it
+(the switch and output slices as in this tree) gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - cells
+     - worst slack (ps)
+     - flop to flop (ps)
+   * - ``klv_tile`` (whole tile)
+     - 734,538
+     - -1,071.2
+     - -1,071.2
+   * - ``klv_input_port``
+     - 185,456
+     - -1,071.2
+     - -1,071.2
+   * - ``klv_input_buffer``
+     - 72,491
+     - 9.4
+     - 1,044.0
+   * - ``klv_rowbus_arbiter``
+     - 67,163
+     - -905.4
+     - -24.7
+   * - ``klv_input_front``
+     - 14,412
+     - 127.1
+     - 601.8
+   * - ``klv_route_unit``
+     - 16,893
+     - -144.7
+     - 19.9
+
+Its worst path runs from the input front's write control through the
+bypass decision and the row-bus arbiter into the input buffer's list heads
+and the arbiter's error-tail state. Its layout is described under the
+layout results below.
+
+
 Layout and gate-level checks
 ----------------------------
 
@@ -371,7 +421,8 @@ this build too (``lint-layout``).
      - 3
 
 Cell counts are those of the flow's synthesis step (``synth_stat.txt``) on
-this tree.
+the tree with the input-side pipelining; this tree has not been through the
+flow.
 
 Constraints
 ~~~~~~~~~~~
@@ -416,7 +467,8 @@ The flow runs with the slow corner (``WC``) for optimization and both corners
 (``WC`` and ``BC``) for timing, the macros from the platform's LEF and
 Liberty files, 40 % core utilization and a placement density of 0.6. Setup
 repair is limited to the worst tenth of the failing endpoints
-(``TNS_END_PERCENT = 10``), because on this tree a repair of every failing
+(``TNS_END_PERCENT = 10``), because on the tree with the input-side
+pipelining a repair of every failing
 endpoint, tried by hand after global route, ended only about 0.5 ps better
 (see "Results"). The limit changes nothing once the
 design meets timing.
@@ -442,9 +494,10 @@ flow's.
 Results
 ~~~~~~~
 
-``make pnr`` has no pass on this tree. Its latest run, started by
-``make pnr`` with the settings above, placed the input port with its three
-macros, built the clock tree and routed every net globally with no overflow,
+``make pnr`` has no pass, and it has not run on this tree. Its latest run,
+started by ``make pnr`` with the settings above on the tree with the
+input-side pipelining (see above), placed that version of the input port
+with its three macros, built the clock tree and routed every net globally with no overflow,
 and it was still in detailed routing when these figures were taken, so there
 are no detailed-routing, DRC or signoff figures for it yet. The figures below
 come from the flow's reports and logs of that run. Setup is at the slow
@@ -487,8 +540,11 @@ corner and hold at the fast corner.
 Global routing used 13.3 % of the routing resources with no overflow on any
 layer (22,777 nets, 113,786 um of wire).
 
-The input ports are no longer on the worst paths, because the row-buffer
-blocked bits and the class weights now land in flops. The worst paths after
+The input ports are no longer on the worst paths there, because that
+version lands the row-buffer blocked bits and the class weights in flops.
+The run was stopped in detailed routing to free the machine. In this tree
+they do not land in flops, and the last run on such an input port missed
+setup by 548 ps after the clock tree. The worst paths after
 placement and after the clock tree are flop to flop inside the input port.
 They start at the row-bus arbiter's class weights (``class_weight_q``) or
 deficit counters (``u_deficit.deficit_q``) and run through the class pick,
@@ -540,7 +596,9 @@ specification. The testbench checks that every packet leaves once, on its
 output and on VC ``mclass``, with its data, head, tail and poison intact, that
 flows keep their order, that no flit leaves without a downstream credit, and
 that at the end every input has granted back exactly its ``ALLOTMENT``. The X
-check of ``gate_reset_x`` stays on throughout.
+check of ``gate_reset_x`` stays on throughout. The results below are from
+the tree with the input-side pipelining; the gate-level checks have not run
+on this tree.
 
 .. list-table::
    :header-rows: 1

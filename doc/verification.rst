@@ -215,7 +215,8 @@ CPU time of each step
 ~~~~~~~~~~~~~~~~~~~~~
 
 The table gives the CPU time (user and system) of each step of a
-clean-clone ``bash .ci/run`` of this tree on the 8-core development machine,
+clean-clone ``bash .ci/run`` of the tree before the output fairness rework
+on the 8-core development machine,
 from its ``ci: cpu`` lines and its result files. Cores 0 and 1 were held
 by a two-core run of the same tree at the time, so the run had 6 cores in
 effect with 8 jobs. It took 63 minutes 11 seconds and closed with
@@ -237,7 +238,7 @@ effect with 8 jobs. It took 63 minutes 11 seconds and closed with
    * - ``make formal``, 17 tasks and the Verilator run of the checkers
      - 868
    * - regression step, 65 lines
-     - 14,046, of which 11,987 in the lines' own runs
+     - 11,987 in the lines' own runs (14,046 printed, see below)
    * - the 4 share lines (``hotspot_fair``, ``hotspot_classes``,
        ``hotspot_classes_split``, ``hotspot_rows``)
      - 1,066 to 1,105 each
@@ -324,6 +325,49 @@ These were not tried:
 - Leaving out the assertions. They run in every test (``--assert``).
 - ``--threads``. Threads shorten one run but add CPU time, and CI already
   runs one simulation per core.
+
+On the tree with the fairness rework the tile library was rebuilt at
+other optimisation levels, and each testbench ran beside the ``-O1`` one on
+the same line at the same time, with the plusargs of ``make regress``.
+Every run passed with the same cycle and packet counts, so ``-O1`` stays.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tile library
+     - line
+     - CPU s, against ``-O1``
+     - size of the tile's clocked code
+   * - ``-O2``
+     - ``uniform_random uniform_a``
+     - 117.7 against 102.6 (+15%)
+     - 3.35 MB against 3.45 MB
+   * - ``-O2``
+     - ``all_pairs pairs_a``
+     - 55.6 against 50.0 (+11%)
+     -
+   * - ``-Os``
+     - ``uniform_random uniform_a``
+     - 128.5 against 110.5 (+16%)
+     - 2.67 MB
+
+``tb_tile_switch`` shows the same order: seeds 1 to 8 took 4.3 to 4.6 s at
+``-O1``, 5.1 s at ``-O2`` and 5.2 s at ``-Os``, and its build 203, 397 and
+276 s of CPU. Fewer and larger C++ files for the unit builds
+(``--output-split 400000``) gave 112.8 s against 114.7 s for
+``tb_tile_output``, within the noise. A profile of 60 s of
+``uniform_random`` with call graphs puts 85% of the time in the tiles'
+rising-edge evaluation, 5.7% in the call that hands each tile its inputs
+before that edge and 3.2% in the falling-edge call for ``rx_credit``;
+assertion sampling runs in all three and takes 5.3%. Merging the two calls
+at the rising edge and skipping the sampling at the falling edge could save
+at most about 9%. It has not been tried, because the sampled values of
+logic driven by tile inputs must stay those before the edge.
+
+The regression step was once timed in the main shell of ``.ci/run``, which
+also collected the finished background steps while it waited, so their CPU
+time was counted twice (14,046 s printed against 11,987 s in the lines'
+own runs). ``.ci/run`` now times it in a subshell of its own.
 
 ``+CYCLE_LIMIT=N`` lowers the testbench watchdog's cycle limit, so that a
 long line can be cut short for a profile. The run then ends with the
