@@ -1541,9 +1541,11 @@ leaving or a VC waiting on an empty credit counter.
        and one APB write; bounded, depth 20
      - See "Router harness" below.
 
-We ran every task of ``make formal-prove`` on the tree with the column-queue
+We ran every task of ``make formal-prove`` on a tree with the input-side
 pipelining and the output rework merged, with ``scripts/run_formal.sh`` two
-at a time at a machine load of 15 to 28 on 6 cores. The ``make formal-deep``
+at a time at a machine load of 15 to 28 on 6 cores. The input-side
+pipelining is not in this tree; every task of this tree also passed in its
+CI run, with the CPU times given in the README. The ``make formal-deep``
 column gives the last result of each attempt, from the tree before unless
 it says otherwise. Every figure is CPU time, which sets the CI budget, and
 wall time is given only for the tasks stopped by a limit. CPU times grow
@@ -1587,9 +1589,10 @@ with the load on this machine, so the figures are on the high side.
    * - ``klv_formal_input_buffer``
      - no failure to depth 8, 10 s
      - every cover reached, 2 s
-     - with the induction lemmas, on this tree: k-induction over 2 steps
-       (``smtbmc yices``) undecided after 11 minutes, ``abc pdr`` undecided
-       after 19 minutes, both stopped by hand
+     - with induction lemmas written for the input-side pipelining, which
+       is not in this tree: k-induction over 2 steps (``smtbmc yices``)
+       undecided after 11 minutes, ``abc pdr`` undecided after 19 minutes,
+       both stopped by hand; this tree's buffer has no lemmas
    * - ``klv_formal_input_front``
      - proved by k-induction over 3 steps, 4 s
      - every cover reached, 3 s
@@ -1735,13 +1738,11 @@ The proofs leave out the following:
   marks a tracked flit, and a tracked flit is written into a slot taken
   from the free stack (its cover task reaches each by step 5), but longer
   runs of the free stack are not checked. Its bounded model check slows
-  down sharply past step 7. Its unbounded attempt in ``make formal-deep``
-  reads induction lemmas (``KLV_FORMAL_LEMMAS``): ghost state gives every
-  slot its list and position, or its depth in the free stack, and the
-  lemmas tie heads, tails, links, successor tail bits, the free stack and
-  each tracked flit's slot and RAM word to that picture. They hold in a
-  bounded check to depth 8, but induction over them did not finish (see the
-  table). The front is proved by k-induction over 3 steps with smtbmc. Its
+  down sharply past step 7. Induction lemmas for it (ghost state giving
+  every slot its list and position, or its depth in the free stack) were
+  written for the input-side pipelining and held in a bounded check to
+  depth 8, but induction over them did not finish (see the table), and
+  they are not in this tree. The front is proved by k-induction over 3 steps with smtbmc. Its
   lemmas make the committed count of each VC exact (outstanding credits,
   plus the forwarded flits in stages 3 and 4 and in the write register,
   plus the flits held), tie the front's registered allotment and
