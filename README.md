@@ -7,8 +7,9 @@ table-driven and minimal, with UGAL adaptive and progressive non-minimal
 routing on top. The block runs on one clock, targeted at 450 MHz on ASAP7,
 and is managed through an APB4 register block with one interrupt.
 
-Release 1.0 is not declared yet: 450 MHz, DR-4 fairness, DR-15, the
-escalation scope and the layout run are missed (see the known issues).
+Release 1.0 is not declared yet: 450 MHz, DR-4 fairness, DR-15, one of
+the two escalation-scope cases, the layout run and CI on two cores are
+missed (see the known issues).
 
 ```
             row bus of row r (one per input, reaches the 8 tiles of the row)
@@ -46,14 +47,14 @@ its test.
 | UGAL adaptive and progressive non-minimal routing decided at enqueue, two distinct pre-drawn intermediate groups, least-loaded parallel link | in, tested at the top |
 | Congestion estimate per output and its broadcast to all inputs in 8 cycles | in, tested at the top |
 | Row buses, row buffers, subswitch VC and switch allocation, column channels, column buffers, output allocator; row buses and column-buffer credits registered on entry to the switch slice | in, tested at the top |
-| Service-class deficit weights, requester-count fair shares, escalation by a head's whole wait at the row bus, subswitch and output | in, tested at the top; DR-4 and the escalation scope missed, see known issues |
+| Service-class deficit weights, requester-count fair shares, link-VC shares by summed requester counts with look-ahead row deficits, escalation by a head's whole wait at the row bus, subswitch and output, a link VC kept for an escalated head on its way | in, tested at the top; DR-4 and the escalation of a head waiting for row-buffer slots missed, see known issues |
 | Dead-link watchdog, drain with error tail and discard counts, drain completion, ordered-dead rule, re-enable | in, tested at the top |
 | Port reset with minimum ready-low time, input flush with error tails in row buffers | in, tested at the top |
 | APB4 register block, C header `sw/klv_regs.h`, interrupt with link-dead, drain-done and reset-done causes | in, tested at the top |
 | Per-port and per-VC flit, packet, stall, drop and non-minimal counters, clear and read-clear | in, tested at the top |
 | Formal checks on the reduced build (`make formal`) | in CI; see "Formal" |
 | Synthesis and pre-placement timing (`make synth`) | runs; 450 MHz missed |
-| Code coverage and cover points (`make coverage`) | runs outside CI; not measured on this RTL |
+| Code coverage and cover points (`make coverage`) | outside CI; not measured on this RTL |
 | Layout (`make pnr`) and gate-level checks (`make gate`, `make gate-x`) | layout: no complete run, setup missed by 6.2 ps after global route; gate level: passes |
 
 ## How to run
@@ -73,6 +74,7 @@ make lint elab test
 | `make unit` | builds and runs every unit testbench |
 | `make mutants` | runs the mutant rows caught by unit testbenches |
 | `make regress` | runs `dv/tests/cases/regression.list` on the built testbench and prints the tally |
+| `make tb-small`, `make test-small` | the same testbench on the reduced build and `dv/tests/cases/regression_small.list` on it, for quick turns; outside CI |
 | `make test` | `tb`, `unit`, `mutants`, then `regress` |
 | `make formal` | the harness checkers in Verilator, then every proof task of `formal/*.sby` |
 | `make formal-deep` | the unbounded and deeper proof attempts of `formal/deep/`, an hour each; outside CI |
@@ -96,105 +98,49 @@ testbenches and their mutant rows beside the regression, and closes with
 one tally, `N passed, N failed`. A test on
 `dv/tests/cases/known_failures.list` runs and is reported but does not fail
 CI, and each has a row in the known issues. `CI_JOBS` caps the parallel
-jobs. How the steps are packed is in `doc/verification.rst`.
-
-The last clean-clone runs, each with an empty `HOME`, were made on the tree
-before the input-side pipeline, the output-side fairness rework and the
-row-bus lift wiring were merged. No clean-clone run of the present tree has
-finished yet.
+jobs. How the steps are packed, the simulation profile and the compiler
+settings tried are in `doc/verification.rst`.
 
 | run | wall time | CPU time (user and system) | result |
 |---|---|---|---|
-| `bash .ci/run` on the 8-core machine, with cores 0 and 1 held by the two-core run below, so 6 cores in effect (`CI_JOBS` unset, 8 jobs) | 63 min 11 s | 17,157 s | `127 passed, 0 failed`, with the 6 known failures run and reported |
-| `CI_JOBS=2 taskset -c 0,1 bash .ci/run` on the same machine | stopped by hand after 115 minutes, unfinished | not measured to the end | testbench built after 33 minutes; the proofs, the 22 unit testbenches, 35 of the 39 unit mutant rows and 25 of the 65 regression lines (8,920 s of their CPU) done, with no failure but the known ones |
+| `bash .ci/run` of this tree on the 6-core development machine (`CI_JOBS` unset, 6 jobs), 21 December 2026 | 49 min 55 s | 14,791 s | `134 passed, 0 failed`, with the 8 known failures run and reported |
+| `CI_JOBS=2 taskset -c 0,1 bash .ci/run`, two cores | not run on this tree; on the tree before the fairness rework it was stopped by hand after 115 minutes with 25 of 65 regression lines done | | |
 
-The CPU time of each step of the 8-core run, from its `ci: cpu` lines and
-its result files:
+The CPU time of each step, from the `ci: cpu` lines of the 6-core run:
 
 | step | CPU s |
 |---|---|
-| 64-port testbench build, empty ccache, 8 jobs on 6 cores | 2,239 |
-| `make lint`, `make elab` | 54, 40 |
-| unit testbenches, 22 builds and runs | 924 |
-| unit mutant rows, 30 live (with the eqy checks of the survivors) | 1,042 |
-| `make formal`, 17 tasks and the Verilator run of the checkers | 868 |
-| regression step, 65 lines | 11,987 in the lines' own runs: the 4 share lines 1,066 to 1,105 each, the 4 age lines 584 to 649 each, the other 57 lines 16 to 221 each |
-| whole run | 17,157 |
+| 64-port testbench build, empty ccache | 2,247 |
+| `make lint`, `make elab` | 48, 33 |
+| unit testbenches | 869 |
+| unit mutant rows, with the eqy checks of the survivors | 1,755 |
+| `make formal`, the proof tasks and the Verilator run of the checkers | 687 |
+| regression, 65 lines | 9,149: the 4 share lines 910 to 958 each, the 4 age lines 462 to 561 each |
+| whole run | 14,791 |
 
-That run printed 14,046 s for the regression step. The step was timed in
-the main shell, which also collected the finished background steps while
-it waited, so lint, elaboration, the unit testbenches and the mutant rows
-(2,060 s together) were counted twice. `.ci/run` now times the regression
-in a subshell of its own. With the regression at its lines' own 11,987 s,
-the steps add up to the total within 3 s.
-
-On two cores the whole run is at least 143 minutes, over the 100 minutes
-aimed at and the 120 minutes CI allows. The regression takes 70% of the
-CPU time, and the four share lines alone take a quarter. The column queues
-made every 64-port line 30 to 45% more expensive to simulate (the share
-lines took 727 to 778 s of CPU on the tree before them). On the present
-tree a `make regress` run on a loaded 6-core machine took 12,460 s of CPU
-for the 65 lines. Its share lines took 1,223 to 1,244 s each, 12 to 13%
-more than above, and most other lines stayed within a few percent. The
-wall-clock limits of the lines that passed in that run are sized from it.
-
-Nearly all of a 64-port simulation is spent in the tile library (about 90%
-of the samples of `perf record` on `hotspot_fair`). We rebuilt only that
-library at other optimisation levels and ran each testbench beside the
-`-O1` one on the same line at the same time, with the plusargs of `make
-regress`. Every run passed with the same cycle and packet counts. The
-`-O1` figure moves between pairs with the load of the machine.
-
-| tile library | line | CPU s against `-O1` | size of the tile's clocked code |
-|---|---|---|---|
-| `-O2` | `uniform_random uniform_a` | 117.7 against 102.6 (+15%) | 3.35 MB against 3.45 MB |
-| `-O2` | `all_pairs pairs_a` | 55.6 against 50.0 (+11%) | |
-| `-Os` | `uniform_random uniform_a` | 128.5 against 110.5 (+16%) | 2.67 MB |
-
-The unit testbench `tb_tile_switch` shows the same order. Seeds 1 to 8
-took 4.3 to 4.6 s at `-O1`, 5.1 s at `-O2` and 5.2 s at `-Os`, and its
-build took 203 s of CPU at `-O1`, 397 s at `-O2` and 276 s at `-Os`. The
-tile library therefore stays at `-O1`. Verilator's own options for the
-tile, profile-guided compilation and `-O3` have not been tried. We left out
-`--x-assign fast`, because it would fix every explicit X assignment that
-the random runs now vary from seed to seed. The unit builds were also tried
-with fewer and larger C++ files (`--output-split 400000`, 13 files instead
-of 49 for `tb_tile_output`). At `-O0` that build took 112.8 s of CPU
-against 114.7 s, which is within the noise of the loaded machine, so the
-default split stays.
-
-A profile of 60 s of `uniform_random` (`perf record` with call graphs on
-the `-O1` build) puts 85% of the time in the tiles' clock-edge evaluation,
-5.7% in the evaluation that hands each tile its inputs just before that
-edge and 3.2% in the falling-edge evaluation for `rx_credit`. Sampling for
-the assertions runs in all three and takes 5.3%. Merging the two calls at
-the rising edge and leaving the sampling out at the falling edge could
-therefore save at most about 9%. It has not been tried, because the
-sampled values of logic driven by tile inputs must stay those before the
-edge.
-
-The second seeds and adaptive-on copies of
-`dv/tests/cases/regression_extra.list` (`make regress-extra`) have not run
-on this tree. The top-level mutant rows run outside CI in `make mutants-top`, each a
-64-port build with the mutant in it. On the tree of the runs above, from the
-cache of the 8-core run, it took 38 minutes and 4,192 s of CPU (M06 2,128 s,
-M09 1,910 s, M16 154 s) and killed all three.
-
+On two cores the whole run needs at least 123 minutes, over the
+100 minutes aimed at and the 120 minutes CI allows (see the known issues).
+The wall-clock limits of `dv/tests/cases/regression.list` are five times
+each line's CPU time in a run on the loaded development machine plus
+120 s. The second seeds and adaptive-on copies of
+`dv/tests/cases/regression_extra.list` (`make regress-extra`) and the
+top-level mutant rows (`make mutants-top`) run outside CI and have not run
+on this tree.
 
 ## Measured results
 
 The figures below are printed by the tests of `make test` (64-port build,
 Verilator 5.052, random initial state, assertions on), taken from the
-clean-clone CI run of this tree on 8 cores (21 December 2026), and collected by
+clean-clone CI run of this tree on 6 cores (21 December 2026), and collected by
 `make regress` from the lines that start with `FIGURE`.
 
 | figure | target | measured | test (`make test`) |
 |---|---|---|---|
 | zero-load head latency, worst port pair, adaptive off and on (DR-16) | at most 16 cycles | 13 cycles in both | `latency`, `dr13_latency` |
 | zero-load latency of the pairs where a UGAL decision is taken | at most 16 cycles | 13 cycles | `adaptive_latency` |
-| uniform random 8-flit traffic, accepted flits per port per cycle, adaptive off and on | at least 0.87 | 0.913 and 0.914 | `uniform_random`; lost cycles in `make probe` |
-| 16 terminals to one remote group, minimal link at quarter-rate credits, adaptive on over off | at least 4 times | 36.7 times | `adaptive_target` |
-| the same with 4 groups programmed (DR-18) | at least 4 times | 7.24 times | `adaptive_target_4groups` |
+| uniform random 8-flit traffic, accepted flits per port per cycle, adaptive off and on | at least 0.87 | 0.908 and 0.908 | `uniform_random`; lost cycles in `make probe` |
+| 16 terminals to one remote group, minimal link at quarter-rate credits, adaptive on over off | at least 4 times | 38.4 times | `adaptive_target` |
+| the same with 4 groups programmed (DR-18) | at least 4 times | 7.67 times | `adaptive_target_4groups` |
 | progressive switch to non-minimal at the first local hop | every eligible packet | all of them | `adaptive_progressive` |
 | intra-group packets sent non-minimally under a terminal hotspot (DR-3) | 0 | 0 | `dr3_terminal_hotspot` |
 | ordered flows moved with adaptive routing on (DR-6) | 0 | 0 | `dr6_adaptive` |
@@ -217,14 +163,15 @@ packet length):
 | figure | target | measured | test (`make test`) |
 |---|---|---|---|
 | each input's share, one VC | 0.95 to 1.05 of an equal share | 0.998 to 1.003 | `hotspot_fair` |
-| each class's share, four classes on every input, weights 8:4:2:1 | 0.95 to 1.05 of its weight | 0.964 to 1.009 | `hotspot_classes` |
-| the same with one class per input | 0.95 to 1.05 of its weight | 0.997 to 1.001 | `hotspot_classes_split` |
-| each input's share with inputs alone on their VC in their row (DR-4) | 0.95 to 1.05 of an equal share | 0.719 to 9.898, missed | `hotspot_rows` (known failure) |
-| longest head wait at the reset threshold 32,768, 8- and 33-flit packets | at most 32,832 cycles | 10,788 and 21,758 | `hotspot_age_default` |
-| longest head wait at the minimum threshold 2,176, 8- and 33-flit packets | at most 2,240 cycles | 497 and 2,179; 407 of the 33-flit heads escalated for sure (at most 1,515), none of the 8-flit heads for sure | `hotspot_age_min` |
+| each class's share, four classes on every input, weights 8:4:2:1 | 0.95 to 1.05 of its weight | 0.966 to 1.009 | `hotspot_classes` |
+| the same with one class per input | 0.95 to 1.05 of its weight | 1.000 to 1.003 | `hotspot_classes_split` |
+| each input's share with inputs alone on their VC in their row (DR-4) | 0.95 to 1.05 of an equal share | 0.903 to 4.982, missed | `hotspot_rows` (known failure) |
+| longest head wait at the reset threshold 32,768, 8- and 33-flit packets | at most 32,832 cycles | 10,636 and 23,639 | `hotspot_age_default` |
+| longest head wait at the minimum threshold 2,176, 8- and 33-flit packets | at most 2,240 cycles | 497 and 2,080; no head escalated for sure, against 407 of the 33-flit heads before the output rework (the test also counts the heads that could have escalated: at most 6,250 and 1,515) | `hotspot_age_min` |
 | head held at its input and then at its output, minimum threshold | at most 2,240 cycles | 2,198 | `age_two_points` |
-| head waiting for a link VC or a column VC held by a slow class-3 owner | at most 2,240 cycles | 2,200 and 2,203 | `age_slow_owner` |
-| escalated head behind a row-mate at a row-buffer front, and at an input behind a packet holding its row-buffer slots | at most 2,240 cycles, ahead of any next owner not escalated | 2,235 cycles, but the next owner took the link VC first; 2,504 cycles | `escalation_row_front`, `escalation_row_slots` (known failures) |
+| head waiting for a link VC or a column VC held by a slow class-3 owner | at most 2,240 cycles | 2,200 and 2,204 | `age_slow_owner` |
+| escalated head behind a row-mate at a row-buffer front, ahead of any next owner not escalated | at most 2,240 cycles | 2,203 | `escalation_row_front` |
+| escalated head at an input behind a packet holding its row-buffer slots | at most 2,240 cycles | 2,505, missed | `escalation_row_slots` (known failure) |
 | drain discards at a dead global port after `DRAIN_DONE`, UGAL followers queued behind ordered packets | 0 | 0 | `drain_adaptive` |
 
 ### Synthesis and timing
@@ -234,156 +181,128 @@ slow corner (SS, RVT) and times the netlists with OpenSTA before placement,
 at 2,222 ps (450 MHz) with the budgets of `syn/klv.sdc`. The tile is
 synthesized as a whole with every unit kept and timed on its own, the
 register block alone, and the top with 64 tile and register-block models.
-The table is from `make synth` of this tree's RTL, started on 21 December
-2026 on the loaded development machine; it took 2 hours 53 minutes beside other work on the machine, 2 hours 29 minutes of it for the tile, whose ABC step took 85 minutes, most of them on the subswitch allocator.
+
+No `make synth` has run on this tree as a whole. The switch and output
+slices and the register block are the same RTL as in a `make synth` run of
+21 December 2026 on a tree that also held the input-side pipelining, and
+their figures below come from that run. The input side (input port, input
+front, route unit, input buffer, row-bus arbiter) is the same RTL as in
+the `make synth` run before it, and its figures come from there. The
+whole tile and the top were therefore not timed on this tree. On the tree
+with the input-side pipelining the whole tile gave -1,071.2 ps flop to
+flop (`doc/implementation.rst`).
 
 | block | cells | area (um2) | macros | worst slack (ps) | flop to flop (ps) |
 |---|---|---|---|---|---|
-| `klv_tile` (whole tile) | 709,610 | 109,324 | 218 | -2591.6 | -2586.8 |
-| `klv_input_port` | 166,503 | 29,004 | 26 | -2988.3 | -2586.8 |
+| `klv_input_port` | 166,503 | 29,004 | 26 | -2,988.3 | -2,586.8 |
 | `klv_input_front` | 14,607 | 2,188 | 0 | 217.6 | 616.2 |
 | `klv_route_unit` | 17,212 | 4,801 | 8 | -144.5 | 79.7 |
 | `klv_input_buffer` | 62,591 | 12,939 | 18 | -303.0 | 543.2 |
-| `klv_rowbus_arbiter` | 57,419 | 7,263 | 0 | -1873.6 | -218.8 |
-| `klv_tile_switch` | 381,573 | 52,157 | 96 | -758.1 | -758.1 |
-| `klv_subswitch_alloc` | 135,681 | 14,800 | 0 | -936.5 | -88.4 |
-| `klv_crossbar` | 67,959 | 8,133 | 0 | 702.5 | 1752.9 |
-| `klv_vc_buffer` (row buffer) | 19,476 | 3,234 | 12 | 727.8 | 1227.7 |
-| `klv_tile_output` | 142,393 | 25,411 | 96 | -114.7 | -114.7 |
-| `klv_output_alloc` | 33,063 | 4,094 | 0 | -12.2 | 305.6 |
-| `klv_output_port` | 10,295 | 1,101 | 0 | 748.6 | 1673.9 |
-| `klv_vc_buffer` (column buffer) | 10,235 | 2,157 | 12 | 707.9 | 1368.4 |
-| `klv_regs` | 92,602 | 12,213 | 0 | 582.9 | 1273.0 |
-| `klv_router` (top, with the tiles and the register block as timing models) | 19,792 | 6,994,104 | 0 | -1344.8 | -1344.8 |
+| `klv_rowbus_arbiter` | 57,419 | 7,263 | 0 | -1,873.6 | -218.8 |
+| `klv_tile_switch` | 384,753 | 52,573 | 96 | -563.2 | -563.2 |
+| `klv_subswitch_alloc` | 138,820 | 15,204 | 0 | -753.3 | 47.7 |
+| `klv_crossbar` | 67,959 | 8,133 | 0 | 702.5 | 1,752.9 |
+| `klv_vc_buffer` (row buffer) | 19,476 | 3,234 | 12 | 727.8 | 1,227.7 |
+| `klv_tile_output` | 145,151 | 25,720 | 96 | -102.9 | -102.9 |
+| `klv_output_alloc` | 35,773 | 4,439 | 0 | -18.5 | 275.6 |
+| `klv_output_port` | 10,295 | 1,101 | 0 | 748.6 | 1,673.9 |
+| `klv_vc_buffer` (column buffer) | 10,235 | 2,157 | 12 | 707.9 | 1,368.4 |
+| `klv_regs` | 92,602 | 12,213 | 0 | 582.9 | 1,273.0 |
 
 The worst slack includes the paths from and to the unit's ports with their
-budgets, and the flop-to-flop slack leaves the ports out. The tile misses by
-2.6 ns, nearly all of it in the input port: the row-buffer blocked bits
-(`rowbuf_input_blocked`, which cross the array) and the class weights run
-through the row-bus arbiter's pick over 64 (column, VC) pairs into the input
-buffer's list tails, heads and links. The switch slice misses by 758 ps and
-the tile output by 115 ps. The top's worst path (-1344.8 ps) runs from a
-tile's `rowbuf_blocked` output through the top's wiring into the blocked-bit
-input of the input port of the same row, the same crossing seen from the
-tile models. The area of the top includes the 64 tile models. Details and
-the earlier runs are in `doc/implementation.rst`.
+budgets, and the flop-to-flop slack leaves the ports out. The input port
+misses by 2.6 ns flop to flop: the row-buffer blocked bits and the class
+weights run through the row-bus arbiter's pick over 64 (column, VC) pairs
+into the input buffer's list tails, heads and links. The switch slice
+misses by 563 ps from a row buffer's count into its RAM read enable, the
+subswitch allocator by 753 ps from its row-front inputs, and the tile
+output by 103 ps from a column buffer's front into the output allocator's
+escalation counters. Details and the earlier runs are in
+`doc/implementation.rst`.
 
 ### Formal
 
 `make formal` on the reduced build (2 x 2 tiles, 2 VCs, 4-flit buffers,
-128-bit flits, of which the harnesses drive 1 or 2 data bits), on this
-tree. We ran `make formal-sim` and the tasks of
-`make formal-prove` through `scripts/run_formal.sh` two at a time, at a
-machine load of 15 to 28 on 6 cores, so the wall times are long and the CPU
-times on the high side.
+128-bit flits, of which the harnesses drive 1 or 2 data bits), from the
+6-core CI run of this tree:
 
-| task | result | CPU s | cover task, CPU s |
-|---|---|---|---|
-| VC buffer (`klv_formal_vc_buffer`) | proved (unbounded) | 214 | every cover reached, 0 |
-| round-robin arbiter (`klv_formal_rr_arbiter`) | proved (unbounded) | 0 | every cover reached, 0 |
-| output port, link up (`klv_formal_output`) | proved (unbounded) | 69 | every cover reached, 3 |
-| output port, link drops (`klv_formal_output_link`) | proved (unbounded) | 14 | every cover reached, 2 |
-| subswitch allocator: column-VC ownership and column-buffer credits, with free lift requests (`klv_formal_subswitch`) | proved (unbounded) | 5 | every cover reached, 1 |
-| input buffer: list order, no loss or duplication, truncation, slot returns (`klv_formal_input_buffer`) | bounded, no failure to depth 8 | 10 | every cover reached, 2 |
-| input front: every flit written or counted as dropped, credits, allotment, reservation (`klv_formal_input_front`) | proved (unbounded, k-induction over 3 steps with lemmas) | 4 | every cover reached, 3 |
-| switch slice: tracked flit, column-VC owners, both credit loops (`klv_formal_switch`) | bounded, no failure to depth 12 | 105 | every cover reached, 7 |
-| reduced router with link partners: tracked packet once and intact, flow order, column-VC and link-VC owners, credits on every loop (`klv_formal_router`) | bounded, no failure to depth 20 (899 s wall) | 256 | in `make formal-deep` |
-| every property of the harnesses as assertions in a Verilator run of 20,000 cycles (`make formal-sim`) | pass | 109 (build and run) |  |
+| task | result | CPU s |
+|---|---|---|
+| VC buffer (`klv_formal_vc_buffer`) | proved (unbounded) | 176 |
+| round-robin arbiter (`klv_formal_rr_arbiter`) | proved (unbounded) | 0 |
+| output port, link up and link drops (`klv_formal_output`, `klv_formal_output_link`) | proved (unbounded) | 38, 15 |
+| subswitch allocator: column-VC ownership and column-buffer credits, with free lift requests | proved (unbounded) | 5 |
+| input front: every flit written or counted as dropped, credits, allotment, reservation | proved (unbounded, k-induction over 3 steps with lemmas) | 3 |
+| input buffer: list order, no loss or duplication, truncation, slot returns | bounded, no failure to depth 8 | 11 |
+| switch slice: tracked flit, column-VC owners, both credit loops | bounded, no failure to depth 12 | 77 |
+| reduced router with link partners: tracked packet once and intact, flow order, column-VC and link-VC owners, credits on every loop | bounded, no failure to depth 20 | 239 |
+| cover tasks of the harnesses | every cover reached | 14 together |
+| every property of the harnesses as assertions in a Verilator run of 20,000 cycles (`make formal-sim`) | pass | in the step's 687 |
 
-The 17 proof tasks took 695 s of CPU together, and 804 s with
-`make formal-sim`, against the budget of about 900 s. The input front and
-subswitch figures are from their reruns after the changes named in their
-rows, the others from the run of the whole set. The router check does not
-reach the pins within depth 20, so the tracked packet leaving, flow order
-and link ownership rest on the Verilator run there. The switch harness still holds the lift requests low, because
-with them free its bounded check took three times as long to step 10.
-
-`make formal-deep` holds the unbounded attempts of the bounded checks. The
-input buffer attempt now carries induction lemmas (ghost positions of every
-slot in its list or in the free stack, tied to the heads, tails, links, tail
-bits and the tracked flits' RAM words), which hold in a bounded check to
-depth 8. On this tree its k-induction task (`smtbmc yices`, 2 steps) was
-undecided after 11 minutes and its `abc pdr` task after 19 minutes, both
-stopped by hand, so the buffer stays a bounded check. The switch slice's
-unbounded attempt (undecided at 900 s) and the router's check to depth 22
-(no failure) were last run on the tree before this one.
+The router check does not reach the pins within depth 20, so the tracked
+packet leaving, flow order and link ownership rest on the Verilator run
+there. `make formal-deep` holds the unbounded attempts of the bounded
+checks, each left undecided when last run (`doc/architecture.rst`, formal
+section).
 
 ### Mutants
 
 `dv/mutants/mutants.tsv` holds deliberate test bugs, one-line RTL faults
 drawn by `scripts/draw_mutants.sh`, each applied to a copy of the tree and
-never to the product. This tree adds a fourth draw of eight rows (M44 to
-M51) on the column-queue input, the lift and the pipelined allocators, so
-41 rows stand: 38 with a unit testbench (`make mutants`, in CI) and M06,
-M09 and M16 with a top-level test (`make mutants-top`, outside CI). M02,
-M03, M12, M14, M15, M17, M20 and M28 left the table with their lines, and
-M18 and M30 do not build. M19 and M34 are waived. M43 and M50 are known
-failures, equivalent mutants of `klv_output_alloc` that eqy cannot prove
-within a CI limit, and so are M46 and M51, survivors.
+never to the product. A row whose drawn line is gone leaves the table, and
+a row whose line moved more than 200 lines fails. From the 6-core CI run
+of this tree (`make mutants`, unit rows):
 
-`make mutants` (unit rows, this tree) could not be run whole in the
-session, because the machine was at a load of 18 to 30, so the rows ran
-through `scripts/run_mutants.sh unit` in passes, new and changed rows
-first. The clean runs of the 24 unit testbenches took 887 s of CPU.
+| verdict | rows |
+|---|---|
+| killed by their unit testbench | 27: M01, M04, M05, M07, M08, M10, M11, M13, M22, M23, M25, M26, M27, M29, M33, M35 to M42, M44, M47, M48, M49 |
+| proved equivalent by eqy | M21, M24, M31, M32 |
+| waived, with the reason in the table | M19, M34 |
+| known failures | M43 and M50 (equivalent by reasoning, not proved by eqy within its 1,800 s limit), M46 and M51 (survivors) |
+| left the table, line gone | M02, M03, M12, M14, M15, M17, M28 (and M20, M45 before the run) |
+| do not build | M18, M30 |
 
-| rows | verdict | CPU s each |
-|---|---|---|
-| M10, M13, M27 (`tb_tile_switch`) | killed by a checker assertion | 105 to 109 |
-| M45 (`tb_ibuf_rowbus`) | killed | 48 |
-| M47 (`tb_tile_output`) | killed | 116 |
-| M44 (`tb_output_alloc_lift`), M48 and M49 (`tb_output_alloc_age`); each survived `tb_tile_output` first | killed | 31 to 38 |
-| M46 | survived `tb_tile_output` and three output-allocator testbenches; known failure | 38 to 69 |
-| M51 | survived `tb_tile_switch`, an X read past the end of an array; known failure | 28 |
-| the other 28 unit rows | not run on this tree | |
-
-The top-level rows were not run on this tree. Method, waivers and the
-earlier results are in `doc/verification.rst`.
+M06, M09 and M16 are the top-level rows of `make mutants-top`, outside CI
+and not run on this tree. Method and waivers are in `doc/verification.rst`.
 
 ### Coverage
 
-`make coverage` has not run on this RTL (see the known issues). The
-coverage testbench of this tree verilates with one shared set of tile
-counters (31,908 points a tile, line, branch and cover-property points,
-no toggle points), but its build was stopped before it compiled, so the
-memory and CPU time of a full-size coverage line are not measured. The
-method and the last figures are in `doc/verification.rst`.
+`make coverage` has not run on this RTL (see the known issues). The method
+and the last figures are in `doc/verification.rst`.
 
 ### Layout and gate level
 
-`make pnr` lays out the reduced build's input port with its RAM macros,
-because the reduced router is far past what routes here (see
-`doc/implementation.rst`). No run has completed on this RTL. The latest one
-routed every net globally with no overflow, and after the flow's repair it
-missed setup by 6.2 ps on 40 endpoints, flop to flop from the row-bus
-arbiter's deficit counters into the input buffer's list state, with hold met
-(+0.07 ps) at both corners.
-
-`make gate` and `make gate-x` take the whole reduced router through the
-flow's synthesis (218,711 cells) and run the netlist in Icarus with the
-ASAP7 cell models and our RAM macro models. On this RTL the netlist passed
-the directed port testbench `dv/gate/klv_gate_tb.sv`, which stands in for a
-top-level test because Icarus cannot read the top-level testbench's package
-(26 of 26 packets, one on every route, in 325 cycles), and, started from X,
-left reset with every control output known (`gate_reset_x: PASS`).
-`make gate-rtl` runs the same testbench on the RTL and passes.
-
+`make pnr` lays out the reduced build's input port with its three RAM
+macros, because the reduced router is far past what routes here, and
+`scripts/pnr_report.py` fails the run on any missing report, unrouted net,
+DRC violation or negative setup or hold slack at either corner. No run has
+completed, and none has run on this tree. The latest, on the input port
+with the input-side pipelining, routed every net globally with no overflow
+and missed setup by 6.2 ps on 40 endpoints after the flow's repair, flop to
+flop from the row-bus arbiter's deficit counters into the input buffer's
+list state, with hold met at both corners; it was stopped in detailed
+routing. `make gate` and `make gate-x` synthesize the whole reduced router
+through the flow and run the netlist in Icarus with the ASAP7 cell models;
+on the tree with the input-side pipelining the netlist passed the directed
+port testbench `dv/gate/klv_gate_tb.sv` (26 of 26 packets) and left reset
+with every control output known. Details are in `doc/implementation.rst`.
 
 ## Known issues
 
 | issue | figure and reason |
 |---|---|
-| Timing at 450 MHz (`make synth`) | missed. `make synth` of this RTL gives the whole tile -2,591.6 ps (-2,586.8 ps flop to flop), with the input port at -2,988.3 ps, the row-bus arbiter -1,873.6, the subswitch allocator -936.5, the switch slice -758.1, the input buffer -303.0, the route unit -144.5, the tile output -114.7 and the output allocator -12.2 ps, and the top -1,344.8 ps (see "Synthesis and timing"). Two attempts were made. The first, in this tree, registers the row buses and the column-buffer credits and blocked bits on entry to the switch slice and the output allocator's pick, checks escalation a cycle ahead and shares one configuration stage: the switch slice went from -1,972.6 to -758.1 ps and the tile output from -1,503.3 to -114.7 ps against the last run before it, with zero-load latency still 13 cycles and `uniform_random` at 0.913. The input port got worse with the column queues (-1,451.8 to -2,988.3 ps), because the row-bus pick now runs over 64 (column, VC) pairs into 256 list tails. The second attempt lands the blocked bits and class weights in flops, keeps the bypass off the pair arbiter, reads the RAM through an address register per macro group and takes two 256:1 selects off the pick, and registers the subswitch's column-VC lifts; it exists outside this tree and has not run at full size, so it is not merged |
-| DR-4, an input alone on its VC in its row | `hotspot_rows` gives inputs 0.719 to 9.898 of an equal share against 0.95 to 1.05 (known failure). A rework of the output's link-VC and row shares exists outside this tree; at unit level it gives every (row, VC) queue 1.000 of its share (`tb_output_alloc_shares`), but it has not been measured at full size, so it is not merged |
-| DR-15, VC-1 past a stalled VC-0 packet to the same column | `dr15_vc_past_stalled` gives 0.392 flits per cycle against 0.99 (known failure). The stalled VC-0 packet owns its column VC, so by the row-buffer sharing rule it is not blocked and keeps every shared slot of its row buffer; VC-1 packets to that column then move on their one reserved slot (0.200) and their backlog fills the input's VC-1 allotment, which slows VC 1 to every column. The sharing rule and the DR-15 expectation conflict; the rule has not been changed |
-| Escalation scope | an escalated head behind a row-mate at a row-buffer front can lose the link VC to a next owner that is not escalated (`escalation_row_front`, the head left after 2,235 cycles but behind the next owner), and an escalated head at an input does not lift the packet whose waiting flits hold its row-buffer slots (`escalation_row_slots`, 2,504 cycles, against 2,240). Both are known failures. The fix for both exists outside this tree and has not run at full size |
-| Minimum age threshold | `hotspot_age_min` holds the bound (2,179 cycles with 33-flit packets against 2,240) only by escalation: 407 of its 33-flit heads escalated for sure, where fair service within the derivation of `AGE_THRESHOLD_MIN` would escalate none. The last `make age-probe`, on the tree before the column queues, showed the output's row deficits letting a row fall 4 to 13 packets behind where the derivation allows one. Neither a tighter row fairness nor a corrected derivation is in this tree |
+| Timing at 450 MHz (`make synth`) | missed. In this tree the input port misses by 2,988.3 ps (2,586.8 flop to flop), the row-bus arbiter by 1,873.6, the subswitch allocator by 753.3, the switch slice by 563.2, the input buffer by 303.0, the route unit by 144.5, the tile output by 102.9 and the output allocator by 18.5 ps (see "Synthesis and timing"); the whole tile and the top have not been timed on this tree. Two attempts were made at the input side. The second, which lands the blocked bits, credits and class weights in flops and reads the input buffer through an address register per macro group, brought the whole tile to -1,071.2 ps, but it costs `dr2_owner_streams` a cycle (34 cycles for 33 flits), so it is kept out of this tree (`doc/implementation.rst`) |
+| DR-4, an input alone on its VC in its row | `hotspot_rows` gives inputs 0.903 to 4.982 of an equal share against 0.95 to 1.05 (known failure). The level-0 inputs get 0.903 to 0.908 and the lone level-1 and level-2 inputs of the mixed row get 2.7 and 5.0 times their share. The output's link-VC tokens reload whenever no requesting link VC holds a token, so a gap in VC 0's requests refills the lone VCs' tokens and drops VC 0's remainder; deficits with carry-over, as in `klv_share_deficits`, are the likely fix and have not been built |
+| DR-15, VC-1 past a stalled VC-0 packet to the same column | `dr15_vc_past_stalled` gives 0.392 flits per cycle against 0.99 (known failure). The stalled VC-0 packet owns its column VC, so by the row-buffer sharing rule it is not blocked and keeps every shared slot of its row buffer. A rule that marked a VC blocked while its front could go but its column VC had no column-buffer credit gave 1.000, but it cost `dr2_owner_streams` (1.091 cycles per flit) and `escalation_row_front`, so it was taken back (`doc/architecture.rst`) |
+| Escalation of a head waiting for row-buffer slots | `escalation_row_slots` measures 2,505 cycles against 2,240 (known failure): the input does not raise the row-bus lift in this tree, and with the lift wired (with the input-side pipelining) it still measured 2,505 |
+| Escalation check module | `klv_escalation_check` is used by the subswitch and output allocators; the row-bus arbiter of this tree keeps its own check |
 | An owner that starts after a waiting packet of the same input | `tb_switch_waiting_first` streams 33 flits in 41 cycles against at most 37 (known failure), the price of letting whole waiting packets leave the input queue |
-| CI on two cores | a clean-clone run restricted to two cores needs at least 143 minutes (17,157 s of CPU in the 8-core run), over the 100 minutes aimed at and the 120 minutes CI allows; see "Continuous integration". The column queues made each 64-port line 30 to 45% more expensive to simulate, and no faster model of the tile was found (`perf` puts 80% of the samples in the tile's clocked logic, spread over straight-line functions with none above 9%, and `-O2` gave no gain at twice the build time) |
-| Coverage | `make coverage` has not run on this RTL, so there are no line, branch or cover-point figures for it, and the five cover points added for the lift and the pipelined allocators are not measured; the last figures (99.7% of lines, 99.0% of branches, 4 of 39 cover points never hit) are from the tree before the column queues. The memory and CPU time of a full-size coverage line are not measured either, because the coverage build was stopped to leave the machine to the unit mutant run. Coverage is not in CI, because the counters double the simulation's CPU time (`tb_tile_switch` 3.70 s to 7.84 s), which two cores cannot give |
-| Formal | the input buffer (depth 8), the switch slice (depth 12) and the reduced router (depth 20) are bounded checks, not proofs; their unbounded attempts in `make formal-deep` were left undecided (the input buffer's, with its induction lemmas, after 11 minutes of k-induction and 19 minutes of `abc pdr` on this tree). The switch harness holds the row inputs' lift requests low. The router check does not reach the pins. The new properties run in the reduced-build Verilator run of the harnesses, not in the full-size testbench |
-| Mutant rows | `make mutants` has not run whole on this tree; of its 38 unit rows M10, M13, M27, M44, M45, M47, M48 and M49 were killed, M46 survived every output-allocator testbench (known failure, it needs a sharper test of an owner parked on its link VC), M51 survived `tb_tile_switch` (known failure, a read past the end of a packed array that two-state simulation cannot see), and the other 28 rows were not run. M43 and M50 are equivalent mutants of `klv_output_alloc` (an extra generate pass that writes only past the end of an array, and a constant whose two arms agree for every depth) that eqy cannot prove within a CI limit: its check cut the allocator into 12,110 partitions in 21 minutes at a load of 27 and proved about two a second. Both are on the known-failures list. M19 and M34 are waived. A mutant row of `tb_tile_switch` rebuilds the whole testbench (105 to 109 s of CPU against 106 s for the clean build), so the unit rows' CPU grows with every row in the switch and output slices. The top-level rows M06, M09 and M16 run in `make mutants-top`, outside CI, and were not run on this tree |
-| Layout (`make pnr`) | no complete run. On the layout build (the reduced build's input port with its 3 RAM macros, 18,295 cells) the latest run placed the design, built the clock tree and routed every net globally with no overflow. Setup missed by 0.3 ps after the clock tree and by 6.2 ps on 40 endpoints after global route and the flow's repair, flop to flop from the row-bus arbiter's deficit counters and class weights through the flit pick into the input buffer's list state (about 38 gates). A repair of every failing endpoint by hand went no further than -5.7 ps, so the path needs an RTL change. Detailed routing had not finished when this was written, so there are no DRC or signoff figures. `make gate` and `make gate-x` pass on the reduced router's netlist |
+| CI on two cores | a clean-clone run restricted to two cores needs at least 123 minutes (14,791 s of CPU in the 6-core run), over the 100 minutes aimed at and the 120 minutes CI allows. The tile library takes about 90% of a 64-port simulation, and `-O2` and `-Os` made it 11 to 16% slower than `-O1` (`doc/verification.rst`) |
+| Coverage | `make coverage` has not run on this RTL, so there are no line, branch or cover-point figures for it, and the four cover points added for the lift and the allocators are not measured; the last figures (99.7% of lines, 99.0% of branches, 4 of 39 cover points never hit) are from the tree before the column queues. Coverage is not in CI, because the counters double the simulation's CPU time, which two cores cannot give |
+| Formal | the input buffer (depth 8), the switch slice (depth 12) and the reduced router (depth 20) are bounded checks, not proofs, and their unbounded attempts in `make formal-deep` were left undecided. The switch harness holds the row inputs' lift requests low. The router check does not reach the pins. The properties run in the reduced-build Verilator run of the harnesses, not in the full-size testbench |
+| Mutant rows | M43 (an extra generate pass that writes only past the end of an array) and M50 (a constant whose two arms agree for every buffer depth) in `klv_output_alloc` are equivalent by reasoning, but eqy does not prove them within its 1,800 s limit. M46 survives every output-allocator testbench and needs a sharper test of an owner parked on its link VC with nothing queued. M51 reads one element past the end of a packed array, which the language makes X and two-state simulation cannot see. All four are on the known-failures list. M19 and M34 are waived, so both allowed waivers are used. The unit mutant rows took 1,755 s of CPU in CI, because a row of `tb_tile_switch` or `tb_tile_output` rebuilds the whole testbench |
+| Layout (`make pnr`) | no complete run, and none on this tree. On the input port with the input-side pipelining, setup missed by 6.2 ps after global route; on this tree's input port the last run missed by 548 ps after the clock tree (`doc/implementation.rst`) |
+| Gate level | `make gate` and `make gate-x` have not run on this tree; they passed on the tree with the input-side pipelining |
 | Full-size lint and elaboration | Verilator and Yosys run on one full-size tile and on the whole reduced router, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB |
-| `make regress-extra` | not run on this tree |
+| `make regress-extra`, `make mutants-top` | not run on this tree |
 | Arrival order across service classes | packets of different service classes on one input VC may pass each other, as the interface specification states; `+ORDER_PER_VC` makes the scoreboard check the stricter order |
-
