@@ -21,10 +21,16 @@ TB_BIN       := $(BUILD)/tb/V$(TB_TOP)
 TB_FLAGS     := --main --exe --timing --assert --hierarchical --x-assign unique --x-initial unique \
                 -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT --top-module $(TB_TOP) dv/tb/sim.vlt
 # The generated makefiles default to -Os, which compiles this code 1.3 to 8 times
-# slower than -O1. Construction code runs once, so it is built at -O0. The tile
-# library, where nearly all of the simulation time goes, also ran 11 to 16% slower
-# at -O2 and at -Os than at -O1, so it keeps -O1 as well.
+# slower than -O1. Construction code runs once, so it is built at -O0.
 TB_OPT       := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# The tile library takes nearly all of the simulation time, so clang builds it with a
+# profile from a few short training runs. The clocked code is straight-line functions
+# of up to 36,000 lines, and the profile lets clang move the branches that no cycle
+# takes out of the way. It took 53% less CPU than gcc 12 at -O1 on uniform_random and
+# hotspot_fair. The top is compiled by gcc, because clang was slower there.
+TB_TILE_CXX  ?= clang++-19
+TB_TILE_FAST := -O1
+TB_PROFILE   := $(abspath $(BUILD))/tb/profile
 TB_OBJCACHE  ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
@@ -76,14 +82,32 @@ tb: $(TB_BIN)
 # tile's outputs in one plain rule, so a parallel make would verilate the tile twice
 # into the same folder at once. scripts/verilate_tb.sh verilates the tile without the
 # testbench packages and has its wrapper evaluate it on clock and reset events only.
-# The top's own makefile then builds the tile library and the top's objects under one
-# job server, so neither waits for the other. The binary takes the time the sources
-# were read, so that a source edited during the build makes it out of date.
-$(TB_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh)
+# The tile library is then built with instrumentation, and the top links against it
+# with the profile runtime. After the training runs the library is compiled again
+# with their profile, and the top, whose objects are up to date, is linked once more.
+# Verilator's own dependency lists are removed first: with a BUILD given as an absolute
+# path, the generated makefiles would look for the sources they name in their own folder
+# once the first compile has left its dependency files. The binary takes the time the
+# sources were read, so that a source edited during the build makes it out of date.
+$(TB_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh) \
+    scripts/train_tile.sh
 	mkdir -p $(BUILD)/tb
 	touch $(BUILD)/tb/sources_read
 	VERILATOR=$(VERILATOR) scripts/verilate_tb.sh $(BUILD)/tb $(TB_TOP) $(TB_FLAGS) -f $(RTL_F) -f $(TB_F) \
 	  > $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
+	rm -f $(BUILD)/tb/*__ver.d $(BUILD)/tb/Vklv_tile/*__ver.d
+	$(MAKE) -C $(BUILD)/tb/Vklv_tile -f Vklv_tile.mk -j $(JOBS) $(TB_OPT) CXX=$(TB_TILE_CXX) \
+	  OPT_FAST="$(TB_TILE_FAST) -fprofile-generate" OBJCACHE=$(TB_OBJCACHE) libklv_tile.a \
+	  >> $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
+	$(MAKE) -C $(BUILD)/tb -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) \
+	  LINK=$(TB_TILE_CXX) USER_LDFLAGS=-fprofile-generate \
+	  >> $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
+	scripts/train_tile.sh $(BUILD)/tb/V$(TB_TOP) $(TB_PROFILE) $(JOBS) \
+	  >> $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
+	rm -f $(BUILD)/tb/Vklv_tile/*.o $(BUILD)/tb/Vklv_tile/*.gch $(BUILD)/tb/Vklv_tile/libklv_tile.a
+	$(MAKE) -C $(BUILD)/tb/Vklv_tile -f Vklv_tile.mk -j $(JOBS) $(TB_OPT) CXX=$(TB_TILE_CXX) \
+	  OPT_FAST="$(TB_TILE_FAST) -fprofile-use=$(TB_PROFILE)/tile.profdata" OBJCACHE=$(TB_OBJCACHE) libklv_tile.a \
+	  >> $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
 	$(MAKE) -C $(BUILD)/tb -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) \
 	  >> $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
 	touch -r $(BUILD)/tb/sources_read $@
