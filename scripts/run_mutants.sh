@@ -72,6 +72,61 @@ if [[ "$scope" == unit ]]; then
   export UNIT_WALL_LIMIT=900
 fi
 
+# The gold script of an eqy check, run on TREE through a link named gold, written to
+# OUT.il as a netlist that two trees can be compared by. Source positions are dropped,
+# internal names are taken from the named wires they drive, and the module-level
+# connections are sorted, because their order carries no meaning. Equal files mean the
+# same netlist, so the mutant is equivalent as slang elaborates it.
+elaborate() {
+  local check="$1" tree="$2" out="$3"
+  local dir="$out.work"
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  ln -sfn "$tree" "$dir/gold"
+  {
+    awk '/^\[gold\]/ { on = 1; next } /^\[/ { on = 0 } on && NF' "$check"
+    printf '%s\n' "opt_clean -purge" "setattr -unset src" "setattr -mod -unset src" "autoname" "sort" \
+      "write_rtlil netlist.il"
+  } > "$dir/netlist.ys"
+  (cd "$dir" && yosys -q -l netlist.log netlist.ys) > /dev/null 2>&1 || return 1
+  gawk '
+    /^#/ { next }
+    /^module / { delete joins; count = 0 }
+    /^  connect / { joins[++count] = $0; next }
+    /^end$/ && count { n = asort(joins); for (i = 1; i <= n; i++) print joins[i]; count = 0 }
+    { print }' "$dir/netlist.il" > "$out.il"
+}
+export -f elaborate
+
+# Runs a command in a session of its own and stops it once the CPU time of the session,
+# reaped children included, passes LIMIT seconds; it then returns 152. A wall-clock limit
+# alone gives a proof whatever the machine has spare, from a tenth of a core beside the
+# CI regression to whole cores on an idle machine.
+cpu_limited() {
+  local limit="$1"
+  shift
+  setsid "$@" &
+  local pid=$! ticks used
+  ticks=$(getconf CLK_TCK)
+  while kill -0 "$pid" 2> /dev/null; do
+    sleep 2
+    used=$(cat /proc/[0-9]*/stat 2> /dev/null | awk -v session="$pid" '
+      { sub(/^.*\) /, ""); if ($4 == session) total += $12 + $13 + $14 + $15 }
+      END { printf "%d", total }')
+    if ((used > limit * ticks)); then
+      kill -TERM "$pid" 2> /dev/null
+      sleep 5
+      cat /proc/[0-9]*/stat 2> /dev/null |
+        awk -v session="$pid" '{ pid = $1; sub(/^.*\) /, ""); if ($4 == session) print pid }' |
+        xargs -r kill -KILL 2> /dev/null
+      wait "$pid"
+      return 152
+    fi
+  done
+  wait "$pid"
+}
+export -f cpu_limited
+
 run_row() {
   local id="$1" file="$2" line="$3" old="$4" new="$5" test="$6" text="$7"
   local work="$8" out="$9"
@@ -163,26 +218,40 @@ run_row() {
     fi
   fi
 
-  # A survivor in a unit with an equivalence check is proved equivalent by eqy or stays
-  # a survivor; a proof that fails or runs out of time proves nothing. A waived row is
-  # not checked again, because its proof did not finish in any limit CI can give it.
+  # A survivor in a unit with an equivalence check is proved equivalent or stays a
+  # survivor; a proof that fails or runs out of time proves nothing. A waived row is not
+  # checked again, because its proof did not finish in any limit CI can give it. The
+  # netlists are compared first, and eqy runs only where they differ.
   local check
   check="dv/mutants/$(basename "$file" .sv).eqy"
   if [[ "$verdict" == survived && -f "$check" ]] &&
       ! awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$waivers" 2> /dev/null; then
-    local root proof
+    local root proof clean_netlist
     root=$PWD
     proof="$copy/equivalence"
     mkdir -p "$proof"
-    ln -sfn "$root" "$proof/gold"
-    ln -sfn "$(cd "$copy" && pwd)" "$proof/gate"
-    (cd "$proof" && timeout "${MUTANT_EQY_LIMIT:-1800}" eqy -f -j 1 -d run "$root/$check") \
-      > "$copy/eqy.log" 2>&1
-    if grep -q "Successfully proved designs equivalent" "$proof/run/logfile.txt" 2> /dev/null; then
+    clean_netlist="$work/netlists/$(basename "$check" .eqy).il"
+    mkdir -p "$work/netlists"
+    flock "$clean_netlist.lock" bash -c '[[ -s "$2" ]] || elaborate "$1" "$3" "$(dirname "$2")/$(basename "$2" .il)" > /dev/null && [[ -s "$2" ]]' \
+      _ "$root/$check" "$clean_netlist" "$root"
+    if [[ -s "$clean_netlist" ]] && elaborate "$root/$check" "$(cd "$copy" && pwd)" "$proof/netlist" &&
+        cmp -s "$clean_netlist" "$proof/netlist.il"; then
       verdict=equivalent
-      detail="$detail, eqy $check"
+      detail="$detail, same netlist as the clean tree by the gold script of $check"
     else
-      detail="$detail, not proved by eqy $check"
+      ln -sfn "$root" "$proof/gold"
+      ln -sfn "$(cd "$copy" && pwd)" "$proof/gate"
+      (cd "$proof" && cpu_limited "${MUTANT_EQY_CPU:-120}" \
+          timeout "${MUTANT_EQY_LIMIT:-1800}" eqy -f -j 1 -d run "$root/$check") > "$copy/eqy.log" 2>&1
+      local status=$?
+      if grep -q "Successfully proved designs equivalent" "$proof/run/logfile.txt" 2> /dev/null; then
+        verdict=equivalent
+        detail="$detail, eqy $check"
+      elif ((status == 152)); then
+        detail="$detail, not proved by eqy $check within ${MUTANT_EQY_CPU:-120} s of CPU"
+      else
+        detail="$detail, not proved by eqy $check"
+      fi
     fi
   fi
 
