@@ -30,7 +30,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 .PHONY: all lint lint-full lint-small lint-layout elab elab-full elab-small test tb unit mutants mutants-top \
         regress regress-extra probe age-probe synth pnr gate gate-x gate-rtl formal formal-prove formal-deep formal-sim \
-        coverage coverage-tb tb-small test-small clean
+        coverage coverage-tb coverage-small coverage-small-tb tb-small test-small clean
 
 all: lint elab test
 
@@ -234,26 +234,45 @@ formal-sim:
 COV_BUILD    := $(BUILD)/coverage
 COV_BIN      := $(COV_BUILD)/tb/V$(TB_TOP)
 COV_FLAGS    := --coverage-line --coverage-user +define+KLV_COVERAGE dv/coverage/coverage.vlt
+COV_SOURCES  := $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh) \
+                dv/coverage/coverage.vlt scripts/share_tile_coverage.sh
+
+# The tile library's final call deletes its model, but main() writes the coverage data
+# after the final blocks and reads every tile's counters then. The coverage build drops
+# the delete, so the tiles live to the end of the process. Arguments: folder, extra flags.
+define coverage_build
+	mkdir -p $(1)/tb
+	VERILATOR=$(VERILATOR) scripts/verilate_tb.sh $(1)/tb $(TB_TOP) $(TB_FLAGS) $(COV_FLAGS) $(2) \
+	  -f $(RTL_F) -f $(TB_F) > $(1)/tb/build.log 2>&1 || { tail -50 $(1)/tb/build.log; exit 1; }
+	[[ $$(grep -c '^ *delete handlep__V;$$' $(1)/tb/Vklv_tile/klv_tile.cpp) -eq 1 ]] || \
+	  { echo "coverage: the tile library's final call has changed form" >&2; exit 1; }
+	sed -i '/^ *delete handlep__V;$$/d' $(1)/tb/Vklv_tile/klv_tile.cpp
+	scripts/share_tile_coverage.sh $(1)/tb/Vklv_tile
+	$(MAKE) -C $(1)/tb -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) \
+	  >> $(1)/tb/build.log 2>&1 || { tail -50 $(1)/tb/build.log; exit 1; }
+endef
 
 coverage-tb: $(COV_BIN)
 
-$(COV_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh) dv/coverage/coverage.vlt \
-    scripts/share_tile_coverage.sh
-	mkdir -p $(COV_BUILD)/tb
-	VERILATOR=$(VERILATOR) scripts/verilate_tb.sh $(COV_BUILD)/tb $(TB_TOP) $(TB_FLAGS) $(COV_FLAGS) \
-	  -f $(RTL_F) -f $(TB_F) > $(COV_BUILD)/tb/build.log 2>&1 || { tail -50 $(COV_BUILD)/tb/build.log; exit 1; }
-	@# The tile library's final call deletes its model, but main() writes the coverage data
-	@# after the final blocks and reads every tile's counters then. The coverage build drops
-	@# the delete, so the tiles live to the end of the process.
-	[[ $$(grep -c '^ *delete handlep__V;$$' $(COV_BUILD)/tb/Vklv_tile/klv_tile.cpp) -eq 1 ]] || \
-	  { echo "coverage-tb: the tile library's final call has changed form" >&2; exit 1; }
-	sed -i '/^ *delete handlep__V;$$/d' $(COV_BUILD)/tb/Vklv_tile/klv_tile.cpp
-	scripts/share_tile_coverage.sh $(COV_BUILD)/tb/Vklv_tile
-	$(MAKE) -C $(COV_BUILD)/tb -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) \
-	  >> $(COV_BUILD)/tb/build.log 2>&1 || { tail -50 $(COV_BUILD)/tb/build.log; exit 1; }
+$(COV_BIN): $(COV_SOURCES)
+	$(call coverage_build,$(COV_BUILD))
 
 coverage: coverage-tb
 	scripts/run_coverage.sh $(COV_BIN) $(COV_BUILD) $(JOBS)
+
+# Reduced-build coverage (2 x 2 tiles) on the reduced list. Its figures are not the
+# coverage of the design, but its runs show what the counters cost in memory and time.
+COV_SMALL_BUILD := $(BUILD)/coverage_small
+COV_SMALL_BIN   := $(COV_SMALL_BUILD)/tb/V$(TB_TOP)
+
+coverage-small-tb: $(COV_SMALL_BIN)
+
+$(COV_SMALL_BIN): $(COV_SOURCES)
+	$(call coverage_build,$(COV_SMALL_BUILD),+define+KLV_SMALL)
+
+coverage-small: coverage-small-tb
+	KLV_COV_LIST=dv/tests/cases/regression_small.list \
+	  scripts/run_coverage.sh $(COV_SMALL_BIN) $(COV_SMALL_BUILD) $(JOBS)
 
 # Lost cycles per arbitration point and cause in the uniform random test
 probe: tb
