@@ -241,14 +241,14 @@ run_row() {
     else
       ln -sfn "$root" "$proof/gold"
       ln -sfn "$(cd "$copy" && pwd)" "$proof/gate"
-      (cd "$proof" && cpu_limited "${MUTANT_EQY_CPU:-120}" \
+      (cd "$proof" && cpu_limited "${MUTANT_EQY_CPU:-60}" \
           timeout "${MUTANT_EQY_LIMIT:-1800}" eqy -f -j 1 -d run "$root/$check") > "$copy/eqy.log" 2>&1
       local status=$?
       if grep -q "Successfully proved designs equivalent" "$proof/run/logfile.txt" 2> /dev/null; then
         verdict=equivalent
         detail="$detail, eqy $check"
       elif ((status == 152)); then
-        detail="$detail, not proved by eqy $check within ${MUTANT_EQY_CPU:-120} s of CPU"
+        detail="$detail, not proved by eqy $check within ${MUTANT_EQY_CPU:-60} s of CPU"
       else
         detail="$detail, not proved by eqy $check"
       fi
