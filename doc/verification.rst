@@ -454,6 +454,35 @@ made its edits, so only the first of the 64 tiles registers its 31,908
 points. A full-size run's memory with the edits
 has still not been measured.
 
+``make coverage-small`` builds the same coverage testbench in the reduced
+build (``build/coverage_small``) and runs
+``dv/tests/cases/regression_small.list`` on it through
+``scripts/run_coverage.sh``. It shows what the counters cost without a
+64-port build. On this tree the reduced tile has 3,338 points (line, branch
+and cover-property points) and registers each twice, and the testbench top
+registers 710 more.
+
+.. list-table:: Memory of reduced-build runs
+   :header-rows: 1
+
+   * - run
+     - peak memory
+   * - ``all_pairs`` (seed ``pairs_a``) on ``make tb-small``
+     - 41.8 MB
+   * - the same run on ``make coverage-small-tb``
+     - 45.2 MB
+   * - largest of the 28 runs of ``make coverage-small``
+     - 45 MB
+
+The counters and their records therefore cost about 3.4 MB at this size.
+The build has no toggle points, so nothing can be left out that keeps the
+line, branch and cover-property figures. The 28 runs took 6 s of CPU
+together, and the 8 that failed are exactly the lines of
+``dv/tests/cases/known_failures_small.list``. The target itself fails on the
+reduced build (``klv_regs`` under 90%, 15 of 47 cover points not hit),
+because the reduced list leaves out the tests that need 64 ports. Its
+figures are not the coverage of the design.
+
 The tile library's final call deletes its model, but the generated ``main()``
 writes the coverage data after the final blocks, so the coverage rule also
 removes that delete and fails if it is not found exactly once.
@@ -515,7 +544,14 @@ only files to draw from. Later draws only add rows. A row names the unit
 testbench of its file where there is one, and a top-level test otherwise.
 Rows of ``klv_rowbus_arbiter`` name ``tb_ibuf_rowbus``, the testbench
 written for that arbiter, and rows of ``klv_share_deficits`` name
-``tb_tile_output``.
+``tb_tile_output``. A row of ``klv_subswitch_alloc`` or ``klv_output_alloc``
+names the allocator's own testbench (``tb_subswitch_age``,
+``tb_output_alloc_*``) where that testbench kills it, because a row of
+``tb_tile_switch`` or ``tb_tile_output`` rebuilds the whole slice for 85 to
+120 s of CPU against 13 to 21 s. M10, M13 and M42 name ``tb_subswitch_age``
+and M47 names ``tb_output_alloc_pending`` for that reason. M27 survives
+``tb_subswitch_age`` and stays on ``tb_tile_switch``, and a survivor keeps
+the slice testbench, which is the stronger test.
 
 A row keeps the text of its line as drawn, and ``scripts/run_mutants.sh``
 applies the change to the line with exactly that text nearest to the drawn
@@ -533,9 +569,20 @@ run of the catching testbenches. A build error or a wall-clock time-out is
 no kill.
 
 A survivor in a file that has an eqy check (``dv/mutants/UNIT.eqy``) is
-checked against the clean tree at once, and counts as equivalent only when
-eqy proves it. Otherwise a survivor needs a new test, or a line in
-``dv/mutants/waivers.tsv`` with its reason, and at most two may be waived.
+checked against the clean tree at once. The runner first runs the check's
+gold script on the clean tree and on the mutant copy and compares the two
+netlists, with source positions dropped, internal names taken from the
+named wires they drive and the module-level connections sorted. Equal
+netlists make the row equivalent. Where they differ, eqy runs, and the row
+counts as equivalent only when eqy proves it within ``MUTANT_EQY_CPU``
+seconds of CPU (60 by default, summed over eqy and every process it
+starts, about five times the longest proof eqy gives on this tree) and ``MUTANT_EQY_LIMIT`` seconds of wall time (1,800). The CPU
+budget is what bounds a proof. With the wall limit alone, eqy took whatever
+the machine had spare, about a tenth of a core beside the CI regression but
+up to 1,800 s of CPU a row on an idle machine. Both checks hold only for
+slang's elaboration, as described below. Otherwise a survivor needs a new
+test, or a line in ``dv/mutants/waivers.tsv`` with its reason, and at most
+two may be waived.
 ``make mutants`` runs the rows with a unit testbench and is part of
 ``make test``. ``make mutants-top`` runs the others, each on a 64-port
 testbench built with the mutant in it.
@@ -624,17 +671,40 @@ partitions, of which 1,049 were proved and none failed before the first
 large group held the solver for six minutes and the run was stopped. One
 partition for the whole allocator gave a SAT problem of 2.8 million
 variables, and ABC's PDR on it timed out on every output in its first
-frame. M43 and M50 therefore stay on the known-failures list.
+frame.
 
-The catching testbenches are built at ``-O0`` through ccache, which helps
-only where the one-line change leaves most generated files alone. A row
-of ``tb_tile_switch`` took 105 to 109 s of CPU against 106 s for the clean
-build, because Verilator inlines the switch slice into a few large files.
-On ``tb_klv_input_front`` a clean build took 38.9 s and a mutant build
-(M25's change) 7.2 s, and with ``-fno-inline`` 51.5 s and 6.9 s, so
-``-fno-inline`` gains nothing there. It was not tried on the switch and
-output testbenches, where it could keep the mutated module in files of its
-own.
+The netlist comparison settles M50, whose netlist is the clean one, and
+M21 and M24, whose extra pass slang drops entirely. M43's netlist is not
+equal to the clean one. After the comparison's renaming it differs in 45
+or-gates and the names of the ``before_q`` enables of one VC slice, which
+the comparison cannot tell from a real change, so M43 goes to eqy. Within
+its 60 s budget eqy does not get past partitioning the allocator (about
+150 s of wall time at a load of 15), so M43 and M46 stay unproved and on
+the known-failures list. The Yosys flow ``equiv_make``, ``equiv_simple``,
+``equiv_induct`` was also tried. It proved M21 in 7 s and M31 in under a
+second, but left 5 cells of M32 unproved, which eqy proves, and took 281 s
+to prove M50 on the allocator, so it is not used.
+
+The catching testbenches are built at ``-O0`` through ccache, and ccache
+does hit across the copies. Every compile runs in the object folder with
+relative paths, and the generated files of a mutant that leaves the model's
+variables alone are the clean build's byte for byte (a row of
+``tb_klv_input_front`` builds in 7 to 10 s of CPU against 36 s for the
+clean build in CI). What defeats the cache on ``tb_tile_switch`` and
+``tb_tile_output`` is the root header. Verilator inlines the whole slice
+into one model class, every generated file includes its header, and the
+header lists every variable of the model. A mutant that lets Verilator drop
+a variable, or that adds a generate pass, changes the header and so all
+37 generated files of ``tb_tile_switch`` or all 49 of ``tb_tile_output``. M10, M26, M27, M42 and M43 are such rows. M47 changes
+only the numbering of Verilator's DFG temporaries
+(``__VdfgRegularize_*``) in the header. With ``-fno-dfg`` on the clean and
+the mutant build, M47's generated code differed from the clean one in 3 of
+51 files and in no header, but M10 and M26 still changed the header.
+``-fno-inline`` shrank the generated code only from 32.7 to 28.0 MB on
+``tb_tile_switch`` and from 33.4 to 29.8 MB on ``tb_tile_output``, and every
+file still includes every class header through the symbol table. Neither
+flag is used, because the clean unit builds would have to take it too, and
+their cost with it was not measured.
 
 Input buffer and row-bus arbiter
 --------------------------------
