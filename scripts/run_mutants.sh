@@ -99,12 +99,14 @@ elaborate() {
 export -f elaborate
 
 # Runs a command in a session of its own and stops it once the CPU time of the session,
-# reaped children included, passes LIMIT seconds; it then returns 152. A wall-clock limit
-# alone gives a proof whatever the machine has spare, from a tenth of a core beside the
-# CI regression to whole cores on an idle machine.
+# reaped children included, passes LIMIT seconds; it then writes the seconds it saw to
+# USED_FILE and returns 152. A wall-clock limit alone gives a proof whatever the machine
+# has spare, from a tenth of a core beside the CI regression to whole cores on an idle
+# machine. The processes stopped here are never reaped by this shell, so their time is
+# missing from times and the caller takes it from USED_FILE.
 cpu_limited() {
-  local limit="$1"
-  shift
+  local limit="$1" used_file="$2"
+  shift 2
   setsid "$@" &
   local pid=$! ticks used
   ticks=$(getconf CLK_TCK)
@@ -120,12 +122,22 @@ cpu_limited() {
         awk -v session="$pid" '{ pid = $1; sub(/^.*\) /, ""); if ($4 == session) print pid }' |
         xargs -r kill -KILL 2> /dev/null
       wait "$pid"
+      echo $((used / ticks)) > "$used_file"
       return 152
     fi
   done
   wait "$pid"
 }
 export -f cpu_limited
+
+# User and system seconds of finished children from the second line of times
+children_cpu() {
+  tail -1 "$1" | awk '{
+    total = 0
+    for (i = 1; i <= 2; i++) { split($i, part, /[ms]/); total += part[1] * 60 + part[2] }
+    printf "%.0f", total }'
+}
+export -f children_cpu
 
 run_row() {
   local id="$1" file="$2" line="$3" old="$4" new="$5" test="$6" text="$7"
@@ -241,7 +253,8 @@ run_row() {
     else
       ln -sfn "$root" "$proof/gold"
       ln -sfn "$(cd "$copy" && pwd)" "$proof/gate"
-      (cd "$proof" && cpu_limited "${MUTANT_EQY_CPU:-60}" \
+      times > "$proof/before.times"
+      (cd "$proof" && cpu_limited "${MUTANT_EQY_CPU:-60}" eqy.cpu \
           timeout "${MUTANT_EQY_LIMIT:-1800}" eqy -f -j 1 -d run "$root/$check") > "$copy/eqy.log" 2>&1
       local status=$?
       if grep -q "Successfully proved designs equivalent" "$proof/run/logfile.txt" 2> /dev/null; then
@@ -255,13 +268,14 @@ run_row() {
     fi
   fi
 
-  # CPU time of the copy, build and run, from this shell's finished children
+  # CPU time of the copy, build and run, from this shell's finished children, and for
+  # an eqy run stopped at its budget, the time up to eqy plus what the budget saw
   local cpu
   times > "$work/$id.times"
-  cpu=$(tail -1 "$work/$id.times" | awk '{
-    total = 0
-    for (i = 1; i <= 2; i++) { split($i, part, /[ms]/); total += part[1] * 60 + part[2] }
-    printf "%.0f", total }')
+  cpu=$(children_cpu "$work/$id.times")
+  if [[ -s "$copy/equivalence/eqy.cpu" ]]; then
+    cpu=$(($(children_cpu "$copy/equivalence/before.times") + $(cat "$copy/equivalence/eqy.cpu")))
+  fi
   printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$verdict" "$test" "$detail" "$cpu" > "$work/$id.verdict"
 }
 export -f run_row
