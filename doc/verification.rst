@@ -547,8 +547,9 @@ written for that arbiter, and rows of ``klv_share_deficits`` name
 ``tb_tile_output``. A row of ``klv_subswitch_alloc`` or ``klv_output_alloc``
 names the allocator's own testbench (``tb_subswitch_age``,
 ``tb_output_alloc_*``) where that testbench kills it, because a row of
-``tb_tile_switch`` or ``tb_tile_output`` rebuilds the whole slice for 85 to
-120 s of CPU against 13 to 21 s. M10, M13 and M42 name ``tb_subswitch_age``
+``tb_tile_switch`` or ``tb_tile_output`` that changes the model's variables
+rebuilds the whole slice (73 to 119 s of CPU) against 11 to 17 s on the
+allocator's testbench. M10, M13 and M42 name ``tb_subswitch_age``
 and M47 names ``tb_output_alloc_pending`` for that reason. M27 survives
 ``tb_subswitch_age`` and stays on ``tb_tile_switch``, and a survivor keeps
 the slice testbench, which is the stronger test.
@@ -576,26 +577,25 @@ named wires they drive and the module-level connections sorted. Equal
 netlists make the row equivalent. Where they differ, eqy runs, and the row
 counts as equivalent only when eqy proves it within ``MUTANT_EQY_CPU``
 seconds of CPU (60 by default, summed over eqy and every process it
-starts, about five times the longest proof eqy gives on this tree) and ``MUTANT_EQY_LIMIT`` seconds of wall time (1,800). The CPU
-budget is what bounds a proof. With the wall limit alone, eqy took whatever
+starts, about five times the longest proof eqy gives on this tree) and
+``MUTANT_EQY_LIMIT`` seconds of wall time (1,800). The CPU budget is what bounds a proof. With the wall limit alone, eqy took whatever
 the machine had spare, about a tenth of a core beside the CI regression but
 up to 1,800 s of CPU a row on an idle machine. Both checks hold only for
 slang's elaboration, as described below. Otherwise a survivor needs a new
 test, or a line in ``dv/mutants/waivers.tsv`` with its reason, and at most
-two may be waived.
-``make mutants`` runs the rows with a unit testbench and is part of
+two may be waived. ``make mutants`` runs the rows with a unit testbench and is part of
 ``make test``. ``make mutants-top`` runs the others, each on a 64-port
 testbench built with the mutant in it.
 
 Mutant results
 ~~~~~~~~~~~~~~
 
-On this tree ``make mutants`` ran its clean unit runs (24 testbenches,
-887 s of CPU) on the development machine at a load of 18 to 30, and its
-rows then ran through ``scripts/run_mutants.sh unit`` with a row pattern,
-two at a time: the rows of the fourth draw and the three rows whose
-numbers were brought up to date. The older rows did not run on this tree.
-The CPU time of a row is that of its copy, build and run.
+Every unit row ran on this tree from a clean clone with an empty ccache,
+as CI runs them: ``scripts/run_unit.sh`` first (24 units, 618 s of CPU),
+then ``scripts/run_mutants.sh unit`` with ``JOBS=2`` and those unit results
+as its clean runs, at ``nice -n 5`` on the development machine at a load of
+15 to 24. The CPU time of a row is that of its copy, build, run and
+equivalence check.
 
 .. list-table::
    :header-rows: 1
@@ -604,39 +604,75 @@ The CPU time of a row is that of its copy, build and run.
    * - result
      - rows
    * - killed by a check
-     - M10, M13, M27 (``tb_tile_switch``, an assertion of its checker,
-       105 to 109 s of CPU each), M45 (``tb_ibuf_rowbus``, 48 s), M47
-       (``tb_tile_output``, 116 s), M44 (``tb_output_alloc_lift``, 38 s),
-       M48 and M49 (``tb_output_alloc_age``, 31 s each)
+     - 27 rows: M01, M04, M05, M07, M08, M10, M11, M13, M22, M23, M25, M26,
+       M27, M29, M33, M35 to M42, M44, M47, M48, M49
+   * - equivalent, same netlist
+     - M21, M24 (``klv_input_front``), M50 (``klv_output_alloc``)
+   * - equivalent, proved by eqy
+     - M31 (``klv_wrr_arbiter``), M32 (``klv_fault_ctrl``)
    * - known failures
-     - M43 and M50, equivalent mutants of ``klv_output_alloc`` (see
-       below), and the survivors M46 and M51
-   * - survived, not proved
-     - M46 (``link_vc_next.next_valid`` left set when a parked owner with
-       nothing queued is replaced) passed ``tb_tile_output``,
-       ``tb_output_alloc_pending``, ``tb_output_alloc_age`` and
-       ``tb_output_alloc_shares``. It needs a sharper test of an owner
-       parked on its link VC and is on the known-failures list.
-       M51 adds a pass to a loop of ``klv_subswitch_alloc`` that reads
-       ``vc_grant[row][NUM_VCS][col]``, one element past the end of a
-       packed array. The language makes that read X, so the mutant is not
-       equivalent, but in Verilator's two-state simulation
-       ``tb_tile_switch`` (28 s) and ``tb_subswitch_age`` (21 s) saw
-       nothing. It is on the known-failures list
+     - M43 (not proved within the eqy budget) and the survivors M46 and M51
    * - waived
      - M19 and M34, each an extra loop pass that only writes an element
        past the end of an array (``dv/mutants/waivers.tsv``)
-   * - left, does not build (earlier tree)
+   * - left, does not build
      - M18 (the macro build of ``klv_ram_1r1w``), M30 (the width check of
        ``klv_lfsr`` rejects the 32-bit LFSR of ``tb_klv_misc``)
    * - left, line gone
      - M02, M03, M12, M14, M15, M17 (the input buffer was rewritten for
-       the column queues), M20 (the counter read-back left ``klv_regs``),
-       M28 (the macro choice moved into ``klv_pkg``)
-   * - not run on this tree
-     - the other unit rows, and the top-level rows M06, M09 and M16
+       the column queues), M28 (the macro choice moved into ``klv_pkg``),
+       and M20 (top-level) and M45 before this run
 
-That leaves 41 rows in the table, 38 of them with a unit testbench.
+The run closed with ``32 killed or proved equivalent, 11 left the table or
+waived, 3 known failures, 0 failed``. The table has 50 rows, of which 40 are
+live: 37 unit rows and the top-level rows M06, M09 and M16 of ``make
+mutants-top``, which did not run here. M46 (``link_vc_next.next_valid``
+left set when a parked owner with nothing queued is replaced) passed
+``tb_tile_output``, ``tb_output_alloc_pending``, ``tb_output_alloc_age``
+and ``tb_output_alloc_shares`` in earlier runs and needs a sharper test of
+an owner parked on its link VC. M51 adds a pass to a loop of
+``klv_subswitch_alloc`` that reads ``vc_grant[row][NUM_VCS][col]``, one
+element past the end of a packed array. The language makes that read X, so
+the mutant is not equivalent, but in Verilator's two-state simulation
+``tb_tile_switch`` and ``tb_subswitch_age`` saw nothing.
+
+.. list-table:: CPU time of the unit mutant step
+   :header-rows: 1
+
+   * - run
+     - CPU s
+   * - last clean-clone CI run of this tree, before these changes
+     - 1,755
+   * - this run, ``time`` of ``scripts/run_mutants.sh unit``
+     - 678
+   * - this run, with the stopped eqy runs of M43 and M46 counted
+     - about 775
+
+Both rows with an eqy run stopped at its budget were run again after the
+runner learned to count it, and each eqy run then took 61 s. Before that
+change the stopped processes were never reaped by the runner, so their time
+was missing from ``times`` and ``time``, and the CI figure of 1,755 s lacks
+the same part of the three eqy runs cut at 1,800 s of wall time. The
+savings came from three places:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - CI run, CPU s
+     - this run, CPU s
+   * - M43, M46, M50 (eqy on ``klv_output_alloc``)
+     - 307, 203, 196
+     - about 156, about 86, 21
+   * - M21, M24 (eqy on ``klv_input_front``)
+     - 84, 86
+     - 20, 19
+   * - M10, M13, M42, M47 (now on the allocators' own testbenches)
+     - 97, 27, 85, 116
+     - 17, 17, 11, 17
+
+CPU time also moves with the load. The ``tb_tile_switch`` rows M26 and M27,
+unchanged, took 78 and 73 s here against 105 and 99 s in CI.
 
 M44 first named ``tb_tile_output``, as drawn, and survived it (131 s of
 CPU), because that testbench ties the column lifts off. It now names
@@ -654,9 +690,9 @@ loop or generate bound by one, and the extra pass writes only
 ``pair_total_q[NUM_PAIRS]``, ``committed_q[NUM_VCS]`` and the like, or
 ``before_q[TILE_ROWS]``, past the end of their arrays. The language drops
 such a write (IEEE 1800-2017, 7.4.6 and 11.5.1), and nothing in the pass
-is read elsewhere, so each is equivalent. The eqy checks prove this only
-for slang's elaboration, which drops the write as the standard says, so
-the proof shows that nothing else changed. M50 changes ``>`` to ``>=`` in
+is read elsewhere, so each is equivalent. The netlist comparison and the
+eqy checks show this only for slang's elaboration, which drops the write as
+the standard says, so they show that nothing else changed. M50 changes ``>`` to ``>=`` in
 ``ALONE_FILL = (CBUF_DEPTH / 2 > 1) ? CBUF_DEPTH / 2 : 1``, whose arms
 agree whenever ``CBUF_DEPTH / 2`` is 1, so it is equivalent for every
 depth.
@@ -695,14 +731,16 @@ clean build in CI). What defeats the cache on ``tb_tile_switch`` and
 into one model class, every generated file includes its header, and the
 header lists every variable of the model. A mutant that lets Verilator drop
 a variable, or that adds a generate pass, changes the header and so all
-37 generated files of ``tb_tile_switch`` or all 49 of ``tb_tile_output``. M10, M26, M27, M42 and M43 are such rows. M47 changes
-only the numbering of Verilator's DFG temporaries
+37 generated files of ``tb_tile_switch`` or all 49 of ``tb_tile_output``.
+M47 changes only the numbering of Verilator's DFG temporaries
 (``__VdfgRegularize_*``) in the header. With ``-fno-dfg`` on the clean and
-the mutant build, M47's generated code differed from the clean one in 3 of
-51 files and in no header, but M10 and M26 still changed the header.
-``-fno-inline`` shrank the generated code only from 32.7 to 28.0 MB on
-``tb_tile_switch`` and from 33.4 to 29.8 MB on ``tb_tile_output``, and every
-file still includes every class header through the symbol table. Neither
+the mutant build, M42 and M47 left every header alone and changed 2 and 3
+generated files, but M10, M26 and M27 still changed the header, and
+``tb_tile_switch`` grew from 33.4 to 49.3 MB of generated code, which every
+build that misses would pay. ``-fno-inline`` shrank the generated code only
+from 33.4 to 28.5 MB on ``tb_tile_switch`` and from 33.7 to 30.0 MB on
+``tb_tile_output``, and every file still includes every class header
+through the precompiled header and the symbol table. Neither
 flag is used, because the clean unit builds would have to take it too, and
 their cost with it was not measured.
 
