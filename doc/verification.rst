@@ -474,7 +474,10 @@ registers 710 more.
    * - largest of the 28 runs of ``make coverage-small``
      - 45 MB
 
-The counters and their records therefore cost about 3.4 MB at this size.
+The first two runs were started by hand under ``/usr/bin/time`` on the
+binaries of those targets, and the third figure is the one ``make
+coverage-small`` prints. The counters and their records therefore cost
+about 3.4 MB at this size.
 The build has no toggle points, so nothing can be left out that keeps the
 line, branch and cover-property figures. The 28 runs took 6 s of CPU
 together, and the 8 that failed are exactly the lines of
