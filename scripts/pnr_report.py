@@ -57,9 +57,13 @@ def main():
         fields = line.split()
         if len(fields) == 4 and fields[0] == "slack" and fields[1] in CORNERS and fields[2] in CHECKS:
             try:
-                slack[(fields[1], fields[2])] = float(fields[3])
+                value = float(fields[3])
             except ValueError:
                 fail(f"unparsed slack in 6_klv_signoff.rpt: {line!r}")
+            # OpenSTA gives a huge slack when a corner has no timed path
+            if not abs(value) < 1e6:
+                fail(f"no {fields[2]} path timed at {fields[1]}: {line!r}")
+            slack[(fields[1], fields[2])] = value
         elif len(fields) == 2 and fields[0] in ("nets_checked", "nets_unrouted") and fields[1].isdigit():
             counts[fields[0]] = int(fields[1])
         elif len(fields) == 2 and fields[0] == "unrouted":
