@@ -148,12 +148,16 @@ PNR_WORK     := $(BUILD)/pnr
 PNR_CONFIG   := $(abspath syn/pnr/config.mk)
 PNR_DESIGN   := klv_input_port
 
+# Trial settings for the flow, given on the command line and never kept in
+# config.mk, for example PNR_FLOW_ARGS="ASAP7_USE_VT='RVT LVT'"
+PNR_FLOW_ARGS ?=
+
 pnr:
 	@[[ -n "$(FLOW_HOME)" && -f "$(FLOW_HOME)/Makefile" ]] || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
 	rm -rf $(PNR_WORK)/logs $(PNR_WORK)/objects $(PNR_WORK)/reports $(PNR_WORK)/results
 	mkdir -p $(PNR_WORK)
 	env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(PNR_DESIGN) NUM_CORES=$(JOBS) \
+	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(PNR_DESIGN) NUM_CORES=$(JOBS) $(PNR_FLOW_ARGS) \
 	  > $(PNR_WORK)/flow.log 2>&1 || { tail -40 $(PNR_WORK)/flow.log; exit 1; }
 	scripts/pnr_report.py $(PNR_WORK) $(PNR_DESIGN)
 
