@@ -380,7 +380,7 @@ Layout and gate-level checks
 ``make pnr`` takes one unit of the reduced build through the stock OpenROAD
 flow on ASAP7, from ``syn/pnr/config.mk`` and the constraints in
 ``syn/pnr/klv_layout.sdc``. The flow's synthesis of the whole reduced router
-gives 218,711 cells, 37,803 of them flops, which is far past the 30,000 or so
+gives 213,106 cells, 37,495 of them flops, which is far past the 30,000 or so
 cells that route in an hour on our 24 GB machines. Most of that is the
 137-bit flit path. The row and column buffers stay in flops at four flits,
 and every pipeline register and crossbar leg carries a whole flit.
@@ -411,18 +411,18 @@ this build too (``lint-layout``).
      - macros
    * - ``klv_router``, layout build
      - ``make gate``, ``make gate-x``
-     - 218,711
-     - 37,803
+     - 213,106
+     - 37,495
      - 12
    * - ``klv_input_port``, layout build
      - ``make pnr``
-     - 18,295
-     - 2,614
+     - 17,172
+     - 2,510
      - 3
 
 Cell counts are those of the flow's synthesis step (``synth_stat.txt``) on
-the tree with the input-side pipelining; this tree has not been through the
-flow.
+this tree. With the input-side pipelining the input port had 18,295 cells
+and 2,614 flops.
 
 Constraints
 ~~~~~~~~~~~
@@ -473,6 +473,12 @@ endpoint, tried by hand after global route, ended only about 0.5 ps better
 (see "Results"). The limit changes nothing once the
 design meets timing.
 
+A trial setting goes to the flow on the command line and is never kept in
+``config.mk``. ``PNR_FLOW_ARGS`` is passed to the flow's make as it is, and a
+separate ``BUILD`` keeps the trial's flow folder apart, for example::
+
+    make pnr BUILD=build-lvt PNR_FLOW_ARGS="ASAP7_USE_VT='RVT LVT'"
+
 ``make pnr`` starts from a clean flow folder and takes more than an hour on
 a shared machine, so it runs outside CI.
 
@@ -488,8 +494,8 @@ worst setup slack in ``6_finish.rpt``, the worst setup and hold slack in the
 final metrics (``6_report.json``) and the router's violation count in its
 metrics (``5_2_route.json``). It fails on an unrouted net, a router DRC
 violation, negative setup or hold slack at either corner, a missing report
-or metric, a line it cannot parse, or a figure that disagrees with the
-flow's.
+or metric, a line it cannot parse, a corner with no timed setup or hold
+path, or a figure that disagrees with the flow's.
 
 Results
 ~~~~~~~
@@ -597,8 +603,9 @@ output and on VC ``mclass``, with its data, head, tail and poison intact, that
 flows keep their order, that no flit leaves without a downstream credit, and
 that at the end every input has granted back exactly its ``ALLOTMENT``. The X
 check of ``gate_reset_x`` stays on throughout. The results below are from
-the tree with the input-side pipelining; the gate-level checks have not run
-on this tree.
+this tree. The netlist is the flow's synthesis of the reduced router before
+placement, so it has no hold buffers or clock tree, and the cell models
+carry no delays.
 
 .. list-table::
    :header-rows: 1
@@ -610,8 +617,15 @@ on this tree.
      - RTL, layout build
      - pass, 26 of 26 packets in 324 cycles
    * - ``make gate``
-     - flow netlist of the reduced router, 218,711 cells
+     - flow netlist of the reduced router, 213,106 cells
      - pass, 26 of 26 packets in 325 cycles
    * - ``make gate-x``
      - the same netlist, from X
-     - pass, every control output known from the end of reset on
+     - pass, every control output known from the second cycle of reset to 400
+       cycles after ``ready``
+
+The netlist takes one cycle more than the RTL for the whole test. The RTL
+gives 324 cycles with every initial value zero, every value one and two
+random seeds, so the extra cycle does not come from the RTL's initial state.
+We have not found where the two runs part. The same one-cycle difference
+was seen on the tree with the input-side pipelining.
