@@ -500,74 +500,117 @@ path, or a figure that disagrees with the flow's.
 Results
 ~~~~~~~
 
-``make pnr`` has no pass, and it has not run on this tree. Its latest run,
-started by ``make pnr`` with the settings above on the tree with the
-input-side pipelining (see above), placed that version of the input port
-with its three macros, built the clock tree and routed every net globally with no overflow,
-and it was still in detailed routing when these figures were taken, so there
-are no detailed-routing, DRC or signoff figures for it yet. The figures below
-come from the flow's reports and logs of that run. Setup is at the slow
-corner and hold at the fast corner.
+``make pnr`` has no pass on this tree, because setup misses at the slow
+corner by far more than the flow can repair. The run below was started by
+``make pnr`` with the settings above and was still in detailed routing when
+these figures were taken. Setup is at the slow corner and hold at the fast
+corner. Every figure comes from the flow's report or metrics of the stage
+named, except the flop-to-flop column, which we timed with OpenSTA on the
+stage's database with the same parasitics (by hand, outside ``make pnr``).
 
 .. list-table::
    :header-rows: 1
 
    * - point in the flow
      - worst setup slack (ps)
-     - setup violations
+     - failing setup endpoints
      - worst hold slack (ps)
-   * - after floorplan, ideal clock, no wires (``2_floorplan_final.rpt``)
-     - +322.8
-     - 0
-     - not timed
-   * - after global placement (``3_global_place.rpt``)
-     - -49.4
-     - not reported
-     - not timed
-   * - after detailed placement (``3_detailed_place.rpt``)
-     - -64.2
-     - 314 at the clock-tree step
-     - not timed
-   * - clock tree built and repaired, 2,899 hold buffers (+7.2 % area)
+     - flop-to-flop setup slack (ps)
+   * - floorplan, ideal clock, no wires, after the flow's repair
+       (``2_floorplan_final.rpt``)
+     - -709.1
+     - 585
+     - -11.7
+     - +228.7
+   * - detailed placement, ideal clock (``3_detailed_place.rpt``)
+     - -835.2
+     - 603
+     - -9.1
+     - +16.8
+   * - clock tree built and repaired, 1,778 hold buffers
        (``4_cts_final.rpt``)
-     - -0.3
-     - 1
-     - +0.03
-   * - global route, parasitics from the routes, before repair
-       (``5_1_grt.log``)
-     - -66.3
-     - 316
-     - not reported
-   * - global route after the flow's setup and hold repair (``5_1_grt.log``)
-     - -6.2
-     - 40
-     - +0.07
+     - -544.9
+     - 573
+     - +0.1
+     - +56.1
+   * - global route, after the flow's repair (``5_global_route.rpt``)
+     - -602.9
+     - 582
+     - +2.2
+     - -18.9
 
-Global routing used 13.3 % of the routing resources with no overflow on any
-layer (22,777 nets, 113,786 um of wire).
+Global routing used 14.6 % of the routing resources with no overflow
+(115,377 um of wire).
 
-The input ports are no longer on the worst paths there, because that
-version lands the row-buffer blocked bits and the class weights in flops.
-The run was stopped in detailed routing to free the machine. In this tree
-they do not land in flops, and the last run on such an input port missed
-setup by 548 ps after the clock tree. The worst paths after
-placement and after the clock tree are flop to flop inside the input port.
-They start at the row-bus arbiter's class weights (``class_weight_q``) or
-deficit counters (``u_deficit.deficit_q``) and run through the class pick,
-the flit pick and the pop slot into the input buffer's list state, about 38
-gates. Every worst endpoint that the repairs name at the clock tree and
-after global route is in that list state (``link_q``, ``list_head_q``,
-``next_tail_q`` and ``buffer_arbiter_list_tail``). The worst path after the clock tree has
-2,145 ps of data path in the 2,222 ps cycle.
+Every worst path of the run starts at the input ``rowbuf_input_blocked``
+and ends in the input buffer's list tails (``buffer_arbiter_list_tail``),
+through the row-bus arbiter's flit pick. The port is a row-buffer blocked
+bit from across the array, so it is given 1,333 ps of the cycle, and about
+1,590 ps of logic follows it on the flow's synthesis netlist. The architecture registers every port that
+crosses the array at both ends, and in this tree the input port uses the
+blocked bits before any flop. ``cfg_global`` misses by 323.7 ps on the
+flow's synthesis netlist, through the same cone. Flop to flop the input
+port nearly meets timing. The worst such path after global route runs from
+the input front's buffered flit (``front_buffer_flit``) through 42 cells to
+the same list tails.
 
-Two attempts were made with the flow. The first is the run itself, whose
-repair at the clock tree and after global route, limited as above, gave
--0.3 ps and then -6.2 ps. In the second, a repair of every failing endpoint
-(``repair_timing -repair_tns 100``) on the globally routed design, run by
-hand outside ``make pnr``, went from -6.3 ps to -5.7 ps with 34 endpoints
-still failing and stopped there. The path therefore needs a change
-in the RTL (one more stage, or the deficit compare taken off the flit pick),
-not in the flow settings.
+The slack after the clock tree is better than after placement only because
+the capturing flops get the clock's insertion delay (224 to 266 ps at the
+slow corner) and the input delay has none. Timed with an ideal clock, the
+clock-tree stage gives -789.0 ps and the global-route stage -827.5 ps. A
+unit that drives these ports would see its own insertion delay as well, so
+the ideal-clock figure is the fair one for the input ports.
+
+Attempts
+~~~~~~~~
+
+The stock flow cannot recover a miss of this size. At the floorplan, the
+flow's repair took the miss from -787.3 ps to -709.1 ps in 1,031 iterations
+and stopped. We then tried the one setting that changes the speed of every
+cell, a second threshold voltage. With ``ASAP7_USE_VT = RVT LVT`` the flow
+mapped 2,776 of 17,165 cells to LVT in synthesis, and its repairs swapped 384
+more at the floorplan and 270 at the clock tree.
+That trial was stopped after the clock tree to free the machine. As a bound
+on what cells alone can do, we also timed the flow's synthesis netlist
+with every cell swapped to LVT and then to SLVT, ideal clock and no wires,
+in OpenSTA by hand.
+
+.. list-table::
+   :header-rows: 1
+
+   * - attempt
+     - make target or command
+     - best worst setup slack (ps)
+     - flop to flop (ps)
+   * - RVT cells, settings above
+     - ``make pnr``
+     - -544.9 after the clock tree (-789.0 with an ideal clock)
+     - +56.1
+   * - RVT and LVT cells
+     - ``make pnr PNR_FLOW_ARGS="ASAP7_USE_VT='RVT LVT'"``
+     - -179.6 after the clock tree (-408.1 with an ideal clock)
+     - +324.7
+   * - every cell LVT, synthesis netlist, no wires
+     - OpenSTA by hand
+     - -374.9
+     - not taken
+   * - every cell SLVT, synthesis netlist, no wires
+     - OpenSTA by hand
+     - -155.6
+     - not taken
+
+Even all-SLVT cells leave the blocked-bit path short by 155.6 ps before
+any wire, so placement density and repair settings cannot close it either,
+and we did not spend a layout run on them. The fix is in
+the RTL, a landing flop for the blocked bits (and the class weights), as in
+the input-side pipelining.
+
+On the tree with the input-side pipelining, which lands those bits in
+flops, the same flow reached -6.2 ps after global route with hold met
+(-0.3 ps after the clock tree), and a repair of every failing endpoint by
+hand took it to -5.7 ps. Its worst paths there were flop to flop, from the
+row-bus arbiter's deficit counters and class weights into the same list
+state. That run was stopped in detailed routing.
 
 Gate level
 ~~~~~~~~~~
