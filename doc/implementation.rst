@@ -497,6 +497,12 @@ violation, negative setup or hold slack at either corner, a missing report
 or metric, a line it cannot parse, a corner with no timed setup or hold
 path, or a figure that disagrees with the flow's.
 
+No run of this tree has reached the final report yet. We ran
+``signoff.tcl`` by hand on the globally routed database of the run below.
+It gave the flow's own worst slacks for that stage (-602.9 ps setup at
+``WC``, +2.2 ps hold at ``BC``) and counted all 22,228 signal nets as
+unrouted, as it should before detailed routing.
+
 Results
 ~~~~~~~
 
