@@ -305,20 +305,113 @@ cycle to events. A share line (``hotspot_fair``, ``hotspot_classes``) took
 775 to 778 s of CPU in the clean-clone run below, under 8 ms per cycle of
 the whole router.
 
-``-O2`` in place of ``-O1`` was measured on a unit testbench, because a
-64-port build took over an hour on the loaded machine. ``tb_tile_switch``,
-which holds the row buffers and the subswitch of one tile, was built both
-ways and run with seeds 1 to 8 in turn: 3.15 s of CPU at ``-O1`` and
-3.08 s at ``-O2``, which is within the spread between runs, while the build
-took 231 s of CPU at ``-O1`` and 456 s at ``-O2``. ``-O2`` therefore stays
-off, for the tile library as for the rest.
+``make tb`` therefore builds the tile library with clang 19 at ``-O2`` and a
+profile, while the top stays with gcc 12. The library is first compiled with
+``-fprofile-generate`` and linked into the testbench with clang's profile
+runtime. ``scripts/train_tile.sh`` then runs four short lines on that
+binary, ``JOBS`` at a time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - cycle limit
+   * - ``uniform_random``
+     - ``training_uniform``
+     - 3,000
+   * - ``hotspot_fair``
+     - ``training_hotspot``
+     - 5,000
+   * - ``adaptive_random``
+     - ``training_adaptive``
+     - 2,000
+   * - ``port_reset_rowbuf``
+     - ``training_reset``
+     - 4,000
+
+Most of them end at the watchdog's cycle limit, which is expected here. A
+run that leaves no verdict line or no profile stops the build. The profiles
+are merged with ``llvm-profdata-19``, the library is compiled again with
+``-fprofile-use``, and the testbench is linked once more without the
+runtime. A profile changes how clang arranges and optimizes the code, never
+what it computes, so a line the training does not cover still runs
+correctly. Its speed can differ, which is why untrained lines were measured
+too. We did not profile the new build, so the reason for the gain is not
+measured. The clocked code is mostly branches that no cycle takes (assertion
+checks and enables), and the profile lets clang move them off the path that
+runs.
+
+Each trial below rebuilt only the tile library of the ``make tb`` build
+from the clean-clone CI of this tree and relinked the top. The trial binary
+ran beside the unchanged one, on the same line at the same time, with the
+plusargs of ``make regress``. ``hotspot_fair`` was cut at 20,000 cycles with
+``+CYCLE_LIMIT``. Every pair gave the same ``STATS`` line and the same log
+apart from Verilator's timing lines. The machine was shared and loaded
+throughout (load average 15 to 22 on six cores), and two copies of the
+baseline ran 1% apart. The first profile build was trained on
+``uniform_random`` and ``hotspot_fair`` alone, with the limits above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tile library
+     - build CPU s
+     - line
+     - CPU s, against gcc 12 ``-O1``
+   * - clang 19 ``-O1``
+     - 85
+     - ``uniform_random uniform_a``
+     - 66.1 against 69.4 (-5%)
+   * - clang 19 ``-O1``
+     -
+     - ``hotspot_fair`` (20,000 cycles)
+     - 136.1 against 144.3 (-6%)
+   * - clang 19 ``-O2``
+     - 114
+     - ``uniform_random uniform_a``
+     - 58.9 against 72.0 (-18%)
+   * - clang 19 ``-O2``
+     -
+     - ``hotspot_fair`` (20,000 cycles)
+     - 121.7 against 148.6 (-18%)
+   * - clang 19 ``-O1``, profile
+     - 128 and 129, training 58
+     - ``uniform_random uniform_a``
+     - 34.1 against 72.9 (-53%)
+   * - clang 19 ``-O1``, profile
+     -
+     - ``hotspot_fair`` (20,000 cycles)
+     - 66.3 against 141.5 (-53%)
+   * - clang 19 ``-O1``, profile
+     -
+     - ``all_pairs pairs_a`` (not trained)
+     - 13.0 against 28.6 (-55%)
+   * - clang 19 ``-O1``, profile
+     -
+     - ``port_reset_local preset_local_a`` (not trained)
+     - 61.8 against 113.1 (-45%)
+   * - clang 19 ``-O2``, profile
+     - 153 and 131, training 50
+     - ``uniform_random uniform_a``
+     - 27.7 against 31.1 for ``-O1`` with a profile (-11%)
+
+The top is compiled by gcc as before. A whole testbench built by clang at
+``-O1`` was stopped after 949 s of CPU, with the tile library and 32 of the
+95 top objects done, while the clean-clone CI builds all of it with gcc in
+2,246 s. The comparison was not finished.
+
+Under gcc 12, ``-O2`` in place of ``-O1`` was first measured on a unit
+testbench, because a 64-port build took over an hour on the loaded machine.
+``tb_tile_switch``, which holds the row buffers and the subswitch of one
+tile, was built both ways and run with seeds 1 to 8 in turn: 3.15 s of CPU
+at ``-O1`` and 3.08 s at ``-O2``, which is within the spread between runs,
+while the build took 231 s of CPU at ``-O1`` and 456 s at ``-O2``.
 
 These were not tried:
 
-- GCC profile-guided optimization of the tile library. It needs a second
-  compile of the library and a training run in every clean build, and with
-  ``-O2`` giving nothing measurable we expect no gain that pays for them on
-  two cores.
+- GCC profile-guided optimization of the tile library, and gcc 14. clang
+  with a profile was measured first and is far ahead.
 - ``--x-assign fast``. The RTL has no X assignments and the tile's clocked
   code calls no random function, so it would change nothing.
   ``--x-initial unique`` stays, because the tests start from random state.
@@ -329,7 +422,8 @@ These were not tried:
 On the tree with the fairness rework the tile library was rebuilt at
 other optimisation levels, and each testbench ran beside the ``-O1`` one on
 the same line at the same time, with the plusargs of ``make regress``.
-Every run passed with the same cycle and packet counts, so ``-O1`` stays.
+Every run passed with the same cycle and packet counts, and gcc stayed at
+``-O1``.
 
 .. list-table::
    :header-rows: 1
