@@ -39,6 +39,7 @@ module klv_input_port
     output logic                                   input_rowbus_valid,
     output int_flit_t                              input_rowbus_flit,
     output stamp_t                                 input_rowbus_stamp,
+    output logic      [TILE_COLS-1:0][NUM_VCS-1:0] rowbus_lift,
     input  logic      [TILE_COLS-1:0][NUM_VCS-1:0] rowbuf_input_credit,
     input  logic      [TILE_COLS-1:0][NUM_VCS-1:0] rowbuf_input_blocked
 );
@@ -180,7 +181,8 @@ module klv_input_port
       .rowbuf_input_blocked       (rowbuf_input_blocked),
       .input_rowbus_valid         (input_rowbus_valid),
       .input_rowbus_flit          (input_rowbus_flit),
-      .input_rowbus_stamp         (input_rowbus_stamp)
+      .input_rowbus_stamp         (input_rowbus_stamp),
+      .rowbus_lift                (rowbus_lift)
   );
 
   klv_input_busy u_input_busy (

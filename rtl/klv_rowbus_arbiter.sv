@@ -37,9 +37,10 @@ module klv_rowbus_arbiter
     input logic [TILE_COLS-1:0][NUM_VCS-1:0] rowbuf_input_blocked,
 
     // Row bus
-    output logic      input_rowbus_valid,
-    output int_flit_t input_rowbus_flit,
-    output stamp_t    input_rowbus_stamp
+    output logic                                   input_rowbus_valid,
+    output int_flit_t                              input_rowbus_flit,
+    output stamp_t                                 input_rowbus_stamp,
+    output logic      [TILE_COLS-1:0][NUM_VCS-1:0] rowbus_lift
 );
 
   localparam int SHARED_SLOTS = RBUF_DEPTH - NUM_VCS;
@@ -462,6 +463,19 @@ module klv_rowbus_arbiter
     end
   end
 
+  // Lift per (column, VC) while an escalated head of the pair waits for
+  // row-buffer credit, so that the tile lifts what holds those slots
+  logic [NUM_INPUT_PAIRS-1:0] lift_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lift_q <= '0;
+    end else begin
+      lift_q <= urgent & ~credit_ok & {NUM_INPUT_PAIRS{!fault_input_flush}};
+    end
+  end
+
+  assign rowbus_lift        = lift_q;
   assign input_rowbus_valid = rowbus_valid_q;
   assign input_rowbus_flit  = rowbus_flit_q;
   assign input_rowbus_stamp = rowbus_stamp_q;

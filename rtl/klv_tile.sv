@@ -226,12 +226,9 @@ module klv_tile
     .rowbuf_input_blocked (rowbuf_input_blocked),
     .port_dead            (port_dead_q),
     .cong_estimate        (cong_all),
-    .nonminimal_event     (input_nonminimal)
+    .nonminimal_event     (input_nonminimal),
+    .rowbus_lift          (input_rowbus_lift)
   );
-
-  // The input port has no lift output yet, so its requests to lift a
-  // row-buffer packet are held at zero here
-  assign input_rowbus_lift = '0;
 
   klv_tile_switch u_tile_switch (
     .clk            (clk),
