@@ -9,8 +9,9 @@
 // and then by the class deficits of the column output, and switch allocation
 // ranks row inputs by escalation and then by tokens loaded from the requester
 // count of the column VC they send on, so a crowded column VC gets its share.
-// A head is escalated by its own wait, or while its input reports an
-// escalated head waiting for slots of the same row-buffer queue.
+// A head is escalated by its own wait, or while an escalated head waits
+// behind it for the same row-buffer queue, in the queue or at its input. A
+// body flit at the front in that case lifts the column VC its packet holds.
 module klv_subswitch_alloc
   import klv_pkg::*;
 (
@@ -119,6 +120,7 @@ module klv_subswitch_alloc
   logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 column_vc_lifted;
   logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 column_vc_lifted_next;
   logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 queue_lifted;
+  logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 body_pushed;
   logic    [   TILE_ROWS-1:0][NUM_SCLASSES-1:0]                 class_positive;
   sclass_t [   TILE_ROWS-1:0]                                   send_class;
   logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0][REQCOUNT_W-1:0] reqcount_q;
@@ -211,23 +213,26 @@ module klv_subswitch_alloc
       );
       /* verilator lint_on PINCONNECTEMPTY */
 
-      // A head whose input has an escalated head waiting for this row
-      // buffer's slots is escalated too, so that it frees them
+      // The front frees the slots and the queue place of an escalated head
+      // behind it
       assign escalated[col][vc] = age_escalated[col][vc]
           || (head_waiting[col][vc] && front_lift[col][vc]);
+      assign body_pushed[col][vc] = front_valid[col][vc] && !front_head[col][vc]
+          && front_lift[col][vc];
 
       assign queue_lifted[col][vc] = escalated[col][vc] || column_vc_lifted[row][out_vc];
     end
   end
 
-  // An escalated head lifts the packet that holds its column VC. The OR over
-  // all fronts is registered because it sits in front of both arbiters, so a
-  // lift reaches the holder one cycle after its head escalates.
+  // An escalated head lifts the packet that holds its column VC, and a pushed
+  // body lifts its own. The OR over all fronts is registered because it sits
+  // in front of both arbiters, so a lift reaches the holder one cycle after
+  // its head escalates.
   always_comb begin
     column_vc_lifted_next = '0;
     for (int col = 0; col < TILE_COLS; col++) begin
       for (int vc = 0; vc < NUM_VCS; vc++) begin
-        if (escalated[col][vc]) begin
+        if (escalated[col][vc] || body_pushed[col][vc]) begin
           column_vc_lifted_next[front_row[col][vc]][front_out_vc[col][vc]] = 1'b1;
         end
       end

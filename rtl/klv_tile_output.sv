@@ -139,6 +139,7 @@ module klv_tile_output
             sclass: colch_class_s9_q[k]
         };
 
+    /* verilator lint_off PINCONNECTEMPTY */  // the output judges only its fronts
     klv_vc_buffer #(
         .DEPTH      (CBUF_DEPTH),
         .NUM_QUEUES (NUM_VCS),
@@ -160,8 +161,11 @@ module klv_tile_output
         .read_queue  (read_vc),
         .read_data   (read_data[k]),
         .read_meta   (read_meta[k]),
-        .occupancy   (occupancy[k])
+        .occupancy   (occupancy[k]),
+        .slot_behind (),
+        .slot_meta   ()
     );
+    /* verilator lint_on PINCONNECTEMPTY */
 
     assign read_head[k]   = read_meta[k].head;
     assign read_tail[k]   = read_meta[k].tail;

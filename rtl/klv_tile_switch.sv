@@ -5,7 +5,9 @@
 // whose fronts feed column VC and switch allocation. A granted flit is read
 // out in the allocation cycle and crosses the crossbar into the column
 // channel register in the next. Credits, blocked bits and requester counts go
-// back registered.
+// back registered. A head that has reached the age threshold behind the front
+// of its row-buffer queue lifts that front, as a lift request of its input
+// does.
 module klv_tile_switch
   import klv_pkg::*;
 (
@@ -82,6 +84,8 @@ module klv_tile_switch
   vc_t        [TILE_COLS-1:0]                              read_vc_s8;
   logic       [TILE_ROWS-1:0]                              column_valid_s8;
   logic       [TILE_COLS-1:0][  NUM_VCS-1:0]                 rowbus_lift_q;
+  logic       [TILE_COLS-1:0][  NUM_VCS-1:0]                 buried_escalated_q;
+  stamp_t                                                    next_cutoff;
   logic       [TILE_ROWS-1:0][  COL_W-1:0]                 column_source_s8;
   int_flit_t  [TILE_COLS-1:0]                              read_flit_s9;
   stamp_t     [TILE_COLS-1:0]                              read_stamp_s9;
@@ -95,12 +99,21 @@ module klv_tile_switch
   logic       [TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] colch_reqcount_q;
   logic       [TILE_ROWS-1:0][NUM_VCS-1:0]                 colch_lifted_q;
 
+  // The buried-head compares are registered, so they take the next cycle's
+  // cutoff, as the escalation check at a front does
+  assign next_cutoff = age_cutoff + stamp_t'(1);
+
   for (genvar col = 0; col < TILE_COLS; col++) begin : g_row_input
     flit_meta_t                               rowbus_meta;
     logic       [NUM_VCS-1:0][RBUF_CNT_W-1:0] occupancy;
     logic       [ FLIT_W-1:0]                 read_data;
     logic       [ WORD_W-1:0]                 read_word;
     logic       [NUM_VCS-1:0][    WORD_W-1:0] front_word;
+    logic       [NUM_VCS-1:0][RBUF_DEPTH-1:0] slot_behind;
+    /* verilator lint_off UNUSEDSIGNAL */  // only the head bit and the stamp are judged
+    logic       [RBUF_DEPTH-1:0][ WORD_W-1:0] slot_word;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic       [RBUF_DEPTH-1:0]              slot_due;
 
     // Row bus register. Every flit of the row lands here, flop to flop
     // across the array, and only those for this column are written.
@@ -162,9 +175,33 @@ module klv_tile_switch
         .read_queue  (read_vc_s8[col]),
         .read_data   (read_data),
         .read_meta   (read_word),
-        .occupancy   (occupancy)
+        .occupancy   (occupancy),
+        .slot_behind (slot_behind),
+        .slot_meta   (slot_word)
     );
     /* verilator lint_on PINCONNECTEMPTY */
+
+    // Heads behind a front that have reached the age threshold. The front's
+    // own stamp is judged by the allocator.
+    for (genvar slot = 0; slot < RBUF_DEPTH; slot++) begin : g_slot
+      /* verilator lint_off UNUSEDSIGNAL */
+      flit_meta_t slot_fields;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign slot_fields = flit_meta_t'(slot_word[slot][META_W-1:0]);
+      assign slot_due[slot] = slot_fields.head
+          && stamp_reached(next_cutoff, slot_word[slot][WORD_W-1:META_W]);
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        buried_escalated_q[col] <= '0;
+      end else begin
+        for (int vc = 0; vc < NUM_VCS; vc++) begin
+          buried_escalated_q[col][vc] <= |(slot_behind[vc] & slot_due);
+        end
+      end
+    end
 
     assign read_flit_s9[col]  = int_flit_t'({read_word[META_W-1:0], read_data});
     assign read_stamp_s9[col] = read_word[WORD_W-1:META_W];
@@ -203,7 +240,7 @@ module klv_tile_switch
       .front_class      (front_class),
       .front_count      (front_count),
       .front_stamp      (front_stamp),
-      .front_lift       (rowbus_lift_q),
+      .front_lift       (rowbus_lift_q | buried_escalated_q),
       .cfg_class_weight (cfg_global.class_weight),
       .cfg_age_threshold(cfg_global.age_threshold),
       .age_cutoff       (age_cutoff),

@@ -10,7 +10,8 @@
 // A user that never reads a flit in its write cycle clears READ_BYPASS, which
 // removes that register. A user that reads a cycle after its pick looks past
 // a front it has already picked at the flit behind it (second_valid,
-// second_meta).
+// second_meta). Every stored slot that is not a front is also shown, by
+// queue, with its metadata (slot_behind, slot_meta).
 module klv_vc_buffer #(
     parameter  int DEPTH       = 16,
     parameter  int NUM_QUEUES  = 8,
@@ -35,7 +36,9 @@ module klv_vc_buffer #(
     input  logic [   QUEUE_W-1:0]              read_queue,
     output logic [     WIDTH-1:0]              read_data,
     output logic [    META_W-1:0]              read_meta,
-    output logic [NUM_QUEUES-1:0][COUNT_W-1:0] occupancy
+    output logic [NUM_QUEUES-1:0][COUNT_W-1:0] occupancy,
+    output logic [NUM_QUEUES-1:0][  DEPTH-1:0] slot_behind,
+    output logic [     DEPTH-1:0][ META_W-1:0] slot_meta
 );
 
   localparam logic [COUNT_W-1:0] ONE = COUNT_W'(1);
@@ -45,6 +48,7 @@ module klv_vc_buffer #(
   logic [NUM_QUEUES-1:0][ SLOT_W-1:0] last_slot_q;
   logic [     DEPTH-1:0][ SLOT_W-1:0] next_slot_q;
   logic [     DEPTH-1:0][ META_W-1:0] slot_meta_q;
+  logic [     DEPTH-1:0][QUEUE_W-1:0] slot_queue_q;
   logic [NUM_QUEUES-1:0][ META_W-1:0] front_meta_q;
   logic [     DEPTH-1:0]              free_q;
 
@@ -74,6 +78,16 @@ module klv_vc_buffer #(
   end
 
   assign occupancy = count_q;
+
+  // Stored slots behind each front
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_behind
+    for (genvar slot = 0; slot < DEPTH; slot++) begin : g_slot
+      assign slot_behind[q][slot] = !free_q[slot] && (slot_queue_q[slot] == QUEUE_W'(q))
+          && (first_slot_q[q] != SLOT_W'(slot));
+    end
+  end
+
+  assign slot_meta = slot_meta_q;
 
   // Write and read decode
   assign pass_through = READ_BYPASS && write_valid && read_valid
@@ -113,9 +127,11 @@ module klv_vc_buffer #(
   // Slot metadata and links
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_meta_q <= '0;
+      slot_meta_q  <= '0;
+      slot_queue_q <= '0;
     end else if (store) begin
-      slot_meta_q[write_slot] <= write_meta;
+      slot_meta_q[write_slot]  <= write_meta;
+      slot_queue_q[write_slot] <= write_queue;
     end
   end
 
