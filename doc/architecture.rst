@@ -276,6 +276,10 @@ and:
    * - ``rowbus_stamp``
      - in, ``[C-1:0]``
      - ``stamp_t`` beside each row-bus flit
+   * - ``rowbus_lift``
+     - in, ``[C-1:0][V-1:0]``
+     - from input ``j``: an escalated head of arrival VC ``v`` waits there
+       for a slot of this row buffer
    * - ``age_cutoff``
      - in
      - ``stamp_t``, a head stamped at or before it is escalated
@@ -300,7 +304,8 @@ and:
      - row inputs waiting for or owning column VC ``(ro, w)``
    * - ``colch_lifted``
      - out, registered, ``[R-1:0][V-1:0]``
-     - an escalated head waits for column VC ``(ro, w)``
+     - an escalated head waits for column VC ``(ro, w)``, or waits behind
+       the packet that holds it
    * - ``colbuf_credit``
      - in, ``[R-1:0][V-1:0]``
      - from column buffer ``tile_row`` of output ``(ro, tile_col)``: one
@@ -1029,23 +1034,72 @@ The rule at each arbitration point is then:
      - the owner of the link VC, until its tail
      - a chosen next owner that is not escalated, and escalated heads that
        escalated after it
+   * - input list, pair free (row-buffer credit)
+     - a row-buffer slot of its (tile, VC) queue
+     - through ``rowbus_lift`` the front of that queue, as the row below
+     - every pair that is not urgent, once a slot frees
+   * - inside a row-buffer queue, behind its front
+     - the packets ahead of it in the queue
+     - a head at the front as if it were escalated itself, or the column VC
+       of a body at the front
+     - nothing more until it reaches the front, where its own stamp decides
 
-An escalated head in an input list can also wait for row-buffer slots that
-a waiting packet of its own input holds, a packet whose head waits at the
-row-buffer front for a column VC. The tile switch takes a lift bit for
-that (column, VC) pair (``rowbus_lift``), which travels beside the row bus
-and lands in a flop in the tile. While it is set, the subswitch treats the
-head at the front of that row-buffer queue as escalated, so it takes its
-column VC ahead of heads that are not escalated and lifts the holder of
-that VC. The input port does not raise the bit yet: its lift output exists
-only with the input-side pipelining, which is not in this tree because it
-costs the follower of ``dr2_owner_streams`` one cycle (34 cycles for 33
-flits). The tile therefore holds ``input_rowbus_lift`` at zero, and
-``escalation_row_slots`` is not bounded. With the lift wired from the input
-it still measured 2,505 cycles against 2,240: the packet holding the slots
-arrived at cycle 1,132 and its head left at 3,333, five cycles before the
-measured head, and we have not found out why the lift did not get it out
-early.
+An escalated head can also wait for a row-buffer queue that a waiting
+packet of its own input holds, a packet W whose head sits at the row-buffer
+front waiting for a column VC. Two cases occur, and in both the front of that
+queue is lifted. A head H still in its input list finds its pair free but
+the row buffer refusing the VC a slot. The row-bus arbiter then raises the
+lift bit of that (column, VC) pair (``rowbus_lift``), which travels beside
+the row bus and lands in a flop in the tile. A head H that has already gone
+into the row buffer behind W is found there by the tile. Each row buffer
+shows the metadata of every stored flit behind a front, and the switch
+compares the stamp of each such head with the cutoff, registered like the
+check at a front, and ORs the results per queue. Either way the subswitch
+treats a head at that front as escalated, so W takes its column VC ahead of
+heads that are not escalated and lifts the holder of that VC. A body at that
+front lifts the column VC that its own packet holds, so the output drains
+that packet first.
+
+The second case is the common one. H gets a shared slot behind W whenever W
+holds fewer than the eight flits a reserved next owner may hold, and also
+right after W's tail, before W's blocked bit reaches the input. We think
+this is why ``escalation_row_slots`` stayed at 2,505 cycles against 2,240
+with only the input's lift wired: H sat behind W in the row buffer, where
+nothing judged its stamp, and W left only when its own stamp escalated 300
+cycles later. With the compare behind the fronts the test gives 2,208 cycles
+in ``make test`` (H arrived at cycle 833, W's head left at 3,035 and H's at
+3,041). ``tb_switch_buried_age`` (``make unit``) shows the cases on one
+switch slice with the threshold at 300, where the column output drains one
+flit in 64 cycles unless its column VC is lifted. W is stamped 200 cycles
+younger than H, so that W's own escalation comes too late. With only the
+input's lift, H left 323, 136, 403 and 187 cycles after the reference in the
+four cases with an old H.
+
+.. list-table:: ``tb_switch_buried_age``
+   :header-rows: 1
+
+   * - case
+     - H leaves after
+     - bound
+   * - H past the threshold, behind a 4-flit W in the row buffer
+     - 40 cycles
+     - 120
+   * - H young, behind the same W
+     - 323 cycles
+     - 298 to 420
+   * - H past the threshold, held at its input behind an 8-flit W
+     - 43 cycles
+     - 120
+   * - H past the threshold, queued at its input right behind an 8-flit W
+       (H reaches the row buffer 11 cycles later)
+     - 52 cycles
+     - 120
+   * - H past the threshold, behind a stalled body of the column-VC owner
+     - 26 cycles
+     - 120
+
+The compares cost one stamp subtract per row-buffer slot, 16 per row buffer
+and 128 per tile, which ``make synth`` has not yet measured.
 
 At the output several rows can hold escalated heads for one link VC at
 once, and round robin among them would let a head that escalated late go
