@@ -483,8 +483,21 @@ column VC had no credit, or had had none back for six cycles. That gave
 and ``escalation_row_front`` saw the next owner take the link VC first. We
 think the cause is that the rule also marked a head that could take a free
 column VC but found the column buffer full, so its body waited at the
-input. Marking only fronts that are bodies would still cover DR-15, but
-that has not been built.
+input.
+
+Marking only fronts that are bodies still covers DR-15, and
+``tb_switch_stalled_owner`` (``make unit``) shows it on one switch slice.
+Row input 0 sends a 33-flit VC-0 packet into a column VC whose column buffer
+returns no credit, and back-to-back 8-flit VC-1 packets to another column
+output. With the rule of this tree VC 1 gets 0.333 flits per cycle, because
+the stalled owner holds 9 row-buffer slots. With a body front marked while
+its column VC has no column-buffer credit, VC 1 gets 1.000 and the owner
+holds 2 slots, and ``tb_tile_switch``, ``tb_subswitch_age`` and
+``tb_switch_buried_age`` still pass (``tb_switch_waiting_first`` still
+takes 41 cycles). That variant is not in this tree, because no full-size run
+of ``dr15_vc_past_stalled``, ``dr2_owner_streams``, ``escalation_row_front``
+or ``uniform_random`` has been made on it, so ``tb_switch_stalled_owner`` is
+a known failure.
 
 Two exceptions let a waiting packet move part of the way while it waits.
 In a row buffer a waiting packet is not marked blocked while it holds fewer
