@@ -83,9 +83,9 @@ module klv_tile_switch
   logic       [TILE_COLS-1:0]                              read_valid_s8;
   vc_t        [TILE_COLS-1:0]                              read_vc_s8;
   logic       [TILE_ROWS-1:0]                              column_valid_s8;
-  logic       [TILE_COLS-1:0][  NUM_VCS-1:0]                 rowbus_lift_q;
-  logic       [TILE_COLS-1:0][  NUM_VCS-1:0]                 buried_escalated_q;
-  stamp_t                                                    next_cutoff;
+  logic       [TILE_COLS-1:0][NUM_VCS-1:0]                 rowbus_lift_q;
+  logic       [TILE_COLS-1:0][NUM_VCS-1:0]                 buried_escalated_q;
+  stamp_t                                                  next_cutoff;
   logic       [TILE_ROWS-1:0][  COL_W-1:0]                 column_source_s8;
   int_flit_t  [TILE_COLS-1:0]                              read_flit_s9;
   stamp_t     [TILE_COLS-1:0]                              read_stamp_s9;
@@ -104,16 +104,16 @@ module klv_tile_switch
   assign next_cutoff = age_cutoff + stamp_t'(1);
 
   for (genvar col = 0; col < TILE_COLS; col++) begin : g_row_input
-    flit_meta_t                               rowbus_meta;
-    logic       [NUM_VCS-1:0][RBUF_CNT_W-1:0] occupancy;
-    logic       [ FLIT_W-1:0]                 read_data;
-    logic       [ WORD_W-1:0]                 read_word;
-    logic       [NUM_VCS-1:0][    WORD_W-1:0] front_word;
-    logic       [NUM_VCS-1:0][RBUF_DEPTH-1:0] slot_behind;
+    flit_meta_t                                  rowbus_meta;
+    logic       [   NUM_VCS-1:0][RBUF_CNT_W-1:0] occupancy;
+    logic       [    FLIT_W-1:0]                 read_data;
+    logic       [    WORD_W-1:0]                 read_word;
+    logic       [   NUM_VCS-1:0][    WORD_W-1:0] front_word;
+    logic       [   NUM_VCS-1:0][RBUF_DEPTH-1:0] slot_behind;
     /* verilator lint_off UNUSEDSIGNAL */  // only the head bit and the stamp are judged
-    logic       [RBUF_DEPTH-1:0][ WORD_W-1:0] slot_word;
+    logic       [RBUF_DEPTH-1:0][    WORD_W-1:0] slot_word;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic       [RBUF_DEPTH-1:0]              slot_due;
+    logic       [RBUF_DEPTH-1:0]                 slot_due;
 
     // Row bus register. Every flit of the row lands here, flop to flop
     // across the array, and only those for this column are written.
@@ -189,8 +189,9 @@ module klv_tile_switch
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign slot_fields = flit_meta_t'(slot_word[slot][META_W-1:0]);
-      assign slot_due[slot] = slot_fields.head
-          && stamp_reached(next_cutoff, slot_word[slot][WORD_W-1:META_W]);
+      assign slot_due[slot] = slot_fields.head && stamp_reached(
+          next_cutoff, slot_word[slot][WORD_W-1:META_W]
+      );
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
