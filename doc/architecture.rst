@@ -519,7 +519,10 @@ metadata of every queue in a register so that the allocators see all fronts
 without a RAM read. The switch reads a granted flit out of the RAM in its
 allocation cycle. A flit can also be granted in the cycle it is written,
 through the buffer's read bypass, which takes one cycle off the row-buffer
-credit loop and off the zero-load latency.
+credit loop and off the zero-load latency. The buffer also shows which
+stored slots sit behind a front, per queue, with their metadata, so that the
+switch can judge the stamps of heads behind the row-buffer fronts (see
+"Escalation").
 
 Input port
 ----------
