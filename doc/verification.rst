@@ -551,7 +551,7 @@ written for that arbiter, and rows of ``klv_share_deficits`` name
 names the allocator's own testbench (``tb_subswitch_age``,
 ``tb_output_alloc_*``) where that testbench kills it, because a row of
 ``tb_tile_switch`` or ``tb_tile_output`` that changes the model's variables
-rebuilds the whole slice (73 to 119 s of CPU) against 11 to 17 s on the
+rebuilds the whole slice (70 to 119 s of CPU) against 10 to 17 s on the
 allocator's testbench. M10, M13 and M42 name ``tb_subswitch_age``
 and M47 names ``tb_output_alloc_pending`` for that reason. M27 survives
 ``tb_subswitch_age`` and stays on ``tb_tile_switch``, and a survivor keeps
@@ -594,11 +594,12 @@ Mutant results
 ~~~~~~~~~~~~~~
 
 Every unit row ran on this tree from a clean clone with an empty ccache,
-as CI runs them: ``scripts/run_unit.sh`` first (24 units, 618 s of CPU),
+as CI runs them: ``scripts/run_unit.sh`` first (24 units, 557 s of CPU),
 then ``scripts/run_mutants.sh unit`` with ``JOBS=2`` and those unit results
 as its clean runs, at ``nice -n 5`` on the development machine at a load of
-15 to 24. The CPU time of a row is that of its copy, build, run and
-equivalence check.
+15 to 18. The CPU time of a row is that of its copy, build, run and
+equivalence check. An earlier run of the same rows, before the runner
+counted the stopped eqy runs, gave the same verdict on every row.
 
 .. list-table::
    :header-rows: 1
@@ -646,16 +647,16 @@ the mutant is not equivalent, but in Verilator's two-state simulation
      - CPU s
    * - last clean-clone CI run of this tree, before these changes
      - 1,755
+   * - this run, sum of the rows as the runner prints them
+     - 742
    * - this run, ``time`` of ``scripts/run_mutants.sh unit``
-     - 678
-   * - this run, with the stopped eqy runs of M43 and M46 counted
-     - about 775
+     - 645
 
-Both rows with an eqy run stopped at its budget were run again after the
-runner learned to count it, and each eqy run then took 61 s. Before that
-change the stopped processes were never reaped by the runner, so their time
-was missing from ``times`` and ``time``, and the CI figure of 1,755 s lacks
-the same part of the three eqy runs cut at 1,800 s of wall time. The
+The two figures differ by the eqy runs of M43 and M46, which were stopped at
+their budget (61 s each). Stopped processes are never reaped by the runner,
+so their time is missing from ``time``, and the runner adds it to the row
+from what the budget saw. The CI figure of 1,755 s lacks the same part of
+the three eqy runs cut at 1,800 s of wall time. The
 savings came from three places:
 
 .. list-table::
@@ -666,16 +667,16 @@ savings came from three places:
      - this run, CPU s
    * - M43, M46, M50 (eqy on ``klv_output_alloc``)
      - 307, 203, 196
-     - about 156, about 86, 21
+     - 149, 87, 23
    * - M21, M24 (eqy on ``klv_input_front``)
      - 84, 86
-     - 20, 19
+     - 19, 18
    * - M10, M13, M42, M47 (now on the allocators' own testbenches)
      - 97, 27, 85, 116
-     - 17, 17, 11, 17
+     - 17, 17, 10, 17
 
 CPU time also moves with the load. The ``tb_tile_switch`` rows M26 and M27,
-unchanged, took 78 and 73 s here against 105 and 99 s in CI.
+unchanged, took 74 and 70 s here against 105 and 99 s in CI.
 
 M44 first named ``tb_tile_output``, as drawn, and survived it (131 s of
 CPU), because that testbench ties the column lifts off. It now names
