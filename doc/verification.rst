@@ -653,7 +653,7 @@ the mutant is not equivalent, but in Verilator's two-state simulation
      - 645
 
 The two figures differ by the eqy runs of M43 and M46, which were stopped at
-their budget (61 s each). Stopped processes are never reaped by the runner,
+their budget (60 s each). Stopped processes are never reaped by the runner,
 so their time is missing from ``time``, and the runner adds it to the row
 from what the budget saw. The CI figure of 1,755 s lacks the same part of
 the three eqy runs cut at 1,800 s of wall time. The
