@@ -376,6 +376,29 @@ module klv_formal_switch
     end
   end
 
+  // Exact balance of the row loops over the slice's own state. A flit of a
+  // row input and VC that has not been credited is in the entry register or
+  // the row buffer, or its credit is on the way back. Its departure on the
+  // column channel comes a cycle after the credit.
+  logic [TILE_COLS-1:0][NUM_VCS-1:0] row_balanced;
+  logic [TILE_COLS-1:0][NUM_VCS-1:0] inside_balanced;
+
+  for (genvar col = 0; col < TILE_COLS; col++) begin : g_row_balance
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      logic               entry;
+      logic [AHEAD_W-1:0] holding;
+
+      assign entry = u_switch.entry_write_s7[col]
+          && (u_switch.entry_meta_s6_q[col].vc == vc_t'(v));
+      assign holding = AHEAD_W'(entry)
+          + AHEAD_W'(u_switch.g_row_input[col].u_row_buffer.count_q[v])
+          + AHEAD_W'(rowbuf_credit[col][v]);
+      assign inside_balanced[col][v] = (inside_q[col][v] == holding + AHEAD_W'(depart[col][v]));
+      assign row_balanced[col][v] = (AHEAD_W'(sender_count_q[col][v])
+          == holding + AHEAD_W'(arrive_here[col][v]));
+    end
+  end
+
   // Tracked flit: picked on the row bus, it must be the departure of its
   // row input and VC that finds nothing ahead
   always_comb begin
@@ -463,6 +486,8 @@ module klv_formal_switch
         if (rst_n) begin
           row_credit_with_departure : assert (depart[col][v] == credit_prev_q[col][v]);
           row_credit_count : assert (credit_matches[col][v]);
+          row_credits_conserved : assert (row_balanced[col][v]);
+          inside_lemma : assert (inside_balanced[col][v]);
         end
       end
     end

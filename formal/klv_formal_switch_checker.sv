@@ -16,6 +16,7 @@ module klv_formal_switch_checker
     input logic [TILE_COLS-1:0][   NUM_VCS-1:0]              depart,
     input logic [TILE_COLS-1:0][   NUM_VCS-1:0]              credit_prev,
     input logic [TILE_COLS-1:0][   NUM_VCS-1:0]              credit_matches,
+    input logic [TILE_COLS-1:0][   NUM_VCS-1:0]              row_balanced,
     input logic [TILE_ROWS-1:0]                              colch_valid,
     input logic [TILE_ROWS-1:0][     ROW_W-1:0]              colch_row,
     input logic [TILE_ROWS-1:0]                              colch_head,
@@ -52,6 +53,10 @@ module klv_formal_switch_checker
       row_credit_count :
       assert property (@(posedge clk) disable iff (!rst_n) credit_matches[col][v])
       else $error("switch: row input %0d VC %0d sender count differs from the flits held", col, v);
+
+      row_credits_conserved :
+      assert property (@(posedge clk) disable iff (!rst_n) row_balanced[col][v])
+      else $error("switch: row input %0d VC %0d sender count differs from the slice's state", col, v);
     end
   end
 
@@ -105,6 +110,7 @@ bind klv_formal_switch klv_formal_switch_checker #(
     .depart          (depart),
     .credit_prev     (credit_prev_q),
     .credit_matches  (credit_matches),
+    .row_balanced    (row_balanced),
     .colch_valid     (colch_valid),
     .colch_row       (colch_row),
     .colch_head      (colch_head),
