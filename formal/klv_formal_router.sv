@@ -19,7 +19,8 @@ module klv_formal_router
     parameter int MAX_LEN    = 2,
     parameter int DATA_BITS  = 1,
     parameter int ALLOT_DOWN = 2,
-    parameter int DROP_DELAY = 4
+    parameter int DROP_DELAY = 4,
+    parameter bit COVER_PINS = 1'b0
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -645,6 +646,56 @@ module klv_formal_router
     end
   end
 
+  // Exact balance of every internal credit loop. A row-bus flit not yet
+  // credited sits in the entry register or the row buffer of its tile, or
+  // its credit is on the way back. A column-channel flit not yet credited
+  // sits in the entry register or the column buffer of its output tile,
+  // because that credit leaves with the pick, before the slot frees.
+  logic [R-1:0][C-1:0][C-1:0][NUM_VCS-1:0] row_balanced;
+  logic [R-1:0][C-1:0][R-1:0][NUM_VCS-1:0] column_balanced;
+
+  for (genvar row = 0; row < R; row++) begin : g_row_balance
+    for (genvar t = 0; t < C; t++) begin : g_tile
+      for (genvar i = 0; i < C; i++) begin : g_input
+        for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+          logic                  entry;
+          logic [RBUF_CNT_W-1:0] stored;
+          logic [RBUF_CNT_W+1:0] holding;
+
+          assign entry = u_router.g_row[row].g_col[t].u_tile.u_tile_switch.entry_write_s7[i]
+              && (u_router.g_row[row].g_col[t].u_tile.u_tile_switch.entry_meta_s6_q[i].vc
+                  == vc_t'(v));
+          assign stored = u_router.g_row[row].g_col[t].u_tile.u_tile_switch.g_row_input[i]
+              .u_row_buffer.count_q[v];
+          assign holding = (RBUF_CNT_W + 2)'(entry) + (RBUF_CNT_W + 2)'(stored)
+              + (RBUF_CNT_W + 2)'(rowbuf_credit[row][t][i][v]);
+          assign row_balanced[row][t][i][v] =
+              ((RBUF_CNT_W + 2)'(row_count_q[row][i][t][v]) == holding);
+        end
+      end
+    end
+  end
+
+  for (genvar row = 0; row < R; row++) begin : g_column_balance
+    for (genvar col = 0; col < C; col++) begin : g_col
+      for (genvar k = 0; k < R; k++) begin : g_out_row
+        for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
+          logic                  entry;
+          logic [CBUF_CNT_W-1:0] stored;
+          logic [CBUF_CNT_W+1:0] holding;
+
+          assign entry = u_router.g_row[k].g_col[col].u_tile.u_tile_output.colch_valid_s9_q[row]
+              && (u_router.g_row[k].g_col[col].u_tile.u_tile_output.colch_vc_s9_q[row]
+                  == vc_t'(w));
+          assign stored = u_router.g_row[k].g_col[col].u_tile.u_tile_output.occupancy[row][w];
+          assign holding = (CBUF_CNT_W + 2)'(entry) + (CBUF_CNT_W + 2)'(stored);
+          assign column_balanced[row][col][k][w] =
+              ((CBUF_CNT_W + 2)'(column_count_q[row][col][k][w]) == holding);
+        end
+      end
+    end
+  end
+
   klv_formal_reset u_reset (
       .clk  (clk),
       .rst_n(rst_n)
@@ -668,6 +719,8 @@ module klv_formal_router
       column_credits_for_flits : assert (&column_credit_ok);
       column_head_on_free_vc : assert (&column_head_ok);
       column_one_owner : assert (&column_owner_ok);
+      row_credits_conserved : assert (&row_balanced);
+      column_credits_conserved : assert (&column_balanced);
     end
   end
 
@@ -686,12 +739,22 @@ module klv_formal_router
   end
 
   // Reached within the bound of the check: a drop at the input, and flits
-  // on a row bus and on a column channel
+  // on a row bus and on a column channel. From the configured start the
+  // tracked packet also leaves whole, and an ordered second packet after it.
   always_comb begin
     if (rst_n) begin
       cover (drop_due_q[DROP_DELAY-1] && reason_event[first_source_q][REASON_UNROUTABLE]);
       cover (rowbus_valid[1][1] && rowbus_flit[1][1].head);
       cover (colch_valid[0][1][1]);
+    end
+  end
+
+  if (COVER_PINS) begin : g_cover_pins
+    always_comb begin
+      if (rst_n) begin
+        cover (|(tx_first & tx_tail) && first_length_q == LEN_COUNT_W'(MAX_LEN));
+        cover ((|tx_second) && first_ordered_q && first_closed_q);
+      end
     end
   end
 `endif

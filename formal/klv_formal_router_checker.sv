@@ -21,6 +21,8 @@ module klv_formal_router_checker
     input logic                                           column_credit_ok,
     input logic                                           column_head_ok,
     input logic                                           column_owner_ok,
+    input logic                                           row_balanced,
+    input logic                                           column_balanced,
     input logic [NUM_PORTS-1:0][NUM_VCS-1:0][ HOLD_W-1:0] held,
     input logic [NUM_PORTS-1:0][NUM_VCS-1:0][ HOLD_W-1:0] queued,
     input logic [NUM_PORTS-1:0][NUM_VCS-1:0]              tx_on_vc,
@@ -72,6 +74,14 @@ module klv_formal_router_checker
   column_one_owner :
   assert property (@(posedge clk) disable iff (!rst_n) column_owner_ok)
   else $error("router: column VC carries a flit of another packet");
+
+  row_credits_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n) row_balanced)
+  else $error("router: a row-bus sender's count differs from the flits and credits in the loop");
+
+  column_credits_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n) column_balanced)
+  else $error("router: a subswitch's count differs from the flits in the column buffer loop");
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
@@ -125,6 +135,8 @@ bind klv_formal_router klv_formal_router_checker #(
     .column_credit_ok(&column_credit_ok),
     .column_head_ok  (&column_head_ok),
     .column_owner_ok (&column_owner_ok),
+    .row_balanced    (&row_balanced),
+    .column_balanced (&column_balanced),
     .held            (held_q),
     .queued          (inside_q),
     .tx_on_vc        (tx_on_vc),
