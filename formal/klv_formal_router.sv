@@ -4,9 +4,10 @@
 // ports terminal ports. Each upstream partner then sends packets of 1 to
 // MAX_LEN flits on held credits, one packet at a time per VC, to a terminal
 // port of this router or, with the bad-route bit, to a terminal field past
-// the last port. Heads presented before the role write takes effect are
-// unroutable too. Each downstream partner grants its allotment per VC at
-// will and frees its buffer at will. Every flit carries a tag in reserved
+// the last port. Only the partners of the ports in SENDERS send at all.
+// Heads presented before the role write takes effect are unroutable too.
+// Each downstream partner grants its allotment per VC at will and frees its
+// buffer at will. Every flit carries a tag in reserved
 // header bits (and the same bits of body flits): source port, VC, packet
 // parity, flit index, free data, and two marker bits that only the tracked
 // packet and the second packet of its flow set. The tag lets us check the
@@ -20,7 +21,8 @@ module klv_formal_router
     parameter int DATA_BITS  = 1,
     parameter int ALLOT_DOWN = 2,
     parameter int DROP_DELAY = 4,
-    parameter bit COVER_PINS = 1'b0
+    parameter bit COVER_PINS = 1'b0,
+    parameter logic [NUM_PORTS-1:0] SENDERS = '1
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -205,7 +207,7 @@ module klv_formal_router
     assign vc = send_vc[p];
     assign head = !open_q[p][vc];
     assign index = head ? '0 : index_q[p][vc];
-    assign rx_valid[p] = send_request[p] && ready[p] && (held_q[p][vc] != '0);
+    assign rx_valid[p] = SENDERS[p] && send_request[p] && ready[p] && (held_q[p][vc] != '0);
 
     // New packets: a length from 1 to MAX_LEN and a terminal field that is
     // a port of this router unless the bad-route bit sets bit 2
