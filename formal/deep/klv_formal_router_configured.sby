@@ -1,19 +1,19 @@
 # Reduced router from its configured idle state, so the bound reaches the pins: four senders to depth 15, ports 0 and 3 alone to depth 17 (bounded)
 
 [tasks]
-bmc
-bmc_two
-cover
+bmc bounded
+bmc_two bounded two
+cover two
 
 [options]
-bmc bmc_two: mode bmc
+bounded: mode bmc
 bmc: depth 15
 bmc_two: depth 17
 cover: mode cover
 cover: depth 18
 
 [engines]
-bmc bmc_two: abc bmc3
+bounded: abc bmc3
 cover: smtbmc yices
 
 # The first 12 cycles are simulated with the partners quiet, which takes the
@@ -21,8 +21,8 @@ cover: smtbmc yices
 # initial state of the check. Unreset data flops stay free. The cover task
 # uses the two-sender harness because it is much cheaper to unroll.
 [script]
-bmc: read_slang -D FORMAL -D KLV_SMALL --top klv_formal_router -G COVER_PINS=1 -y rtl --libext .sv rtl/klv_pkg.sv klv_formal_reset.sv klv_formal_router.sv
-bmc_two cover: read_slang -D FORMAL -D KLV_SMALL --top klv_formal_router -G COVER_PINS=1 -G SENDERS=4'b1001 -y rtl --libext .sv rtl/klv_pkg.sv klv_formal_reset.sv klv_formal_router.sv
+~two: read_slang -D FORMAL -D KLV_SMALL --top klv_formal_router -G COVER_PINS=1 -y rtl --libext .sv rtl/klv_pkg.sv klv_formal_reset.sv klv_formal_router.sv
+two: read_slang -D FORMAL -D KLV_SMALL --top klv_formal_router -G COVER_PINS=1 -G SENDERS=4'b1001 -y rtl --libext .sv rtl/klv_pkg.sv klv_formal_reset.sv klv_formal_router.sv
 prep -top klv_formal_router
 async2sync
 chformal -lower
