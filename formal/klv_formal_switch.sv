@@ -399,6 +399,29 @@ module klv_formal_switch
     end
   end
 
+  // Exact balance of the column loops over the allocator's counts. A flit
+  // granted and not yet credited back through the allocator's register is
+  // in the crossbar, on the column channel or in the column buffer.
+  logic [TILE_ROWS-1:0][NUM_VCS-1:0] column_balanced;
+
+  for (genvar row = 0; row < TILE_ROWS; row++) begin : g_column_balance
+    int_flit_t selected;
+
+    assign selected = u_switch.read_flit_s9[u_switch.u_crossbar.select_source_q[row]];
+
+    for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
+      logic                  crossing;
+      logic [CBUF_CNT_W+1:0] holding;
+
+      assign crossing = u_switch.u_crossbar.select_valid_q[row] && (selected.out_vc == vc_t'(w));
+      assign holding = (CBUF_CNT_W + 2)'(column_count_q[row][w])
+          + (CBUF_CNT_W + 2)'(colbuf_credit_q[row][w]) + (CBUF_CNT_W + 2)'(column_arrive[row][w])
+          + (CBUF_CNT_W + 2)'(crossing);
+      assign column_balanced[row][w] =
+          ((CBUF_CNT_W + 2)'(u_switch.u_alloc.occupancy_q[row][w]) == holding);
+    end
+  end
+
   // Tracked flit: picked on the row bus, it must be the departure of its
   // row input and VC that finds nothing ahead
   always_comb begin
@@ -500,6 +523,7 @@ module klv_formal_switch
         column_buffer_fits : assert (column_total[row] <= (CBUF_CNT_W + 2)'(CBUF_DEPTH));
         column_shared_fits : assert (column_shared[row] <= (CBUF_CNT_W + 2)'(CB_SHARED));
         column_sharing_rule : assert (column_rule_kept[row]);
+        column_credits_conserved : assert (&column_balanced[row]);
       end
     end
 

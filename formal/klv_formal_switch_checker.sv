@@ -26,7 +26,8 @@ module klv_formal_switch_checker
     input logic [TILE_ROWS-1:0][   NUM_VCS-1:0][OWNER_W-1:0] column_owner,
     input logic [TILE_ROWS-1:0][CBUF_CNT_W+1:0]              column_total,
     input logic [TILE_ROWS-1:0][CBUF_CNT_W+1:0]              column_shared,
-    input logic [TILE_ROWS-1:0]                              column_rule_kept
+    input logic [TILE_ROWS-1:0]                              column_rule_kept,
+    input logic [TILE_ROWS-1:0][   NUM_VCS-1:0]              column_balanced
 );
 
   localparam int CB_SHARED = CBUF_DEPTH - NUM_VCS;
@@ -80,6 +81,10 @@ module klv_formal_switch_checker
     assert property (@(posedge clk) disable iff (!rst_n) column_rule_kept[row])
     else $error("switch: column %0d took a shared slot it had no right to", row);
 
+    column_credits_conserved :
+    assert property (@(posedge clk) disable iff (!rst_n) &column_balanced[row])
+    else $error("switch: column %0d allocator counts differ from the flits in the loop", row);
+
     for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
       column_head_on_free_vc :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -120,5 +125,6 @@ bind klv_formal_switch klv_formal_switch_checker #(
     .column_owner    (column_owner_q),
     .column_total    (column_total),
     .column_shared   (column_shared),
-    .column_rule_kept(column_rule_kept)
+    .column_rule_kept(column_rule_kept),
+    .column_balanced (column_balanced)
 );
