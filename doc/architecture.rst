@@ -1533,12 +1533,20 @@ leaving or a VC waiting on an empty credit counter.
        channel a column VC has one owner from head to tail. A row-buffer
        credit comes back exactly one cycle before its flit leaves, at most
        one flit of a row input leaves per cycle, and the sender's count
-       always equals what the slice holds for it. Column buffers keep the
+       always equals what the slice holds for it. That count is also exactly
+       the flits in the slice's entry register and row buffer plus the
+       credits on their way back (``row_credits_conserved``), which is the
+       form an induction can use. In the same way the allocator's count of
+       each column VC is exactly the flits in the crossbar, on the channel
+       and in the column buffer, plus the credit in the allocator's input
+       register (``column_credits_conserved``). Column buffers keep the
        sharing rule (checked against the counts and blocked bits the
        switch saw at its grant) and never overflow.
    * - ``klv_formal_router``
      - ``klv_router`` with four upstream and four downstream link partners
-       and one APB write; bounded, depth 20
+       and one APB write; bounded, depth 20, and from its configured idle
+       state in ``make formal-deep``, bounded, depth 15 (depth 17 with
+       ports 0 and 3 sending alone)
      - See "Router harness" below.
 
 We ran every task of ``make formal-prove`` on a tree with the input-side
@@ -1581,11 +1589,15 @@ with the load on this machine, so the figures are on the high side.
    * - ``klv_formal_switch``
      - no failure to depth 12, 105 s
      - every cover reached, 7 s
-     - undecided, stopped after 228 s of CPU (651 s wall) to free the machine
+     - undecided, stopped after 228 s of CPU (651 s wall) to free the
+       machine; for this tree see "Formal runs outside CI" in the
+       verification document
    * - ``klv_formal_router``
      - no failure to depth 20, 256 s (899 s wall)
      - in ``make formal-deep``
-     - no failure to depth 22, 357 s; every cover reached, 211 s
+     - no failure to depth 22, 357 s; every cover reached, 211 s; for the
+       checks from the configured state see "Formal runs outside CI" in the
+       verification document
    * - ``klv_formal_input_buffer``
      - no failure to depth 8, 10 s
      - every cover reached, 2 s
@@ -1701,6 +1713,15 @@ change.
        the shared pool within 2.
    * - ``column_buffers_fit``, ``column_credits_for_flits``
      - The same for every subswitch and column buffer.
+   * - ``row_credits_conserved``
+     - For every input, tile and VC, the flits sent and not credited are
+       exactly those in the tile switch's entry register and row buffer plus
+       the credit in the switch's return register.
+   * - ``column_credits_conserved``
+     - For every subswitch, output tile and column VC, the flits sent and
+       not credited are exactly those in the output tile's column-channel
+       register and column buffer. The credit leaves with the output pick,
+       a cycle before the buffer frees the slot, so no term for it is needed.
    * - ``input_credit_bound``
      - Per port and VC, the credits the partner holds plus the flits of
        routable packets still in the input port stay within the allotment
@@ -1718,6 +1739,27 @@ channels. The checks at the pins (the tracked packet leaving, flow order,
 link ownership and output credits) are not reached by the bound and rest on
 the Verilator run. The cover task shows an input drop, a head on a row bus
 and a flit on a column channel within 20 steps.
+
+Most of that depth goes on reset and the role write, so ``make formal-deep``
+also runs the same harness from the state in which the write has taken
+effect (``klv_formal_router_configured``). Before the check, Yosys simulates
+the harness for 12 cycles with every partner input at zero (``sim -w``),
+which takes the router through reset, the write and the first credits to
+the upstream partners, and that end state becomes the initial state of the
+check. Flops without a reset are X in that simulation and stay free. The
+solver drives the partners from the first step on, and every property above
+is checked. From this start a head reaches a row bus at step 5, a column
+channel at step 8 and the pins at step 13, and a 2-flit tracked packet
+leaves whole, tail included, at step 14. Depth 15 therefore takes the
+checks at the pins into the bound. With four partners sending, each step
+past the first flits at the pins costs several times the one before, so a
+second task lets only the partners of ports 0 and 3 send (``SENDERS``),
+one in each tile row and column, and goes two steps further. Their packets
+meet in every output tile, where the column buffers of the two rows compete
+for the link VCs, but never in one subswitch. Its cover task shows the second packet of an ordered flow leaving after the
+first. The start is one concrete state, so the age clock, the route unit's
+random state and the congestion filters begin at the simulated values, and
+traffic sent during reset or the write is left to the check from reset.
 
 Each property is also a concurrent assertion in the harness's checker
 (``klv_formal_*_checker.sv``, bound into the harness). ``make formal-sim``
@@ -1754,12 +1796,14 @@ The proofs leave out the following:
   reset. Neither proof covers the full-size buffer of 256 slots, and the
   joint order of the lists through the row-bus arbiter rests on the
   router check and on simulation.
-* The router check is bounded at depth 20 in CI and at depth 22 in
-  ``make formal-deep``, and neither reaches the pins (see "Router
+* The router check from reset is bounded at depth 20 in CI and at depth 22
+  in ``make formal-deep``, and neither reaches the pins (see "Router
   harness"). With the column-queue input port the check at depth 22 took
   357 s of CPU, which with the other tasks passed the CI budget of 900 s,
-  so CI now stops at depth 20. Depth 24, the first that reaches the pins,
-  is expected to take well over ten minutes. Its partners keep the link up, send no poison and no
+  so CI stops at depth 20. The checks from the configured state reach the
+  pins, but only in ``make formal-deep``. A run by hand with ports 0 and 3
+  to depth 15 took 149 s of CPU, more than the 120 s that CI can still
+  give the proofs. All of them are bounded. The partners keep the link up, send no poison and no
   malformed packet, and send packets of at most 2 flits. There is no port
   reset, link death, drain, table, adaptive routing or APB access after the
   first write. "Exactly once" is checked as at most once, intact and in
@@ -1767,10 +1811,19 @@ The proofs leave out the following:
 * The switch check is bounded at depth 12. Each of its last steps took about
   five times as long as the one before, so depth 13 is expected to pass the
   ten-minute limit. Its unbounded attempt (``abc pdr``, in ``make
-  formal-deep``) has no lemmas yet and was undecided when stopped. Within
-  the bound the tracked flit leaves and a column buffer fills (its cover
-  task), but longer sequences rest on the unit proofs above and on
-  simulation.
+  formal-deep``) was undecided when stopped (see "Formal runs outside CI"
+  in the verification document). The row-loop balance and the lemma that
+  ties the flits of each row input to the entry register, the row buffer,
+  the returning credit and the column channel are the first steps toward
+  k-induction. With them, induction over 4 steps (``smtbmc yices``) still
+  fails on ``row_credit_with_departure``: its counterexample starts from a
+  flit on the column channel whose VC field differs from the queue it was
+  read from, because nothing yet ties the VC and row-input fields of the
+  stored slots, the read register and the channel register to the queue
+  and grant they came through. The tracked flit would also need its slot
+  and position in the row buffer's list. Within the bound the tracked flit leaves and a column buffer fills
+  (its cover task), but longer sequences rest on the unit proofs above and
+  on simulation.
 * The buffer proof takes ``klv_vc_buffer`` alone with the read bypass on. It
   does not cover the row and column buffers' reserved-slot rules, which the
   switch and subswitch checks take up.

@@ -738,3 +738,57 @@ minimum-threshold hotspot test (``hotspot_age_min``) now also prints how
 many heads reached the threshold, counted once from the lower bound of each
 head's wait and once from its upper bound, for the 8-flit and the 33-flit
 phase.
+
+Formal runs outside CI
+----------------------
+
+``make formal-deep`` runs the files in ``formal/deep/`` with
+``scripts/run_formal.sh``, two at a time with an hour each, outside CI. A
+bounded task passes only at its full depth. When one is stopped by its
+limit we give the last step that ``abc bmc3`` finished without a
+counterexample, which is a bounded result and never a proof. The figures
+below come from this tree, each task run with ``sby`` on its own file, at
+most two at a time, at a machine load of 15 to 25 on 6 cores, so the times
+are on the high side. CPU time is the process time that ``sby`` reports,
+which ``scripts/run_formal.sh`` also records. The table includes the two CI
+tasks (``make formal-prove``) whose harnesses gained the exact credit
+balances.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - result
+     - CPU s
+     - wall s
+   * - ``klv_formal_router`` ``bmc``, from reset (CI)
+     - no failure to depth 20
+     - 172
+     - 267
+   * - ``klv_formal_switch`` ``bmc`` (CI)
+     - no failure to depth 12
+     - 43
+     - 154
+   * - ``klv_formal_router_configured`` ``bmc``, four senders
+     - not run on this tree yet
+     -
+     -
+   * - ``klv_formal_router_configured`` ``bmc_two``, ports 0 and 3
+     - no failure to depth 17
+     - 399
+     - 569
+   * - ``klv_formal_router_configured`` ``cover``, ports 0 and 3
+     - every cover reached: an input drop at step 4, a head on a row bus at
+       step 5, a flit on a column channel at step 8, the tracked packet's
+       tail and an ordered second packet at the pins at step 14
+     - 175
+     - 232
+   * - ``klv_formal_switch`` ``prove`` (``abc pdr``)
+     - undecided, stopped by a limit of 590 s wall time
+     -
+     - 590
+
+With all four partners sending, the cover task reached the tracked packet's
+tail at the pins at step 14 as well, and we stopped it by hand in step 14
+after 4.5 minutes of wall time, before it reached the ordered second
+packet. The file's cover task therefore runs on ports 0 and 3.
