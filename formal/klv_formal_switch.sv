@@ -388,8 +388,7 @@ module klv_formal_switch
       logic               entry;
       logic [AHEAD_W-1:0] holding;
 
-      assign entry = u_switch.entry_write_s7[col]
-          && (u_switch.entry_meta_s6_q[col].vc == vc_t'(v));
+      assign entry = u_switch.entry_write_s7[col] && (u_switch.entry_meta_s6_q[col].vc == vc_t'(v));
       assign holding = AHEAD_W'(entry)
           + AHEAD_W'(u_switch.g_row_input[col].u_row_buffer.count_q[v])
           + AHEAD_W'(rowbuf_credit[col][v]);

@@ -57,7 +57,8 @@ module klv_formal_switch_checker
 
       row_credits_conserved :
       assert property (@(posedge clk) disable iff (!rst_n) row_balanced[col][v])
-      else $error("switch: row input %0d VC %0d sender count differs from the slice's state", col, v);
+      else
+        $error("switch: row input %0d VC %0d sender count differs from the slice's state", col, v);
     end
   end
 
