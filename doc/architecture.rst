@@ -1801,7 +1801,8 @@ The proofs leave out the following:
   harness"). With the column-queue input port the check at depth 22 took
   357 s of CPU, which with the other tasks passed the CI budget of 900 s,
   so CI stops at depth 20. The checks from the configured state reach the
-  pins, but only in ``make formal-deep``. A run by hand with ports 0 and 3
+  pins, but only in ``make formal-deep``, and only the one with ports 0 and
+  3 has passed its depth so far. A run by hand with ports 0 and 3
   to depth 15 took 149 s of CPU, more than the 120 s that CI can still
   give the proofs. All of them are bounded. The partners keep the link up, send no poison and no
   malformed packet, and send packets of at most 2 flits. There is no port

@@ -770,13 +770,22 @@ balances.
      - 43
      - 154
    * - ``klv_formal_router_configured`` ``bmc``, four senders
-     - not run on this tree yet
+     - not run with this file. A run by hand of the same check, before the
+       exact balances were added, finished step 12 without failure (depth
+       13) and was stopped by hand in step 13, where the tracked packet
+       first reaches the pins
      -
-     -
+     - about 520
    * - ``klv_formal_router_configured`` ``bmc_two``, ports 0 and 3
      - no failure to depth 17
      - 399
      - 569
+   * - ``bmc_two`` run by hand with ports 0 and 1 (``SENDERS`` = 4'b0011),
+       which share a subswitch, depth 16
+     - no failure to depth 13, stopped by a limit of 590 s wall time in the
+       next step
+     -
+     - 590
    * - ``klv_formal_router_configured`` ``cover``, ports 0 and 3
      - every cover reached: an input drop at step 4, a head on a row bus at
        step 5, a flit on a column channel at step 8, the tracked packet's
