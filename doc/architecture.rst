@@ -1604,7 +1604,9 @@ with the load on this machine, so the figures are on the high side.
      - with induction lemmas written for the input-side pipelining, which
        is not in this tree: k-induction over 2 steps (``smtbmc yices``)
        undecided after 11 minutes, ``abc pdr`` undecided after 19 minutes,
-       both stopped by hand; this tree's buffer has no lemmas
+       both stopped by hand; this tree's buffer has no lemmas, and its
+       ``abc pdr`` run is in "Formal runs outside CI" in the verification
+       document
    * - ``klv_formal_input_front``
      - proved by k-induction over 3 steps, 4 s
      - every cover reached, 3 s

@@ -796,6 +796,10 @@ balances.
      - undecided, stopped by a limit of 590 s wall time
      -
      - 590
+   * - ``klv_formal_input_buffer`` ``prove`` (``abc pdr``)
+     - undecided, stopped by a limit of 590 s wall time
+     -
+     - 590
 
 With all four partners sending, the cover task reached the tracked packet's
 tail at the pins at step 14 as well, and we stopped it by hand in step 14
