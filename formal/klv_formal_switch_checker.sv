@@ -16,6 +16,7 @@ module klv_formal_switch_checker
     input logic [TILE_COLS-1:0][   NUM_VCS-1:0]              depart,
     input logic [TILE_COLS-1:0][   NUM_VCS-1:0]              credit_prev,
     input logic [TILE_COLS-1:0][   NUM_VCS-1:0]              credit_matches,
+    input logic [TILE_COLS-1:0][   NUM_VCS-1:0]              row_balanced,
     input logic [TILE_ROWS-1:0]                              colch_valid,
     input logic [TILE_ROWS-1:0][     ROW_W-1:0]              colch_row,
     input logic [TILE_ROWS-1:0]                              colch_head,
@@ -25,7 +26,8 @@ module klv_formal_switch_checker
     input logic [TILE_ROWS-1:0][   NUM_VCS-1:0][OWNER_W-1:0] column_owner,
     input logic [TILE_ROWS-1:0][CBUF_CNT_W+1:0]              column_total,
     input logic [TILE_ROWS-1:0][CBUF_CNT_W+1:0]              column_shared,
-    input logic [TILE_ROWS-1:0]                              column_rule_kept
+    input logic [TILE_ROWS-1:0]                              column_rule_kept,
+    input logic [TILE_ROWS-1:0][   NUM_VCS-1:0]              column_balanced
 );
 
   localparam int CB_SHARED = CBUF_DEPTH - NUM_VCS;
@@ -52,6 +54,11 @@ module klv_formal_switch_checker
       row_credit_count :
       assert property (@(posedge clk) disable iff (!rst_n) credit_matches[col][v])
       else $error("switch: row input %0d VC %0d sender count differs from the flits held", col, v);
+
+      row_credits_conserved :
+      assert property (@(posedge clk) disable iff (!rst_n) row_balanced[col][v])
+      else
+        $error("switch: row input %0d VC %0d sender count differs from the slice's state", col, v);
     end
   end
 
@@ -74,6 +81,10 @@ module klv_formal_switch_checker
     column_sharing_rule :
     assert property (@(posedge clk) disable iff (!rst_n) column_rule_kept[row])
     else $error("switch: column %0d took a shared slot it had no right to", row);
+
+    column_credits_conserved :
+    assert property (@(posedge clk) disable iff (!rst_n) &column_balanced[row])
+    else $error("switch: column %0d allocator counts differ from the flits in the loop", row);
 
     for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
       column_head_on_free_vc :
@@ -105,6 +116,7 @@ bind klv_formal_switch klv_formal_switch_checker #(
     .depart          (depart),
     .credit_prev     (credit_prev_q),
     .credit_matches  (credit_matches),
+    .row_balanced    (row_balanced),
     .colch_valid     (colch_valid),
     .colch_row       (colch_row),
     .colch_head      (colch_head),
@@ -114,5 +126,6 @@ bind klv_formal_switch klv_formal_switch_checker #(
     .column_owner    (column_owner_q),
     .column_total    (column_total),
     .column_shared   (column_shared),
-    .column_rule_kept(column_rule_kept)
+    .column_rule_kept(column_rule_kept),
+    .column_balanced (column_balanced)
 );
