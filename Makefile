@@ -29,6 +29,8 @@ TB_OPT       := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # takes out of the way. At -O1 it took 53% less CPU than gcc 12 at -O1 on uniform_random
 # and hotspot_fair, and -O2 took 11% less again. The top is compiled by gcc as before.
 TB_TILE_CXX  ?= clang++-19
+TB_PROFDATA  ?= llvm-profdata-19
+TB_TILE_PACKAGES := clang-19 llvm-19 libclang-rt-19-dev
 TB_TILE_FAST := -O2
 TB_PROFILE   := $(abspath $(BUILD))/tb/profile
 TB_OBJCACHE  ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
@@ -91,6 +93,9 @@ tb: $(TB_BIN)
 # sources were read, so that a source edited during the build makes it out of date.
 $(TB_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh) \
     scripts/train_tile.sh
+	@for tool in $(TB_TILE_CXX) $(TB_PROFDATA); do \
+	  command -v $$tool > /dev/null || { echo "make tb: $$tool is missing (Debian packages $(TB_TILE_PACKAGES))"; exit 1; }; \
+	done
 	mkdir -p $(BUILD)/tb
 	touch $(BUILD)/tb/sources_read
 	VERILATOR=$(VERILATOR) scripts/verilate_tb.sh $(BUILD)/tb $(TB_TOP) $(TB_FLAGS) -f $(RTL_F) -f $(TB_F) \
@@ -102,7 +107,7 @@ $(TB_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildca
 	$(MAKE) -C $(BUILD)/tb -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) \
 	  LINK=$(TB_TILE_CXX) USER_LDFLAGS=-fprofile-generate \
 	  >> $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
-	scripts/train_tile.sh $(BUILD)/tb/V$(TB_TOP) $(TB_PROFILE) $(JOBS) \
+	LLVM_PROFDATA=$(TB_PROFDATA) scripts/train_tile.sh $(BUILD)/tb/V$(TB_TOP) $(TB_PROFILE) $(JOBS) \
 	  >> $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
 	rm -f $(BUILD)/tb/Vklv_tile/*.o $(BUILD)/tb/Vklv_tile/*.gch $(BUILD)/tb/Vklv_tile/libklv_tile.a
 	$(MAKE) -C $(BUILD)/tb/Vklv_tile -f Vklv_tile.mk -j $(JOBS) $(TB_OPT) CXX=$(TB_TILE_CXX) \
