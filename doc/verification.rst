@@ -395,6 +395,16 @@ baseline ran 1% apart. The first profile build was trained on
      - 153 and 131, training 50
      - ``uniform_random uniform_a``
      - 27.7 against 31.1 for ``-O1`` with a profile (-11%)
+   * - clang 19 ``-O2``, profile
+     -
+     - ``hotspot_fair`` (20,000 cycles)
+     - 57.1 against 64.4 for ``-O1`` with a profile (-11%)
+
+The gcc 12 ``-O1`` build of the tile library took 173 s of CPU in the same
+way, without ccache. The profile build therefore adds about 200 s of CPU to
+a clean build: two clang compiles instead of one gcc compile, and the
+training. Nearly all of the rest of the 2,246 s that the clean-clone CI
+spends on the testbench build is the top, which did not change.
 
 The top is compiled by gcc as before. A whole testbench built by clang at
 ``-O1`` was stopped after 949 s of CPU, with the tile library and 32 of the
