@@ -508,9 +508,11 @@ Results
 
 ``make pnr`` has no pass on this tree, because setup misses at the slow
 corner by far more than the flow can repair. The run below was started by
-``make pnr`` with the settings above and was still in detailed routing when
-these figures were taken. Setup is at the slow corner and hold at the fast
-corner. Every figure comes from the flow's report or metrics of the stage
+``make pnr`` with the settings above and was stopped in detailed routing,
+at the start of the router's second optimization pass, to free the
+machine. So there are no DRC or signoff figures for this tree. The router
+left 5,468 violations after its first pass and 695 after the next one.
+Setup is at the slow corner and hold at the fast corner. Every figure comes from the flow's report or metrics of the stage
 named, except the flop-to-flop column, which we timed with OpenSTA on the
 stage's database with the same parasitics (by hand, outside ``make pnr``).
 
