@@ -512,8 +512,8 @@ corner by far more than the flow can repair. The run below was started by
 at the start of the router's second optimization pass, to free the
 machine. So there are no DRC or signoff figures for this tree. The router
 left 5,468 violations after its first pass and 695 after the next one.
-Setup is at the slow corner and hold at the fast corner. Every figure comes from the flow's report or metrics of the stage
-named, except the flop-to-flop column, which we timed with OpenSTA on the
+Setup is at the slow corner and hold at the fast corner. Every figure
+comes from the flow's report or metrics of the stage named, except the flop-to-flop column, which we timed with OpenSTA on the
 stage's database with the same parasitics (by hand, outside ``make pnr``).
 
 .. list-table::
@@ -554,8 +554,8 @@ Every worst path of the run starts at the input ``rowbuf_input_blocked``
 and ends in the input buffer's list tails (``buffer_arbiter_list_tail``),
 through the row-bus arbiter's flit pick. The port is a row-buffer blocked
 bit from across the array, so it is given 1,333 ps of the cycle, and about
-1,590 ps of logic follows it on the flow's synthesis netlist. The architecture registers every port that
-crosses the array at both ends, and in this tree the input port uses the
+1,590 ps of logic follows it on the flow's synthesis netlist. The
+architecture registers every port that crosses the array at both ends, and in this tree the input port uses the
 blocked bits before any flop. ``cfg_global`` misses by 323.7 ps on the
 flow's synthesis netlist, through the same cone. Flop to flop the input
 port nearly meets timing. The worst such path after global route runs from
@@ -577,8 +577,7 @@ flow's repair took the miss from -787.3 ps to -709.1 ps in 1,031 iterations
 and stopped. We then tried the one setting that changes the speed of every
 cell, a second threshold voltage. With ``ASAP7_USE_VT = RVT LVT`` the flow
 mapped 2,776 of 17,165 cells to LVT in synthesis, and its repairs swapped 384
-more at the floorplan and 270 at the clock tree.
-That trial was stopped after the clock tree to free the machine. As a bound
+more at the floorplan and 270 at the clock tree. That trial was stopped after the clock tree to free the machine. As a bound
 on what cells alone can do, we also timed the flow's synthesis netlist
 with every cell swapped to LVT and then to SLVT, ideal clock and no wires,
 in OpenSTA by hand.
@@ -609,8 +608,8 @@ in OpenSTA by hand.
 
 Even all-SLVT cells leave the blocked-bit path short by 155.6 ps before
 any wire, so placement density and repair settings cannot close it either,
-and we did not spend a layout run on them. The fix is in
-the RTL, a landing flop for the blocked bits (and the class weights), as in
+and we did not spend a layout run on them. The fix is in the RTL, a
+landing flop for the blocked bits (and the class weights), as in
 the input-side pipelining.
 
 On the tree with the input-side pipelining, which lands those bits in
