@@ -474,6 +474,27 @@ The three seeds take about 30 s of CPU to build and 17 s to run. The flush
 input (``fault_input_flush``) is held low, so a flush is covered only by the
 top-level port reset tests. The row-bus stamp is not checked here.
 
+``tb_ibuf_tile_stream`` (also in ``dv/unit/ibuf``) is the DR-2 case at unit
+level. It wires the input buffer and the row-bus arbiter to one
+``klv_tile_switch`` and one ``klv_tile_output``, so the row-buffer credits,
+the blocked bits and the column-buffer credits come from the RTL and not
+from a model. Two 33-flit packets of one input, on VCs 0 and 1, go to link
+VC 3 of one output. The testbench plays the input front against the reset
+allotment with a 10-cycle link credit return, gives no link credit until
+everything has piled up, and then gives one link credit per cycle. Each case
+requires the owner and the follower to take 33 cycles for their 33 flits,
+and the follower to start right after the owner's tail. The four cases
+write the two packets interleaved flit by flit or one after the other, each
+with one class for both packets or with two different classes. The
+``+trace`` plusarg prints the pick, the row bus, the credits and blocked
+bits of the two VCs, the column channel and the link for every cycle with
+link credit.
+
+On this tree the follower takes 34 cycles (interleaved) or 35 cycles (one
+after the other), and the testbench is on the known-failures list. With the
+input buffer and the row-bus arbiter of the tree before the input-side
+pipelining, every case passes.
+
 Column queues and escalation scope at the top level
 ---------------------------------------------------
 
