@@ -564,13 +564,23 @@ pair.
        on that (column, VC)
    * - ``buffer_arbiter_read_valid``
      - out, registered
-     - the flit popped two cycles before is on ``buffer_arbiter_read_flit``
+     - the flit popped two cycles before, or one cycle before for an early
+       pick, is on ``buffer_arbiter_read_flit``
+   * - ``buffer_arbiter_early_valid``
+     - out, registered
+     - the read address registers hold the front slot of list
+       ``buffer_arbiter_early_list``, so a pop of it this cycle is an early
+       pick
    * - ``arbiter_buffer_pop``
      - in
      - read the front flit of list ``arbiter_buffer_pop_list``
    * - ``arbiter_buffer_bypass``
      - in
      - the written flit went to the row bus and takes no slot
+   * - ``arbiter_buffer_early_valid``
+     - in
+     - no pick this cycle; load the front slot of list
+       ``arbiter_buffer_early_list`` into the read address registers
 
 List ``l`` is ``{column, VC, class}``, so the four class lists of a pair
 are neighbours. A truncation marks the tail slot of the list that took the
@@ -612,6 +622,20 @@ link round trip and the input front's stages before its write, so it
 reaches the buffer well after the slot has returned. A harness that drives
 the buffer directly must count a slot as held until it is freed.
 
+The read address registers are not left idle while an open packet waits.
+In a cycle without a pick, every open packet with a flit queued is waiting
+for row-buffer credit, and the arbiter names the first of them (lowest
+pair) as the early list. The input buffer loads that list's front slot into
+the read address registers and reads it on the next edge. If the arbiter
+then picks that list, the read already under way is the pick's read, so the
+flit lands in the row bus register two edges after the pick. The list's
+next front follows into the registers while the list stays non-empty, so
+the rest of that stream also takes two edges. Any other pick takes the
+registers for its own slot, and no list is early in the cycle after it, so
+an early read never lands on the edge of an earlier pick's read and a flit
+never lands later than through the three-edge path. An unused early read
+is discarded. Error tails always take the three-edge path.
+
 A flit written to an empty list can instead go straight to the row bus
 register, one edge after its write, when its pair takes it at once: a head
 whose pair has no open packet and four empty lists, or a body flit of the
@@ -627,8 +651,16 @@ row and land in flops before any logic. The credit rule counts a landed
 credit as returned in the same cycle, so the landing costs the credit loop
 nothing. A blocked bit acts one cycle later than it would without the flop,
 which lets a VC that has just been blocked take one more shared slot. The
-read address register does lengthen the loop by one cycle for flits picked
-from the RAM, but not for flits that take the bypass.
+read address register lengthens the loop by one cycle for flits picked from
+the RAM, but not for flits that take the bypass or an early read.
+
+The early read matters most where a packet restarts after its blocked bit
+falls, as a DR-2 follower does behind an owner of the same input. The
+follower has one flit in the row buffer, and the owner's flits left in the
+column buffer must cover the time from the blocked bit falling to the
+follower's next flit reaching the column channel. The landed blocked bit
+adds a cycle to that time, and the early read takes back the cycle of the
+read address register.
 
 The arbiter keeps no flit data of its own. A flit is read only after its
 pick has taken its row-buffer credit, so a stalled pair holds nothing that

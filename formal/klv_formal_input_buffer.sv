@@ -143,7 +143,11 @@ module klv_formal_input_buffer
       .buffer_arbiter_read_flit   (read_flit),
       .arbiter_buffer_pop         (pop),
       .arbiter_buffer_pop_list    (pop_list),
-      .arbiter_buffer_bypass      (bypass)
+      .arbiter_buffer_bypass      (bypass),
+      .buffer_arbiter_early_valid (),
+      .buffer_arbiter_early_list  (),
+      .arbiter_buffer_early_valid (1'b0),
+      .arbiter_buffer_early_list  ('0)
   );
 
   // Shadow counts

@@ -6,6 +6,8 @@
 // all 256 lists without a RAM read. Free slots come from a fill counter after
 // reset and then from a stack threaded through the link flops. A pick is read
 // from the RAM a cycle later, through an address register per macro group.
+// When the arbiter names the list it expects to pick next, the register holds
+// that list's front already, and a pick of it is read on the next edge.
 module klv_input_buffer
   import klv_pkg::*;
 (
@@ -28,11 +30,15 @@ module klv_input_buffer
     output logic      [TILE_COLS-1:0][NUM_VCS-1:0] buffer_arbiter_error_tail,
     output logic                                   buffer_arbiter_read_valid,
     output int_flit_t                              buffer_arbiter_read_flit,
+    output logic                                   buffer_arbiter_early_valid,
+    output logic      [   LIST_W-1:0]              buffer_arbiter_early_list,
 
     // Picks from the row-bus arbiter
     input logic              arbiter_buffer_pop,
     input logic [LIST_W-1:0] arbiter_buffer_pop_list,
-    input logic              arbiter_buffer_bypass
+    input logic              arbiter_buffer_bypass,
+    input logic              arbiter_buffer_early_valid,
+    input logic [LIST_W-1:0] arbiter_buffer_early_list
 );
 
   localparam int SLOT_W = IBUF_ADDR_W;
@@ -87,6 +93,9 @@ module klv_input_buffer
   logic                        address_valid_q;
   slot_t                       address_slot_q;
   logic                        address_mark_q;
+  logic                        address_early_q;
+  logic                        early_valid_q;
+  list_t                       early_list_q;
   logic       [   NUM_VCS-1:0] release_q;
 
   // Write and pick decode
@@ -323,6 +332,39 @@ module klv_input_buffer
     end
   end
 
+  // Early reads. The address registers hold the front of the early list, so
+  // a pick of that list is read on the next edge. Its next front follows it
+  // there while the list stays non-empty. Any other pick takes the registers
+  // for its own slot, and no list is early in the cycle after it, so an early
+  // read never lands on the same edge as the read of an earlier pick.
+  logic  pop_early;
+  logic  early_next;
+  slot_t early_slot;
+  slot_t read_slot;
+  logic  read_next;
+
+  assign pop_early = arbiter_buffer_pop && early_valid_q
+      && (arbiter_buffer_pop_list == early_list_q);
+  assign early_next = arbiter_buffer_pop ? (pop_early && !pop_single)
+      : arbiter_buffer_early_valid;
+  assign early_slot = arbiter_buffer_pop ? pop_link : list_head_q[arbiter_buffer_early_list];
+  assign read_slot = (arbiter_buffer_pop && !pop_early) ? pop_slot : early_slot;
+  assign read_next = (arbiter_buffer_pop && !pop_early) || early_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_valid_q <= 1'b0;
+      early_list_q  <= '0;
+    end else if (fault_input_flush) begin
+      early_valid_q <= 1'b0;
+    end else begin
+      early_valid_q <= early_next;
+      if (!arbiter_buffer_pop) begin
+        early_list_q <= arbiter_buffer_early_list;
+      end
+    end
+  end
+
   // Read address stage. The slot leaves the free-list count here and comes
   // back through the freed register once it has been read.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -330,8 +372,10 @@ module klv_input_buffer
       address_valid_q <= 1'b0;
       address_slot_q  <= '0;
       address_mark_q  <= 1'b0;
+      address_early_q <= 1'b0;
     end else begin
       address_valid_q <= arbiter_buffer_pop;
+      address_early_q <= pop_early;
       if (arbiter_buffer_pop) begin
         address_slot_q <= pop_slot;
         address_mark_q <= pop_info.mark;
@@ -357,13 +401,13 @@ module klv_input_buffer
       if (!rst_n) begin
         read_enable_q <= 1'b0;
       end else begin
-        read_enable_q <= arbiter_buffer_pop;
+        read_enable_q <= read_next;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (arbiter_buffer_pop) begin
-        read_addr_q <= pop_slot;
+      if (read_next) begin
+        read_addr_q <= read_slot;
       end
     end
 
@@ -381,14 +425,20 @@ module klv_input_buffer
     );
   end
 
-  // Read data stage
+  // Read data stage, one edge after an early pick and two after any other
+  logic read_late;
+
+  assign read_late = address_valid_q && !address_early_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_q <= 1'b0;
       read_mark_q  <= 1'b0;
     end else begin
-      read_valid_q <= address_valid_q;
-      if (address_valid_q) begin
+      read_valid_q <= read_late || pop_early;
+      if (pop_early) begin
+        read_mark_q <= pop_info.mark;
+      end else if (read_late) begin
         read_mark_q <= address_mark_q;
       end
     end
@@ -424,5 +474,7 @@ module klv_input_buffer
   assign buffer_arbiter_read_valid   = read_valid_q;
   assign buffer_arbiter_read_flit    = read_flit;
   assign buffer_front_release        = release_q;
+  assign buffer_arbiter_early_valid  = early_valid_q;
+  assign buffer_arbiter_early_list   = early_list_q;
 
 endmodule

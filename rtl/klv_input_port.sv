@@ -74,6 +74,10 @@ module klv_input_port
   logic                                     arbiter_buffer_pop;
   logic        [   LIST_W-1:0]              arbiter_buffer_pop_list;
   logic                                     arbiter_buffer_bypass;
+  logic                                     buffer_arbiter_early_valid;
+  logic        [   LIST_W-1:0]              buffer_arbiter_early_list;
+  logic                                     arbiter_buffer_early_valid;
+  logic        [   LIST_W-1:0]              arbiter_buffer_early_list;
 
   klv_input_front u_input_front (
       .clk                     (clk),
@@ -157,7 +161,11 @@ module klv_input_port
       .buffer_arbiter_read_flit   (buffer_arbiter_read_flit),
       .arbiter_buffer_pop         (arbiter_buffer_pop),
       .arbiter_buffer_pop_list    (arbiter_buffer_pop_list),
-      .arbiter_buffer_bypass      (arbiter_buffer_bypass)
+      .arbiter_buffer_bypass      (arbiter_buffer_bypass),
+      .buffer_arbiter_early_valid (buffer_arbiter_early_valid),
+      .buffer_arbiter_early_list  (buffer_arbiter_early_list),
+      .arbiter_buffer_early_valid (arbiter_buffer_early_valid),
+      .arbiter_buffer_early_list  (arbiter_buffer_early_list)
   );
 
   klv_rowbus_arbiter u_rowbus_arbiter (
@@ -174,6 +182,10 @@ module klv_input_port
       .arbiter_buffer_pop         (arbiter_buffer_pop),
       .arbiter_buffer_pop_list    (arbiter_buffer_pop_list),
       .arbiter_buffer_bypass      (arbiter_buffer_bypass),
+      .buffer_arbiter_early_valid (buffer_arbiter_early_valid),
+      .buffer_arbiter_early_list  (buffer_arbiter_early_list),
+      .arbiter_buffer_early_valid (arbiter_buffer_early_valid),
+      .arbiter_buffer_early_list  (arbiter_buffer_early_list),
       .cfg_class_weight           (cfg_global.class_weight),
       .cfg_age_threshold          (cfg_global.age_threshold),
       .age_clock                  (age_clock),

@@ -6,9 +6,10 @@
 // that the row-buffer credit rule allows: escalated heads and the packets they
 // wait behind first, then classes with deficit left, round robin among equals.
 // A pick from the RAM, or a synthesized error tail, lands on the row bus three
-// edges later. A flit written into an empty list can instead go straight to
-// the row bus one edge later, in a cycle with no queue front to serve and no
-// pick in flight.
+// edges later, or two when the input buffer has the front of that list in its
+// read address registers already. A flit written into an empty list can
+// instead go straight to the row bus one edge later, in a cycle with no queue
+// front to serve and no pick in flight.
 module klv_rowbus_arbiter
   import klv_pkg::*;
 (
@@ -24,9 +25,13 @@ module klv_rowbus_arbiter
     input  logic      [TILE_COLS-1:0][NUM_VCS-1:0] buffer_arbiter_error_tail,
     input  logic                                   buffer_arbiter_read_valid,
     input  int_flit_t                              buffer_arbiter_read_flit,
+    input  logic                                   buffer_arbiter_early_valid,
+    input  logic      [   LIST_W-1:0]              buffer_arbiter_early_list,
     output logic                                   arbiter_buffer_pop,
     output logic      [   LIST_W-1:0]              arbiter_buffer_pop_list,
     output logic                                   arbiter_buffer_bypass,
+    output logic                                   arbiter_buffer_early_valid,
+    output logic      [   LIST_W-1:0]              arbiter_buffer_early_list,
 
     // Arbitration configuration
     input logic   [NUM_SCLASSES-1:0][WEIGHT_W-1:0] cfg_class_weight,
@@ -70,6 +75,7 @@ module klv_rowbus_arbiter
 
   // Picks in flight, at the read address and at the read data
   logic                                         staged_valid_q;
+  logic                                         staged_early_q;
   pair_t                                        staged_pair_q;
   list_t                                        staged_list_q;
   logic                                         read_stage_valid_q;
@@ -343,6 +349,32 @@ module klv_rowbus_arbiter
   assign arbiter_buffer_pop_list = list_t'({grant_index, pick_class});
   assign arbiter_buffer_bypass = pick_bypass;
 
+  // Early list. In a cycle without a pick every open packet with a flit
+  // queued is waiting for row-buffer credit, and we name the first of them,
+  // so that its restart is read on the edge after its pick. This is what
+  // keeps a follower that waited behind an owner of the same input on time.
+  logic  pick_early;
+  logic  early_found;
+  list_t early_list;
+
+  assign pick_early = pick_ram && buffer_arbiter_early_valid
+      && (arbiter_buffer_pop_list == buffer_arbiter_early_list);
+
+  always_comb begin
+    early_found = 1'b0;
+    early_list  = '0;
+    for (int p = NUM_INPUT_PAIRS - 1; p >= 0; p--) begin
+      if (lock_valid_q[p] && !error_tail_q[p]
+          && buffer_arbiter_list_valid[list_t'({pair_t'(p), lock_class_q[p]})]) begin
+        early_found = 1'b1;
+        early_list  = list_t'({pair_t'(p), lock_class_q[p]});
+      end
+    end
+  end
+
+  assign arbiter_buffer_early_valid = early_found && !grant_valid && !fault_input_flush;
+  assign arbiter_buffer_early_list  = early_list;
+
   // Heads reach the row bus from the bypass or from the RAM read
   logic  route_capture;
   pair_t route_pair;
@@ -351,7 +383,8 @@ module klv_rowbus_arbiter
 
   assign route_capture = (pick_bypass && buffer_arbiter_bypass_flit.head)
       || (buffer_arbiter_read_valid && buffer_arbiter_read_flit.head);
-  assign route_pair = pick_bypass ? bypass_pair : read_stage_pair_q;
+  assign route_pair = pick_bypass ? bypass_pair
+                    : (staged_early_q ? staged_pair_q : read_stage_pair_q);
   assign route_port = pick_bypass ? buffer_arbiter_bypass_flit.out_port
                                   : buffer_arbiter_read_flit.out_port;
   assign route_out_vc = pick_bypass ? buffer_arbiter_bypass_flit.out_vc
@@ -458,13 +491,20 @@ module klv_rowbus_arbiter
 
   // Picks in flight. The stamp of a head read from the RAM is taken at the
   // read address, before its wait count clears, and waits beside the read.
+  // An early pick has its data at the read address stage already.
+  logic early_read;
+
+  assign early_read = staged_valid_q && staged_early_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       staged_valid_q <= 1'b0;
+      staged_early_q <= 1'b0;
       staged_pair_q  <= '0;
       staged_list_q  <= '0;
     end else begin
       staged_valid_q <= pick_ram || pick_error_tail;
+      staged_early_q <= pick_early;
       if (pick_ram || pick_error_tail) begin
         staged_pair_q <= grant_index;
         staged_list_q <= arbiter_buffer_pop_list;
@@ -479,7 +519,7 @@ module klv_rowbus_arbiter
       read_stage_class_q <= '0;
       read_stage_stamp_q <= '0;
     end else begin
-      read_stage_valid_q <= staged_valid_q;
+      read_stage_valid_q <= staged_valid_q && !staged_early_q;
       if (staged_valid_q) begin
         read_stage_pair_q  <= staged_pair_q;
         read_stage_class_q <= sclass_t'(staged_list_q);
@@ -507,8 +547,8 @@ module klv_rowbus_arbiter
   int_flit_t rowbus_next;
   stamp_t    rowbus_stamp_next;
 
-  assign rowbus_valid_next = pick_bypass || read_stage_valid_q;
-  assign rowbus_load = buffer_arbiter_bypass_valid || read_stage_valid_q;
+  assign rowbus_valid_next = pick_bypass || read_stage_valid_q || early_read;
+  assign rowbus_load = buffer_arbiter_bypass_valid || read_stage_valid_q || early_read;
 
   always_comb begin
     if (buffer_arbiter_read_valid) begin
@@ -536,7 +576,15 @@ module klv_rowbus_arbiter
 
   // Stamp of the cycle the head reached its list front; a bypass head has
   // not waited
-  assign rowbus_stamp_next = buffer_arbiter_read_valid ? read_stage_stamp_q : age_clock;
+  always_comb begin
+    if (early_read) begin
+      rowbus_stamp_next = age_clock - stamp_t'(wait_count[staged_list_q]);
+    end else if (buffer_arbiter_read_valid) begin
+      rowbus_stamp_next = read_stage_stamp_q;
+    end else begin
+      rowbus_stamp_next = age_clock;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

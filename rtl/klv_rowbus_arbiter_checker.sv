@@ -29,6 +29,8 @@ module klv_rowbus_arbiter_checker
     input logic      [NUM_INPUT_PAIRS-1:0]                                 error_tail_pending,
     input logic      [NUM_INPUT_PAIRS-1:0]                                 error_tail_request,
     input logic                                                            staged_valid,
+    input logic                                                            staged_early,
+    input logic                                                            pick_early,
     input logic                                                            read_stage_valid,
     input logic                                                            read_valid,
     input logic                                                            rowbus_valid,
@@ -179,11 +181,13 @@ module klv_rowbus_arbiter_checker
   else $error("row-bus bypass overtakes or collides with a pick in flight");
 
   read_follows_pick :
-  assert property (@(posedge clk) disable iff (in_reset) ##2 read_valid == $past(pick_ram, 2))
+  assert property (@(posedge clk) disable iff (in_reset) ##2 read_valid
+      == ($past(pick_ram && !pick_early, 2) || $past(pick_early)))
   else $error("input buffer read data %b without a RAM pick", read_valid);
 
   staged_covers_read :
-  assert property (@(posedge clk) disable iff (in_reset) read_valid |-> read_stage_valid)
+  assert property (@(posedge clk) disable iff (in_reset)
+      read_valid |-> read_stage_valid || (staged_valid && staged_early))
   else $error("input buffer read data outside a staged pick");
 
   // Corner cases reached
@@ -265,6 +269,8 @@ bind klv_rowbus_arbiter klv_rowbus_arbiter_checker u_rowbus_arbiter_checker (
     .error_tail_pending(error_tail_q),
     .error_tail_request(error_tail_request),
     .staged_valid      (staged_valid_q),
+    .staged_early      (staged_early_q),
+    .pick_early        (pick_early),
     .read_stage_valid  (read_stage_valid_q),
     .read_valid        (buffer_arbiter_read_valid),
     .rowbus_valid      (rowbus_valid_q),

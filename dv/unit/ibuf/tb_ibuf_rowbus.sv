@@ -49,6 +49,10 @@ module tb_ibuf_rowbus;
   logic arbiter_buffer_pop;
   logic [LIST_W-1:0] arbiter_buffer_pop_list;
   logic arbiter_buffer_bypass;
+  logic buffer_arbiter_early_valid;
+  logic [LIST_W-1:0] buffer_arbiter_early_list;
+  logic arbiter_buffer_early_valid;
+  logic [LIST_W-1:0] arbiter_buffer_early_list;
 
   // Configuration and row side
   logic [NUM_SCLASSES-1:0][WEIGHT_W-1:0] cfg_class_weight;
@@ -78,7 +82,11 @@ module tb_ibuf_rowbus;
       .buffer_arbiter_read_flit   (buffer_arbiter_read_flit),
       .arbiter_buffer_pop         (arbiter_buffer_pop),
       .arbiter_buffer_pop_list    (arbiter_buffer_pop_list),
-      .arbiter_buffer_bypass      (arbiter_buffer_bypass)
+      .arbiter_buffer_bypass      (arbiter_buffer_bypass),
+      .buffer_arbiter_early_valid (buffer_arbiter_early_valid),
+      .buffer_arbiter_early_list  (buffer_arbiter_early_list),
+      .arbiter_buffer_early_valid (arbiter_buffer_early_valid),
+      .arbiter_buffer_early_list  (arbiter_buffer_early_list)
   );
 
   klv_rowbus_arbiter u_rowbus_arbiter (
@@ -95,6 +103,10 @@ module tb_ibuf_rowbus;
       .arbiter_buffer_pop         (arbiter_buffer_pop),
       .arbiter_buffer_pop_list    (arbiter_buffer_pop_list),
       .arbiter_buffer_bypass      (arbiter_buffer_bypass),
+      .buffer_arbiter_early_valid (buffer_arbiter_early_valid),
+      .buffer_arbiter_early_list  (buffer_arbiter_early_list),
+      .arbiter_buffer_early_valid (arbiter_buffer_early_valid),
+      .arbiter_buffer_early_list  (arbiter_buffer_early_list),
       .cfg_class_weight           (cfg_class_weight),
       .cfg_age_threshold          (cfg_age_threshold),
       .age_clock                  (age_clock),
@@ -133,6 +145,7 @@ module tb_ibuf_rowbus;
   longint total_rowbus;
   longint total_error_tails;
   longint total_marked;
+  longint total_early;
   longint shared_arrivals;
   longint late_blocked_arrivals;
   int most_shared;
@@ -319,6 +332,14 @@ module tb_ibuf_rowbus;
     end
   endfunction
 
+  // RAM picks whose slot the input buffer had in its read address registers already
+  always @(negedge clk) begin
+    if (rst_n && arbiter_buffer_pop && buffer_arbiter_early_valid
+        && arbiter_buffer_pop_list == buffer_arbiter_early_list) begin
+      total_early++;
+    end
+  end
+
   // One write of the front, and perhaps a truncation before it
   task automatic front_step(input bit closing);
     int candidates[$];
@@ -440,6 +461,7 @@ module tb_ibuf_rowbus;
     total_rowbus = 0;
     total_error_tails = 0;
     total_marked = 0;
+    total_early = 0;
     shared_arrivals = 0;
     late_blocked_arrivals = 0;
     most_shared = 0;
@@ -509,6 +531,7 @@ module tb_ibuf_rowbus;
     if (buffer_arbiter_list_valid != '0) fail("a list is still valid after the drain");
     $display("seed %s: %0d packets, %0d row-bus flits, %0d error tails, %0d marked tails",
              seed.name, next_packet, total_rowbus, total_error_tails, total_marked);
+    $display("seed %s: %0d RAM picks read early", seed.name, total_early);
     $display("%s", $sformatf({"seed %s: %0d flits took a shared row-buffer slot, %0d of them ",
                               "within %0d cycles of a blocked bit rising; at most %0d shared ",
                               "slots in use and %0d input slots held"}, seed.name,

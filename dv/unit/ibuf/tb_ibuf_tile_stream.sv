@@ -37,6 +37,10 @@ module tb_ibuf_tile_stream;
   logic arbiter_buffer_pop;
   logic [LIST_W-1:0] arbiter_buffer_pop_list;
   logic arbiter_buffer_bypass;
+  logic buffer_arbiter_early_valid;
+  logic [LIST_W-1:0] buffer_arbiter_early_list;
+  logic arbiter_buffer_early_valid;
+  logic [LIST_W-1:0] arbiter_buffer_early_list;
 
   // Row of tiles, of which only tile column 0 is present
   logic [TILE_COLS-1:0][NUM_VCS-1:0] rowbuf_input_credit;
@@ -96,7 +100,11 @@ module tb_ibuf_tile_stream;
       .buffer_arbiter_read_flit   (buffer_arbiter_read_flit),
       .arbiter_buffer_pop         (arbiter_buffer_pop),
       .arbiter_buffer_pop_list    (arbiter_buffer_pop_list),
-      .arbiter_buffer_bypass      (arbiter_buffer_bypass)
+      .arbiter_buffer_bypass      (arbiter_buffer_bypass),
+      .buffer_arbiter_early_valid (buffer_arbiter_early_valid),
+      .buffer_arbiter_early_list  (buffer_arbiter_early_list),
+      .arbiter_buffer_early_valid (arbiter_buffer_early_valid),
+      .arbiter_buffer_early_list  (arbiter_buffer_early_list)
   );
 
   klv_rowbus_arbiter u_rowbus_arbiter (
@@ -113,6 +121,10 @@ module tb_ibuf_tile_stream;
       .arbiter_buffer_pop         (arbiter_buffer_pop),
       .arbiter_buffer_pop_list    (arbiter_buffer_pop_list),
       .arbiter_buffer_bypass      (arbiter_buffer_bypass),
+      .buffer_arbiter_early_valid (buffer_arbiter_early_valid),
+      .buffer_arbiter_early_list  (buffer_arbiter_early_list),
+      .arbiter_buffer_early_valid (arbiter_buffer_early_valid),
+      .arbiter_buffer_early_list  (arbiter_buffer_early_list),
       .cfg_class_weight           (cfg_global.class_weight),
       .cfg_age_threshold          (cfg_global.age_threshold),
       .age_clock                  (stamp_clock),

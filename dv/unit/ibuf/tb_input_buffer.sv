@@ -44,6 +44,10 @@ module tb_input_buffer;
   logic                                    arbiter_buffer_pop;
   logic      [    LIST_W-1:0]              arbiter_buffer_pop_list;
   logic                                    arbiter_buffer_bypass;
+  logic buffer_arbiter_early_valid;
+  logic [LIST_W-1:0] buffer_arbiter_early_list;
+  logic arbiter_buffer_early_valid;
+  logic [LIST_W-1:0] arbiter_buffer_early_list;
 
   klv_input_buffer u_input_buffer (
       .clk                        (clk),
@@ -63,7 +67,11 @@ module tb_input_buffer;
       .buffer_arbiter_read_flit   (buffer_arbiter_read_flit),
       .arbiter_buffer_pop         (arbiter_buffer_pop),
       .arbiter_buffer_pop_list    (arbiter_buffer_pop_list),
-      .arbiter_buffer_bypass      (arbiter_buffer_bypass)
+      .arbiter_buffer_bypass      (arbiter_buffer_bypass),
+      .buffer_arbiter_early_valid (buffer_arbiter_early_valid),
+      .buffer_arbiter_early_list  (buffer_arbiter_early_list),
+      .arbiter_buffer_early_valid (arbiter_buffer_early_valid),
+      .arbiter_buffer_early_list  (arbiter_buffer_early_list)
   );
 
   logic [NUM_SCLASSES-1:0][WEIGHT_W-1:0] class_weight;
@@ -88,6 +96,10 @@ module tb_input_buffer;
       .arbiter_buffer_pop         (arbiter_buffer_pop),
       .arbiter_buffer_pop_list    (arbiter_buffer_pop_list),
       .arbiter_buffer_bypass      (arbiter_buffer_bypass),
+      .buffer_arbiter_early_valid (buffer_arbiter_early_valid),
+      .buffer_arbiter_early_list  (buffer_arbiter_early_list),
+      .arbiter_buffer_early_valid (arbiter_buffer_early_valid),
+      .arbiter_buffer_early_list  (arbiter_buffer_early_list),
       .cfg_class_weight           (class_weight),
       .cfg_age_threshold          (age_threshold),
       .age_clock                  ('0),
