@@ -490,10 +490,12 @@ with one class for both packets or with two different classes. The
 bits of the two VCs, the column channel and the link for every cycle with
 link credit.
 
-On this tree the follower takes 34 cycles (interleaved) or 35 cycles (one
-after the other), and the testbench is on the known-failures list. With the
-input buffer and the row-bus arbiter of the tree before the input-side
-pipelining, every case passes.
+In its last run both interleaved cases passed, and in both cases with one
+packet after the other the follower took 34 cycles, so the testbench is on
+the known-failures list. Before the early read the follower took 34 cycles
+(interleaved) and 35 cycles (one after the other). With the input buffer
+and the row-bus arbiter of the tree before the input-side pipelining, every
+case passes.
 
 Column queues and escalation scope at the top level
 ---------------------------------------------------
