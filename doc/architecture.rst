@@ -623,10 +623,10 @@ reaches the buffer well after the slot has returned. A harness that drives
 the buffer directly must count a slot as held until it is freed.
 
 The read address registers are not left idle while an open packet waits.
-In a cycle without a pick, every open packet with a flit queued is waiting
-for row-buffer credit, and the arbiter names the first of them (lowest
-pair) as the early list. The input buffer loads that list's front slot into
-the read address registers and reads it on the next edge. If the arbiter
+In a cycle without a pick, an open packet with a flit queued is waiting for
+row-buffer credit. When its list is the only non-empty list of the input,
+the arbiter names it as the early list. The input buffer loads that list's
+front slot into the read address registers and reads it on the next edge. If the arbiter
 then picks that list, the read already under way is the pick's read, so the
 flit lands in the row bus register two edges after the pick. The list's
 next front follows into the registers while the list stays non-empty, so
@@ -634,7 +634,11 @@ the rest of that stream also takes two edges. Any other pick takes the
 registers for its own slot, and no list is early in the cycle after it, so
 an early read never lands on the edge of an earlier pick's read and a flit
 never lands later than through the three-edge path. An unused early read
-is discarded. Error tails always take the three-edge path.
+is discarded. Error tails always take the three-edge path. A three-edge
+pick right behind early ones leaves the row bus idle for a cycle, which is
+why no list is named while other lists hold flits. New flits of another
+list can still arrive during an early stream and cause that idle cycle,
+but no flit lands later than it would have without the early read.
 
 A flit written to an empty list can instead go straight to the row bus
 register, one edge after its write, when its pair takes it at once: a head

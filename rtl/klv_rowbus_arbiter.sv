@@ -349,10 +349,12 @@ module klv_rowbus_arbiter
   assign arbiter_buffer_pop_list = list_t'({grant_index, pick_class});
   assign arbiter_buffer_bypass = pick_bypass;
 
-  // Early list. In a cycle without a pick every open packet with a flit
-  // queued is waiting for row-buffer credit, and we name the first of them,
-  // so that its restart is read on the edge after its pick. This is what
-  // keeps a follower that waited behind an owner of the same input on time.
+  // Early list. In a cycle without a pick an open packet with a flit queued
+  // is waiting for row-buffer credit. When its list is the only non-empty
+  // one we name it, so that its restart is read on the edge after its pick.
+  // This is what keeps a follower that waited behind an owner of the same
+  // input on time. With other lists queued, a three-edge pick right behind
+  // the early ones would leave the row bus idle for a cycle, so we name none.
   logic  pick_early;
   logic  early_found;
   list_t early_list;
@@ -372,7 +374,8 @@ module klv_rowbus_arbiter
     end
   end
 
-  assign arbiter_buffer_early_valid = early_found && !grant_valid && !fault_input_flush;
+  assign arbiter_buffer_early_valid = early_found && !grant_valid && !fault_input_flush
+      && (buffer_arbiter_list_valid == (NUM_LISTS'(1) << early_list));
   assign arbiter_buffer_early_list  = early_list;
 
   // Heads reach the row bus from the bypass or from the RAM read
