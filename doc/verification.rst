@@ -460,17 +460,22 @@ every list empty and every slot released.
    * - ``steady``
      - 90% load on all eight columns, 30% of packets 33 flits, row buffers
        draining at half rate, reset age threshold
-     - passed; 1,921 packets, 86 error tails, 21 marked tails
+     - passed; 1,998 packets, 83 error tails, 28 marked tails, 187 early
+       picks
    * - ``crowded``
      - full load on three columns, half the packets 33 flits, column 0
        draining at 3% and column 1 at 20%, VC 0 allowed the whole buffer
      - passed; the buffer reached all 256 slots and the row buffers all
-       eight shared slots
+       eight shared slots, no early pick
    * - ``escalating``
      - 95% load, uneven drain rates, an age threshold of 64 cycles
-     - passed; 2,622 packets, 99 error tails, 35 marked tails
+     - passed; 2,596 packets, 73 error tails, 39 marked tails, 41 early
+       picks
 
-The three seeds take about 30 s of CPU to build and 17 s to run. The flush
+The testbench also counts the RAM picks that were read early (see "Column
+queues" in the microarchitecture document). In ``crowded`` some other list
+always holds flits, so that seed reaches no early pick. The three seeds take
+about 30 s of CPU to build and 13 s to run. The flush
 input (``fault_input_flush``) is held low, so a flush is covered only by the
 top-level port reset tests. The row-bus stamp is not checked here.
 
