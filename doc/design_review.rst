@@ -39,7 +39,10 @@ otherwise.
        and a blocked VC takes no further shared slot. The output does the
        same for the column buffers.
      - ``dr2_owner_streams``, the blocked-owner case of ``tb_tile_switch``
-       and the blocked-head case of ``tb_tile_output``. The throughput
+       and the blocked-head case of ``tb_tile_output``. ``tb_ibuf_tile_stream``
+       runs the same case through the input buffer, one switch slice and one
+       output slice (a known failure when the follower is written after the
+       owner). The throughput
        change keeps the rule where an owner of the same sender streams. An
        owner that starts after a waiting packet has filled its row buffer is
        slowed, ``tb_switch_waiting_first`` (a known failure).
