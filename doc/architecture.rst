@@ -660,9 +660,10 @@ the RAM, but not for flits that take the bypass or an early read.
 
 The early read matters most where a packet restarts after its blocked bit
 falls, as a DR-2 follower does behind an owner of the same input. The
-follower has one flit in the row buffer, and the owner's flits left in the
-column buffer must cover the time from the blocked bit falling to the
-follower's next flit reaching the column channel. The landed blocked bit
+follower holds little more than its reserved slot in the row buffer, and
+the owner's flits left in the column buffer must cover the time from the
+blocked bit falling to the follower's next flit reaching the column
+channel. The landed blocked bit
 adds a cycle to that time, and the early read takes back the cycle of the
 read address register.
 
