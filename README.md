@@ -279,7 +279,7 @@ left reset with every control output known (`gate_reset_x: PASS`).
 | Escalation scope | an escalated head behind a row-mate at a row-buffer front can lose the link VC to a next owner that is not escalated (`escalation_row_front`, the head left after 2,235 cycles but behind the next owner), and an escalated head at an input does not lift the packet whose waiting flits hold its row-buffer slots (`escalation_row_slots`, 2,504 cycles, against 2,240). Both are known failures. The fix for both exists outside this tree and has not run at full size |
 | Minimum age threshold | `hotspot_age_min` holds the bound (2,179 cycles with 33-flit packets against 2,240) only by escalation: 407 of its 33-flit heads escalated for sure, where fair service within the derivation of `AGE_THRESHOLD_MIN` would escalate none. The last `make age-probe`, on the tree before the column queues, showed the output's row deficits letting a row fall 4 to 13 packets behind where the derivation allows one. Neither a tighter row fairness nor a corrected derivation is in this tree |
 | An owner that starts after a waiting packet of the same input | `tb_switch_waiting_first` streams 33 flits in 41 cycles against at most 37 (known failure), the price of letting whole waiting packets leave the input queue |
-| DR-2 follower after an owner of the same input | `tb_ibuf_tile_stream` (input buffer, row-bus arbiter, one switch slice and one output slice) gives the follower 33 cycles for 33 flits with the two packets written interleaved, but 34 cycles against 33 with one written after the other (known failure). The follower is blocked behind the owner and restarts from the input buffer RAM when its blocked bit falls, and the owner's flits left in the column buffer must cover that restart. The landed blocked bit and the read address register each added a cycle to it. The early read takes back the second cycle. The first stays, because the input sees the blocked bit fall a cycle later through its landing flop, and a probe outside this tree that uses the blocked bits before that flop passes every case With the input buffer and the row-bus arbiter of the tree before the input-side pipelining, every case passes |
+| DR-2 follower after an owner of the same input | `tb_ibuf_tile_stream` (input buffer, row-bus arbiter, one switch slice and one output slice) gives the follower 33 cycles for 33 flits with the two packets written interleaved, but 34 cycles against 33 with one written after the other (known failure). The follower is blocked behind the owner and restarts from the input buffer RAM when its blocked bit falls, and the owner's flits left in the column buffer must cover that restart. The landed blocked bit and the read address register each added a cycle to it. The early read takes back the second cycle. The first stays, because the input sees the blocked bit fall a cycle later through its landing flop, and a probe outside this tree that uses the blocked bits before that flop passes every case. With the input buffer and the row-bus arbiter of the tree before the input-side pipelining, every case passes |
 | CI on two cores | a clean-clone run restricted to two cores needs at least 143 minutes (17,157 s of CPU in the 8-core run), over the 100 minutes aimed at and the 120 minutes CI allows; see "Continuous integration". The column queues made each 64-port line 30 to 45% more expensive to simulate, and no faster model of the tile was found (`perf` puts 80% of the samples in the tile's clocked logic, spread over straight-line functions with none above 9%, and `-O2` gave no gain at twice the build time) |
 | Coverage | `make coverage` has not run on this RTL, so there are no line, branch or cover-point figures for it; the last figures (99.7% of lines, 99.0% of branches, 4 of 39 cover points never hit) are from the tree before the column queues. Coverage is not in CI, because the counters double the simulation's CPU time (`tb_tile_switch` 3.70 s to 7.84 s), which two cores cannot give |
 | Formal | the input buffer (depth 8), the input front (depth 16), the switch slice (depth 12) and the reduced router (depth 20) are bounded checks, not proofs; their unbounded attempts in `make formal-deep` were left undecided at 900 s. The router check does not reach the pins. The new properties run in the reduced-build Verilator run of the harnesses, not in the full-size testbench |
