@@ -41,8 +41,7 @@ otherwise.
      - ``dr2_owner_streams``, the blocked-owner case of ``tb_tile_switch``
        and the blocked-head case of ``tb_tile_output``. ``tb_ibuf_tile_stream``
        runs the same case through the input buffer, one switch slice and one
-       output slice (a known failure when the follower is written after the
-       owner). The throughput
+       output slice. The throughput
        change keeps the rule where an owner of the same sender streams. An
        owner that starts after a waiting packet has filled its row buffer is
        slowed, ``tb_switch_waiting_first`` (a known failure).

@@ -460,21 +460,24 @@ every list empty and every slot released.
    * - ``steady``
      - 90% load on all eight columns, 30% of packets 33 flits, row buffers
        draining at half rate, reset age threshold
-     - passed; 1,998 packets, 83 error tails, 28 marked tails, 187 early
-       picks
+     - passed; 2,016 packets, 92 error tails, 25 marked tails, 161 early
+       picks, 29 ready picks (4 from the row bus register)
    * - ``crowded``
      - full load on three columns, half the packets 33 flits, column 0
        draining at 3% and column 1 at 20%, VC 0 allowed the whole buffer
      - passed; the buffer reached all 256 slots and the row buffers all
-       eight shared slots, no early pick
+       eight shared slots, no early or ready pick
    * - ``escalating``
      - 95% load, uneven drain rates, an age threshold of 64 cycles
-     - passed; 2,596 packets, 73 error tails, 39 marked tails, 41 early
-       picks
+     - passed; 2,525 packets, 68 error tails, 39 marked tails, 43 early
+       picks, 5 ready picks
 
-The testbench also counts the RAM picks that were read early (see "Column
-queues" in the microarchitecture document). In ``crowded`` some other list
-always holds flits, so that seed reaches no early pick. The three seeds take
+The testbench also counts the RAM picks that were read early and those
+that were ready (see "Row-bus arbiter" in the microarchitecture document).
+In ``crowded`` some other list always holds flits, so that seed reaches
+neither. Note that the ready picks, and the held fronts among them, are few
+in every seed, so the packet model checks that path on a few dozen flits
+only. The three seeds take
 about 30 s of CPU to build and 13 s to run. The flush
 input (``fault_input_flush``) is held low, so a flush is covered only by the
 top-level port reset tests. The row-bus stamp is not checked here.
@@ -495,12 +498,12 @@ with one class for both packets or with two different classes. The
 bits of the two VCs, the column channel and the link for every cycle with
 link credit.
 
-In its last run both interleaved cases passed, and in both cases with one
-packet after the other the follower took 34 cycles, so the testbench is on
-the known-failures list. Before the early read the follower took 34 cycles
-(interleaved) and 35 cycles (one after the other). With the input buffer
-and the row-bus arbiter of the tree before the input-side pipelining, every
-case passes.
+In its last run all four cases passed, with 33 cycles for the owner and
+the follower each and no cycle between them. Before the ready picks the
+follower took 34 cycles in both cases with one packet after the other, and
+before the early read 34 cycles (interleaved) and 35 cycles (one after the
+other). With the input buffer and the row-bus arbiter of the tree before
+the input-side pipelining, every case passes.
 
 Column queues and escalation scope at the top level
 ---------------------------------------------------
