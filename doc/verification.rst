@@ -471,14 +471,18 @@ every list empty and every slot released.
      - 95% load, uneven drain rates, an age threshold of 64 cycles
      - passed; 2,525 packets, 68 error tails, 39 marked tails, 43 early
        picks, 5 ready picks
+   * - ``lone``
+     - 30% load on one column, 60% of packets 33 flits, row buffers draining
+       at a quarter rate, truncations five times as often as ``steady``
+     - passed; 936 packets, 593 error tails, 17 marked tails, 207 early
+       picks, 365 ready picks (222 from the row bus register)
 
 The testbench also counts the RAM picks that were read early and those
 that were ready (see "Row-bus arbiter" in the microarchitecture document).
 In ``crowded`` some other list always holds flits, so that seed reaches
-neither. Note that the ready picks, and the held fronts among them, are few
-in every seed, so the packet model checks that path on a few dozen flits
-only. The three seeds take
-about 30 s of CPU to build and 13 s to run. The flush
+neither. The ``lone`` seed keeps one list queued at a time, so most of the
+ready picks and held fronts come from it. The four seeds take
+about 30 s of CPU to build and 20 s to run. The flush
 input (``fault_input_flush``) is held low, so a flush is covered only by the
 top-level port reset tests. The row-bus stamp is not checked here.
 

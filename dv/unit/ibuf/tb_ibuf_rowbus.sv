@@ -25,7 +25,7 @@ module tb_ibuf_rowbus;
     bit    big_allotment;   // VC 0 may hold the whole buffer
   } seed_t;
 
-  seed_t seeds[3];
+  seed_t seeds[4];
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -569,6 +569,9 @@ module tb_ibuf_rowbus;
                  columns: TILE_COLS, long_share: 20,
                  drain_rate: '{20, 100, 40, 100, 70, 100, 30, 100}, blocked_rate: 10,
                  age_threshold: 64, big_allotment: 1'b0};
+    seeds[3] = '{name: "lone", cycles: 30_000, load: 30, trunc_rate: 20, columns: 1,
+                 long_share: 60, drain_rate: '{default: 25}, blocked_rate: 10,
+                 age_threshold: AGE_THRESHOLD_RESET, big_allotment: 1'b0};
 
     errors = 0;
     foreach (seeds[k]) begin
