@@ -436,8 +436,8 @@ like an event, so a flush in the sample cycle of an access is counted once,
 by the next access.
 
 ``klv_input_busy`` keeps ``held(v)``, the flits of VC ``v`` from their buffer
-write to their RAM read, and the complete packets, whose tail is held without
-poison. A flit popped in the flush cycle is still read and sent, so the count
+write to their RAM read, or for a ready pick to the row bus register, and
+the complete packets, whose tail is held without poison. A flit popped in the flush cycle is still read and sent, so the count
 is taken four cycles after the flush, when every pop before it has been read,
 and the two counts restart from zero. A packet that has lost its head to a
 row buffer is in the count too, since the flush cuts it there.
