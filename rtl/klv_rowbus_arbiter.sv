@@ -359,10 +359,11 @@ module klv_rowbus_arbiter
 
   // Early list. In a cycle without a pick an open packet with a flit queued
   // is waiting for row-buffer credit. When its list is the only non-empty
-  // one we name it, so that its restart is read on the edge after its pick.
-  // This is what keeps a follower that waited behind an owner of the same
-  // input on time. With other lists queued, a three-edge pick right behind
-  // the early ones would leave the row bus idle for a cycle, so we name none.
+  // one we name it, so that its restart is read on the edge after its pick,
+  // and once named for two cycles it is ready and lands on that edge. This
+  // is what keeps a follower that waited behind an owner of the same input
+  // on time. With other lists queued, a three-edge pick right behind the
+  // early ones would leave the row bus idle, so we name none.
   logic  pick_early;
   logic  pick_ready;
   logic  early_found;
