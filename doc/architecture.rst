@@ -672,10 +672,12 @@ While a list is ready the row bus register belongs to it, so the bypass
 waits. A new packet that arrives for another column in that time is
 written to its list and read through the three-edge path, two cycles later
 than through the bypass. A three-edge pick right behind a run of ready
-picks leaves the row bus idle for two cycles. Both cost rate where one
-list waits for credit while other traffic of the input comes and goes,
-which is what ``dr15_vc_past_stalled`` does (0.331 flits per cycle on the
-full-size build with ready picks, a known failure).
+picks leaves the row bus idle for two cycles. Both can cost rate where one
+list waits for credit while other traffic of the input comes and goes, as
+in ``dr15_vc_past_stalled``. That known failure measured 0.331 flits per
+cycle on the full-size build with ready picks and 0.392 on the tree before
+the input-side pipelining. We have not measured how much of the difference
+the ready picks cause.
 
 A flit written to an empty list can instead go straight to the row bus
 register, one edge after its write, when its pair takes it at once: a head
