@@ -23,12 +23,22 @@ TB_FLAGS     := --main --exe --timing --assert --hierarchical --x-assign unique 
 # The generated makefiles default to -Os, which compiles this code 1.3 to 8 times
 # slower than -O1. Construction code runs once, so it is built at -O0.
 TB_OPT       := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# The tile library takes nearly all of the simulation time, so clang builds it with a
+# profile from a few short training runs. The clocked code is straight-line functions
+# of up to 36,000 lines, and the profile lets clang move the branches that no cycle
+# takes out of the way. At -O1 it took 53% less CPU than gcc 12 at -O1 on uniform_random
+# and hotspot_fair, and -O2 took 11% less again. The top is compiled by gcc as before.
+TB_TILE_CXX  ?= clang++-19
+TB_PROFDATA  ?= llvm-profdata-19
+TB_TILE_PACKAGES := clang-19 llvm-19 libclang-rt-19-dev
+TB_TILE_FAST := -O2
+TB_PROFILE   := $(abspath $(BUILD))/tb/profile
 TB_OBJCACHE  ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 .PHONY: all lint lint-full lint-small lint-layout elab elab-full elab-small test tb unit mutants mutants-top \
         regress regress-extra probe age-probe synth pnr gate gate-x gate-rtl formal formal-prove formal-deep formal-sim \
-        coverage coverage-tb clean
+        coverage coverage-tb coverage-small coverage-small-tb tb-small test-small clean
 
 all: lint elab test
 
@@ -74,14 +84,62 @@ tb: $(TB_BIN)
 # tile's outputs in one plain rule, so a parallel make would verilate the tile twice
 # into the same folder at once. scripts/verilate_tb.sh verilates the tile without the
 # testbench packages and has its wrapper evaluate it on clock and reset events only.
-# The top's own makefile then builds the tile library and the top's objects under one
-# job server, so neither waits for the other.
-$(TB_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh)
+# The tile library is then built with instrumentation, and the top links against it
+# with the profile runtime. After the training runs the library is compiled again
+# with their profile, and the top, whose objects are up to date, is linked once more.
+# Verilator's own dependency lists are removed first: with a BUILD given as an absolute
+# path, the generated makefiles would look for the sources they name in their own folder
+# once the first compile has left its dependency files. The binary takes the time the
+# sources were read, so that a source edited during the build makes it out of date.
+$(TB_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh) \
+    scripts/train_tile.sh
+	@for tool in $(TB_TILE_CXX) $(TB_PROFDATA); do \
+	  command -v $$tool > /dev/null || { echo "make tb: $$tool is missing (Debian packages $(TB_TILE_PACKAGES))"; exit 1; }; \
+	done
 	mkdir -p $(BUILD)/tb
+	touch $(BUILD)/tb/sources_read
 	VERILATOR=$(VERILATOR) scripts/verilate_tb.sh $(BUILD)/tb $(TB_TOP) $(TB_FLAGS) -f $(RTL_F) -f $(TB_F) \
 	  > $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
+	rm -f $(BUILD)/tb/*__ver.d $(BUILD)/tb/Vklv_tile/*__ver.d
+	$(MAKE) -C $(BUILD)/tb/Vklv_tile -f Vklv_tile.mk -j $(JOBS) $(TB_OPT) CXX=$(TB_TILE_CXX) \
+	  OPT_FAST="$(TB_TILE_FAST) -fprofile-generate" OBJCACHE=$(TB_OBJCACHE) libklv_tile.a \
+	  >> $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
+	$(MAKE) -C $(BUILD)/tb -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) \
+	  LINK=$(TB_TILE_CXX) USER_LDFLAGS=-fprofile-generate \
+	  >> $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
+	LLVM_PROFDATA=$(TB_PROFDATA) scripts/train_tile.sh $(BUILD)/tb/V$(TB_TOP) $(TB_PROFILE) $(JOBS) \
+	  >> $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
+	rm -f $(BUILD)/tb/Vklv_tile/*.o $(BUILD)/tb/Vklv_tile/*.gch $(BUILD)/tb/Vklv_tile/libklv_tile.a
+	$(MAKE) -C $(BUILD)/tb/Vklv_tile -f Vklv_tile.mk -j $(JOBS) $(TB_OPT) CXX=$(TB_TILE_CXX) \
+	  OPT_FAST="$(TB_TILE_FAST) -fprofile-use=$(TB_PROFILE)/tile.profdata" OBJCACHE=$(TB_OBJCACHE) libklv_tile.a \
+	  >> $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
 	$(MAKE) -C $(BUILD)/tb -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) \
 	  >> $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
+	touch -r $(BUILD)/tb/sources_read $@
+
+# Reduced-build testbench (2 x 2 tiles) and its regression list, for quick turns on a fix.
+# A test that fails only here is listed in known_failures_small.list beside the full-size list.
+TB_SMALL_BIN := $(BUILD)/tb_small/V$(TB_TOP)
+
+tb-small: $(TB_SMALL_BIN)
+
+# The binary takes the time the sources were read, so that a source edited during the
+# build makes it out of date
+$(TB_SMALL_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh)
+	mkdir -p $(BUILD)/tb_small
+	touch $(BUILD)/tb_small/sources_read
+	VERILATOR=$(VERILATOR) scripts/verilate_tb.sh $(BUILD)/tb_small $(TB_TOP) $(TB_FLAGS) +define+KLV_SMALL \
+	  -f $(RTL_F) -f $(TB_F) > $(BUILD)/tb_small/build.log 2>&1 || { tail -50 $(BUILD)/tb_small/build.log; exit 1; }
+	$(MAKE) -C $(BUILD)/tb_small -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) \
+	  >> $(BUILD)/tb_small/build.log 2>&1 || { tail -50 $(BUILD)/tb_small/build.log; exit 1; }
+	touch -r $(BUILD)/tb_small/sources_read $@
+
+test-small: tb-small
+	rm -rf $(BUILD)/tests_small
+	mkdir -p $(BUILD)/tests_small
+	cat dv/tests/cases/known_failures.list dv/tests/cases/known_failures_small.list > $(BUILD)/tests_small/known.list
+	scripts/run_tests.sh $(TB_SMALL_BIN) dv/tests/cases/regression_small.list $(BUILD)/tests_small/known.list \
+	  $(BUILD)/tests_small $(JOBS)
 
 # Unit testbenches, then their mutant rows; results go beside the regression's for one tally
 unit:
@@ -119,12 +177,16 @@ PNR_WORK     := $(BUILD)/pnr
 PNR_CONFIG   := $(abspath syn/pnr/config.mk)
 PNR_DESIGN   := klv_input_port
 
+# Trial settings for the flow, given on the command line and never kept in
+# config.mk, for example PNR_FLOW_ARGS="ASAP7_USE_VT='RVT LVT'"
+PNR_FLOW_ARGS ?=
+
 pnr:
 	@[[ -n "$(FLOW_HOME)" && -f "$(FLOW_HOME)/Makefile" ]] || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
 	rm -rf $(PNR_WORK)/logs $(PNR_WORK)/objects $(PNR_WORK)/reports $(PNR_WORK)/results
 	mkdir -p $(PNR_WORK)
 	env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(PNR_DESIGN) NUM_CORES=$(JOBS) \
+	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(PNR_DESIGN) NUM_CORES=$(JOBS) $(PNR_FLOW_ARGS) \
 	  > $(PNR_WORK)/flow.log 2>&1 || { tail -40 $(PNR_WORK)/flow.log; exit 1; }
 	scripts/pnr_report.py $(PNR_WORK) $(PNR_DESIGN)
 
@@ -205,26 +267,45 @@ formal-sim:
 COV_BUILD    := $(BUILD)/coverage
 COV_BIN      := $(COV_BUILD)/tb/V$(TB_TOP)
 COV_FLAGS    := --coverage-line --coverage-user +define+KLV_COVERAGE dv/coverage/coverage.vlt
+COV_SOURCES  := $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh) \
+                dv/coverage/coverage.vlt scripts/share_tile_coverage.sh
+
+# The tile library's final call deletes its model, but main() writes the coverage data
+# after the final blocks and reads every tile's counters then. The coverage build drops
+# the delete, so the tiles live to the end of the process. Arguments: folder, extra flags.
+define coverage_build
+	mkdir -p $(1)/tb
+	VERILATOR=$(VERILATOR) scripts/verilate_tb.sh $(1)/tb $(TB_TOP) $(TB_FLAGS) $(COV_FLAGS) $(2) \
+	  -f $(RTL_F) -f $(TB_F) > $(1)/tb/build.log 2>&1 || { tail -50 $(1)/tb/build.log; exit 1; }
+	[[ $$(grep -c '^ *delete handlep__V;$$' $(1)/tb/Vklv_tile/klv_tile.cpp) -eq 1 ]] || \
+	  { echo "coverage: the tile library's final call has changed form" >&2; exit 1; }
+	sed -i '/^ *delete handlep__V;$$/d' $(1)/tb/Vklv_tile/klv_tile.cpp
+	scripts/share_tile_coverage.sh $(1)/tb/Vklv_tile
+	$(MAKE) -C $(1)/tb -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) \
+	  >> $(1)/tb/build.log 2>&1 || { tail -50 $(1)/tb/build.log; exit 1; }
+endef
 
 coverage-tb: $(COV_BIN)
 
-$(COV_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh) dv/coverage/coverage.vlt \
-    scripts/share_tile_coverage.sh
-	mkdir -p $(COV_BUILD)/tb
-	VERILATOR=$(VERILATOR) scripts/verilate_tb.sh $(COV_BUILD)/tb $(TB_TOP) $(TB_FLAGS) $(COV_FLAGS) \
-	  -f $(RTL_F) -f $(TB_F) > $(COV_BUILD)/tb/build.log 2>&1 || { tail -50 $(COV_BUILD)/tb/build.log; exit 1; }
-	@# The tile library's final call deletes its model, but main() writes the coverage data
-	@# after the final blocks and reads every tile's counters then. The coverage build drops
-	@# the delete, so the tiles live to the end of the process.
-	[[ $$(grep -c '^ *delete handlep__V;$$' $(COV_BUILD)/tb/Vklv_tile/klv_tile.cpp) -eq 1 ]] || \
-	  { echo "coverage-tb: the tile library's final call has changed form" >&2; exit 1; }
-	sed -i '/^ *delete handlep__V;$$/d' $(COV_BUILD)/tb/Vklv_tile/klv_tile.cpp
-	scripts/share_tile_coverage.sh $(COV_BUILD)/tb/Vklv_tile
-	$(MAKE) -C $(COV_BUILD)/tb -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) \
-	  >> $(COV_BUILD)/tb/build.log 2>&1 || { tail -50 $(COV_BUILD)/tb/build.log; exit 1; }
+$(COV_BIN): $(COV_SOURCES)
+	$(call coverage_build,$(COV_BUILD))
 
 coverage: coverage-tb
 	scripts/run_coverage.sh $(COV_BIN) $(COV_BUILD) $(JOBS)
+
+# Reduced-build coverage (2 x 2 tiles) on the reduced list. Its figures are not the
+# coverage of the design, but its runs show what the counters cost in memory and time.
+COV_SMALL_BUILD := $(BUILD)/coverage_small
+COV_SMALL_BIN   := $(COV_SMALL_BUILD)/tb/V$(TB_TOP)
+
+coverage-small-tb: $(COV_SMALL_BIN)
+
+$(COV_SMALL_BIN): $(COV_SOURCES)
+	$(call coverage_build,$(COV_SMALL_BUILD),+define+KLV_SMALL)
+
+coverage-small: coverage-small-tb
+	KLV_COV_LIST=dv/tests/cases/regression_small.list \
+	  scripts/run_coverage.sh $(COV_SMALL_BIN) $(COV_SMALL_BUILD) $(JOBS)
 
 # Lost cycles per arbitration point and cause in the uniform random test
 probe: tb

@@ -245,20 +245,12 @@ stamp clock), and:
      - in, ``[C-1:0][V-1:0]``
      - from tile column ``t``: the front packet of VC ``v`` in this input's
        row buffer waits for a column VC
-   * - ``rowbus_lift``
-     - out, ``[C-1:0][V-1:0]``, registered
-     - to tile column ``t``: a head of this input on VC ``v`` for that tile
-       has reached the age threshold and cannot send, because the row
-       buffer refuses VC ``v`` a slot
 
-Both inputs from the row land in flops first. The row-bus arbiter keeps, per
-tile column and VC, the row buffer occupancy ``occ``, in which a credit
-counts from the cycle it lands. It may send a flit of VC ``v`` to tile ``t``
-when ``occ[t][v]`` is 0 (the reserved slot) or when the shared slots in use,
+The row-bus arbiter keeps, per tile column and VC, the row buffer occupancy
+``occ``. It may send a flit of VC ``v`` to tile ``t`` when ``occ[t][v]`` is 0
+(the reserved slot) or when the shared slots in use,
 ``sum over u of max(occ[t][u] - 1, 0)``, are below ``RBUF_DEPTH - V`` and
-the landed ``rowbuf_input_blocked[t][v]`` is low. ``rowbus_lift[t][v]`` is
-set in the cycle after a list of that (column, VC) pair holds an escalated
-head while the pair fails this rule, and is cleared by a flush. It sends the flits of one packet to
+``rowbuf_input_blocked[t][v]`` is low. It sends the flits of one packet to
 tile ``t`` on VC ``v`` without interleaving another packet of that tile and
 VC. Packets of one VC to different tiles may interleave on the row bus,
 because each tile keeps its own row-buffer queue per input and VC.
@@ -284,6 +276,10 @@ and:
    * - ``rowbus_stamp``
      - in, ``[C-1:0]``
      - ``stamp_t`` beside each row-bus flit
+   * - ``rowbus_lift``
+     - in, ``[C-1:0][V-1:0]``
+     - from input ``j``: an escalated head of arrival VC ``v`` waits there
+       for a slot of this row buffer
    * - ``age_cutoff``
      - in
      - ``stamp_t``, a head stamped at or before it is escalated
@@ -308,7 +304,8 @@ and:
      - row inputs waiting for or owning column VC ``(ro, w)``
    * - ``colch_lifted``
      - out, registered, ``[R-1:0][V-1:0]``
-     - an escalated head waits for column VC ``(ro, w)``
+     - an escalated head waits for column VC ``(ro, w)``, or waits behind
+       the packet that holds it
    * - ``colbuf_credit``
      - in, ``[R-1:0][V-1:0]``
      - from column buffer ``tile_row`` of output ``(ro, tile_col)``: one
@@ -470,20 +467,47 @@ VC one reserved slot and shares the other eight. A sender may use a shared
 slot for a VC only while that VC is not blocked. The subswitch marks an
 arrival VC blocked while its front head cannot take its column VC (busy, or
 reserved for another head), and the output marks a column-buffer VC blocked
-in the same way for the link VC. A packet that owns its VC therefore always
-finds shared slots. A blocked head does not block itself at zero load,
-because the head that can take its VC at once is never marked.
+in the same way for the link VC. A blocked head does not block itself at
+zero load, because the head that can take its VC at once is never marked.
+
+A packet that owns its VC is never marked, so it keeps taking shared slots
+while it has stalled downstream, and this is the DR-15 failure. A VC-0
+packet of input ``i`` whose output has no downstream credit fills the
+shared slots of its row buffer, and VC-1 packets of the same input to
+another output of that column then pass on their one reserved slot
+(``dr15_vc_past_stalled`` gives 0.392 flits per cycle of VC 1 against
+0.99). We tried marking a VC blocked while its front could go but its
+column VC had no credit, or had had none back for six cycles. That gave
+1.000 in ``dr15_vc_past_stalled``, but ``uniform_random`` fell from 0.906 to
+0.880, the follower of ``dr2_owner_streams`` needed 1.091 cycles per flit,
+and ``escalation_row_front`` saw the next owner take the link VC first. We
+think the cause is that the rule also marked a head that could take a free
+column VC but found the column buffer full, so its body waited at the
+input.
+
+Marking only fronts that are bodies still covers DR-15, and
+``tb_switch_stalled_owner`` (``make unit``) shows it on one switch slice.
+Row input 0 sends a 33-flit VC-0 packet into a column VC whose column buffer
+returns no credit, and back-to-back 8-flit VC-1 packets to another column
+output. With the rule of this tree VC 1 gets 0.333 flits per cycle, because
+the stalled owner holds 9 row-buffer slots. With a body front marked while
+its column VC has no column-buffer credit, VC 1 gets 1.000 and the owner
+holds 2 slots, and ``tb_tile_switch``, ``tb_subswitch_age`` and
+``tb_switch_buried_age`` still pass (``tb_switch_waiting_first`` still
+takes 41 cycles). That variant is not in this tree, because no full-size run
+of ``dr15_vc_past_stalled``, ``dr2_owner_streams``, ``escalation_row_front``
+or ``uniform_random`` has been made on it, so ``tb_switch_stalled_owner`` is
+a known failure.
 
 Two exceptions let a waiting packet move part of the way while it waits.
 In a row buffer a waiting packet is not marked blocked while it holds fewer
-than eight flits there and either no other packet of the same row input owns
-a column VC of that tile or it is the reserved next owner of its column VC
+than eight flits there and is the reserved next owner of its column VC
 behind another row input. In a column buffer a waiting packet is not
 marked blocked while it holds fewer than eight flits, its row owns no link
 VC of the output and no other VC of its row has a flit at the front, or
 while it is the chosen next owner of its link VC and holds fewer than three
-flits. The first cases let a whole 8-flit packet leave the queue behind it,
-so the input queue or the row-buffer queue can move on to another
+flits. The case of a row sending alone lets a whole 8-flit packet leave the
+row-buffer queue behind it, so that queue can move on to another
 destination. The next-owner cases bring the body close before the current
 owner's tail, so the handover leaves no gap. The limits keep a packet that
 streams from the same sender clear of the DR-2 failure: where one streams,
@@ -495,7 +519,10 @@ metadata of every queue in a register so that the allocators see all fronts
 without a RAM read. The switch reads a granted flit out of the RAM in its
 allocation cycle. A flit can also be granted in the cycle it is written,
 through the buffer's read bypass, which takes one cycle off the row-buffer
-credit loop and off the zero-load latency.
+credit loop and off the zero-load latency. The buffer also shows which
+stored slots sit behind a front, per queue, with their metadata, so that the
+switch can judge the stamps of heads behind the row-buffer fronts (see
+"Escalation").
 
 Input port
 ----------
@@ -553,8 +580,7 @@ pair.
      - the front flit of the list is a tail, error marks included
    * - ``buffer_arbiter_bypass_valid``
      - out
-     - a flit is written this cycle (the arbiter decides whether its list is
-       empty)
+     - the flit written this cycle goes to a list that is empty
    * - ``buffer_arbiter_bypass_flit``
      - out
      - that flit, routed
@@ -1003,14 +1029,35 @@ chosen next owner also stays in the rounds while it waits, or a refill in
 that time would zero its count. With both, ``tb_output_alloc_shares`` gives
 every (row, VC) queue exactly its share.
 
-The same testbench also measures the lead that one row can take over
-another, which the derivation of ``AGE_THRESHOLD_MIN`` in the interface
-specification limits to one packet. With eight rows of eight inputs and
-33-flit packets, at most seven packets of other rows now leave between two
-packets of one row, so no row leads by even one packet. Before the change the
-figure was nine, a lead of two packets. This is a unit-level figure with every
-queue backlogged. The full-size ``hotspot_age_min`` figures have not been
-taken again on this design.
+Row lead and the minimum age threshold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The derivation of ``AGE_THRESHOLD_MIN`` in the interface specification
+allows the other rows one packet of lead over a head's own row, and with the
+row deficits above the router stays within it. With every row backlogged
+and requester counts of 8 (7 in the row of the output), every row's count
+follows the same course, so the rows take their turns in a nearly fixed
+order and each other row sends about one packet between two packets of a
+given row. ``tb_output_alloc_shares``
+sees at most seven packets of other rows between two packets of one row
+with eight rows of eight inputs. At full size ``hotspot_age_min`` with
+33-flit packets at the threshold 2,176 gives a longest wait of 2,080 cycles
+(mean 2,047), below the 2,128 of the derivation, and no head that surely
+escalated. The tree before this output rework gave 2,179 with 407 heads
+escalated for sure, so those waits came from the output's row shares and
+not from the derivation. ``AGE_THRESHOLD_MIN`` therefore stays at 2,176.
+
+The deficits alone bound the lead less tightly. Just before a refill every
+row's count lies between -32 and 0, so in ``R`` rounds a row whose
+requester count is ``Q`` sends at most ``R x Q + 32`` flits. A head's row
+that starts a wait at -32 needs 37 rounds for its 264 flits (the rest of the
+input's previous packet and one packet of each row-mate), and if every other
+row started that wait at 0 and ended it at -32 they would send 62 packets
+instead of 55. That is a lead of seven packets, a longest wait of 2,326 and
+a minimum threshold of 2,368. The steady hotspot cannot line the rows up
+like that, because their counts move in step. No run has shown a lead of
+more than one packet, but we have no proof that a change of requester
+counts in the middle of a hotspot cannot bring the rows closer to it.
 
 Escalation
 ~~~~~~~~~~
@@ -1105,17 +1152,72 @@ The rule at each arbitration point is then:
      - the owner of the link VC, until its tail
      - a chosen next owner that is not escalated, and escalated heads that
        escalated after it
+   * - input list, pair free (row-buffer credit)
+     - a row-buffer slot of its (tile, VC) queue
+     - through ``rowbus_lift`` the front of that queue, as the row below
+     - every pair that is not urgent, once a slot frees
+   * - inside a row-buffer queue, behind its front
+     - the packets ahead of it in the queue
+     - a head at the front as if it were escalated itself, or the column VC
+       of a body at the front
+     - nothing more until it reaches the front, where its own stamp decides
 
-An escalated head in an input list can also wait for row-buffer slots that
-a waiting packet of its own input holds, a packet whose head waits at the
-row-buffer front for a column VC. The input then raises a lift bit for that
-(column, VC) pair (``rowbus_lift``), which travels beside the row bus and
-lands in a flop in the tile. While it is set, the subswitch treats the head
-at the front of that row-buffer queue as escalated, so it takes its column
-VC ahead of heads that are not escalated and lifts the holder of that VC.
-The switch slice takes the bit today, but the input port does not drive it
-yet, so ``klv_tile`` holds it at zero and such a packet still leaves at its
-class share.
+An escalated head can also wait for a row-buffer queue that a waiting
+packet of its own input holds, a packet W whose head sits at the row-buffer
+front waiting for a column VC. Two cases occur, and in both the front of that
+queue is lifted. A head H still in its input list finds its pair free but
+the row buffer refusing the VC a slot. The row-bus arbiter then raises the
+lift bit of that (column, VC) pair (``rowbus_lift``), which travels beside
+the row bus and lands in a flop in the tile. A head H that has already gone
+into the row buffer behind W is found there by the tile. Each row buffer
+shows the metadata of every stored flit behind a front, and the switch
+compares the stamp of each such head with the cutoff, registered like the
+check at a front, and ORs the results per queue. Either way the subswitch
+treats a head at that front as escalated, so W takes its column VC ahead of
+heads that are not escalated and lifts the holder of that VC. A body at that
+front lifts the column VC that its own packet holds, so the output drains
+that packet first.
+
+The second case is the common one. H gets a shared slot behind W whenever W
+holds fewer than the eight flits a reserved next owner may hold, and also
+right after W's tail, before W's blocked bit reaches the input. We think
+this is why ``escalation_row_slots`` stayed at 2,505 cycles against 2,240
+with only the input's lift wired: H sat behind W in the row buffer, where
+nothing judged its stamp, and W left only when its own stamp escalated 300
+cycles later. With the compare behind the fronts the test gives 2,208 cycles
+in ``make test`` (H arrived at cycle 833, W's head left at 3,035 and H's at
+3,041). ``tb_switch_buried_age`` (``make unit``) shows the cases on one
+switch slice with the threshold at 300, where the column output drains one
+flit in 64 cycles unless its column VC is lifted. W is stamped 200 cycles
+younger than H, so that W's own escalation comes too late. With only the
+input's lift, H left 323, 136, 403 and 187 cycles after the reference in the
+four cases with an old H.
+
+.. list-table:: ``tb_switch_buried_age``
+   :header-rows: 1
+
+   * - case
+     - H leaves after
+     - bound
+   * - H past the threshold, behind a 4-flit W in the row buffer
+     - 40 cycles
+     - 120
+   * - H young, behind the same W
+     - 323 cycles
+     - 298 to 420
+   * - H past the threshold, held at its input behind an 8-flit W
+     - 43 cycles
+     - 120
+   * - H past the threshold, queued at its input right behind an 8-flit W
+       (H reaches the row buffer 11 cycles later)
+     - 52 cycles
+     - 120
+   * - H past the threshold, behind a stalled body of the column-VC owner
+     - 26 cycles
+     - 120
+
+The compares cost one stamp subtract per row-buffer slot, 16 per row buffer
+and 128 per tile, which ``make synth`` has not yet measured.
 
 At the output several rows can hold escalated heads for one link VC at
 once, and round robin among them would let a head that escalated late go
@@ -1532,16 +1634,18 @@ leaving or a VC waiting on an empty credit counter.
    * - ``klv_formal_input_buffer``
      - ``klv_input_buffer``, 4 slots, 16 lists (2 columns x 2 VCs x 4
        classes), 2 data bits; the harness writes only into a free slot,
-       keeps packets framed per arrival VC, truncates only an open packet,
-       and pops or bypasses as the row-bus arbiter may; no flush; bounded
-     - Two tracked flits of one list leave the read stage exactly once, in
-       order, with their data, head bit, route and class, and with the tail
-       and poison bits set exactly when a truncation marked them. The front
-       tail bit of the list is right while the first waits at its front. The
-       list valid bits match shadow counts, the bypass is offered exactly
-       into an empty list, every truncation gives an error tail exactly
-       when the last flit of its VC has left, and every pop or bypass
-       returns one slot on its VC one cycle later.
+       counting a popped slot as taken until its read is done two cycles
+       later, keeps packets framed per arrival VC, truncates only an open
+       packet, and pops, or bypasses into an empty list, as the row-bus
+       arbiter may; no flush; bounded
+     - Two tracked flits of one list leave the read stage exactly once, two
+       cycles after their pop, in order, with their data, head bit, route
+       and class, and with the tail and poison bits set exactly when a
+       truncation marked them. The front tail bit of the list is right while
+       the first waits at its front. The list valid bits match shadow
+       counts, the bypass is offered with every write, every truncation
+       gives an error tail exactly when the last flit of its VC has left,
+       and every pop or bypass returns one slot on its VC one cycle later.
    * - ``klv_formal_input_front``
      - ``klv_input_front`` with a link partner that sends any flit on a held
        credit (header length 0 to 3, free classes), a route stand-in that
@@ -1583,7 +1687,7 @@ leaving or a VC waiting on an empty credit counter.
    * - ``klv_formal_subswitch``
      - ``klv_subswitch_alloc``, 2 row inputs x 2 arrival VCs, 2 column
        outputs x 2 VCs, 4-flit column buffers, class weights 8:4:2:1, age
-       threshold 4, free stamps and queue depths
+       threshold 4, free stamps, queue depths and lift requests
      - A head takes a column VC only while no packet holds it, and every
        other flit on that VC comes from the row input and arrival VC of its
        head. A row input gets at most one grant, reads exactly when granted
@@ -1595,24 +1699,35 @@ leaving or a VC waiting on an empty credit counter.
      - ``klv_tile_switch`` as tile (0, 0): row buffers, allocator and
        crossbar, row-bus senders that keep the row-bus credit rule and also
        send flits for the other column, free column-buffer reads and blocked
-       bits; bounded, depth 12
+       bits, lift requests held low; bounded, depth 12
      - A tracked flit leaves on the column channel of its row exactly once,
        intact, at the position its row input and arrival VC predict. On the
        channel a column VC has one owner from head to tail. A row-buffer
        credit comes back exactly one cycle before its flit leaves, at most
        one flit of a row input leaves per cycle, and the sender's count
-       always equals what the slice holds for it. Column buffers keep the
+       always equals what the slice holds for it. That count is also exactly
+       the flits in the slice's entry register and row buffer plus the
+       credits on their way back (``row_credits_conserved``), which is the
+       form an induction can use. In the same way the allocator's count of
+       each column VC is exactly the flits in the crossbar, on the channel
+       and in the column buffer, plus the credit in the allocator's input
+       register (``column_credits_conserved``). Column buffers keep the
        sharing rule (checked against the counts and blocked bits the
        switch saw at its grant) and never overflow.
    * - ``klv_formal_router``
      - ``klv_router`` with four upstream and four downstream link partners
-       and one APB write; bounded, depth 20
+       and one APB write; bounded, depth 20, and from its configured idle
+       state in ``make formal-deep``, bounded, depth 15 (depth 17 with
+       ports 0 and 3 sending alone)
      - See "Router harness" below.
 
-We ran every task of ``make formal-prove`` on 21 December 2026 with
-``scripts/run_formal.sh`` two at a time at a machine load of 18 to 30 on the
-8 cores, and the tasks of ``make formal-deep`` one by one with ``sby`` under
-``/usr/bin/time``. Every figure is CPU time, which sets the CI budget, and
+We ran every task of ``make formal-prove`` on a tree with the input-side
+pipelining and the output rework merged, with ``scripts/run_formal.sh`` two
+at a time at a machine load of 15 to 28 on 6 cores. The input-side
+pipelining is not in this tree; every task of this tree also passed in its
+CI run, with the CPU times given in the README. The ``make formal-deep``
+column gives the last result of each attempt, from the tree before unless
+it says otherwise. Every figure is CPU time, which sets the CI budget, and
 wall time is given only for the tasks stopped by a limit. CPU times grow
 with the load on this machine, so the figures are on the high side.
 
@@ -1624,7 +1739,7 @@ with the load on this machine, so the figures are on the high side.
      - cover task
      - ``make formal-deep``
    * - ``klv_formal_vc_buffer``
-     - proved, 220 s
+     - proved, 214 s
      - every cover reached, 0 s
      -
    * - ``klv_formal_rr_arbiter``
@@ -1632,38 +1747,46 @@ with the load on this machine, so the figures are on the high side.
      - every cover reached, 0 s
      -
    * - ``klv_formal_output``
-     - proved, 48 s
+     - proved, 69 s
      - every cover reached, 3 s
      -
    * - ``klv_formal_output_link``
-     - proved, 13 s
-     - every cover reached, 3 s
-     -
-   * - ``klv_formal_subswitch``
-     - proved, 6 s
+     - proved, 14 s
      - every cover reached, 2 s
      -
-   * - ``klv_formal_switch``
-     - no failure to depth 12, 102 s
-     - every cover reached, 7 s
-     - undecided, stopped after 228 s of CPU (651 s wall) to free the machine
-   * - ``klv_formal_router``
-     - no failure to depth 20, 271 s
-     - in ``make formal-deep``
-     - no failure to depth 22, 357 s; every cover reached, 211 s
-   * - ``klv_formal_input_buffer``
-     - no failure to depth 8, 16 s
+   * - ``klv_formal_subswitch``
+     - proved, 5 s
      - every cover reached, 1 s
-     - undecided, stopped by the 900 s wall-clock limit
+     -
+   * - ``klv_formal_switch``
+     - no failure to depth 12, 105 s
+     - every cover reached, 7 s
+     - undecided, stopped after 228 s of CPU (651 s wall) to free the
+       machine; for this tree see "Formal runs outside CI" in the
+       verification document
+   * - ``klv_formal_router``
+     - no failure to depth 20, 256 s (899 s wall)
+     - in ``make formal-deep``
+     - no failure to depth 22, 357 s; every cover reached, 211 s; for the
+       checks from the configured state see "Formal runs outside CI" in the
+       verification document
+   * - ``klv_formal_input_buffer``
+     - no failure to depth 8, 10 s
+     - every cover reached, 2 s
+     - with induction lemmas written for the input-side pipelining, which
+       is not in this tree: k-induction over 2 steps (``smtbmc yices``)
+       undecided after 11 minutes, ``abc pdr`` undecided after 19 minutes,
+       both stopped by hand; this tree's buffer has no lemmas, and its
+       ``abc pdr`` run is in "Formal runs outside CI" in the verification
+       document
    * - ``klv_formal_input_front``
-     - no failure to depth 16, 48 s
+     - proved by k-induction over 3 steps, 4 s
      - every cover reached, 3 s
-     - undecided, stopped by the 900 s wall-clock limit
+     -
 
-``make formal-sim`` (build and 20,000 random cycles) took 115 s of CPU, of
-which the C++ compile of the nine harnesses was 107 s. With it the CI tasks
-add up to about 860 s of CPU against a budget of 900 s. The router check
-took 1,148 s of wall time at that load, more than the ten minutes that
+``make formal-sim`` (build and 20,000 random cycles) took 109 s of CPU. With
+it the CI tasks add up to 804 s of CPU against a budget of 900 s. The router
+check took 899 s of wall time at that load, more than the ten minutes that
 ``scripts/run_formal.sh`` gives a task by default, so a loaded machine
 needs a larger ``FORMAL_TIMEOUT``. The router cover
 task left CI for ``make formal-deep`` because with it the sum passed the
@@ -1764,6 +1887,15 @@ change.
        the shared pool within 2.
    * - ``column_buffers_fit``, ``column_credits_for_flits``
      - The same for every subswitch and column buffer.
+   * - ``row_credits_conserved``
+     - For every input, tile and VC, the flits sent and not credited are
+       exactly those in the tile switch's entry register and row buffer plus
+       the credit in the switch's return register.
+   * - ``column_credits_conserved``
+     - For every subswitch, output tile and column VC, the flits sent and
+       not credited are exactly those in the output tile's column-channel
+       register and column buffer. The credit leaves with the output pick,
+       a cycle before the buffer frees the slot, so no term for it is needed.
    * - ``input_credit_bound``
      - Per port and VC, the credits the partner holds plus the flits of
        routable packets still in the input port stay within the allotment
@@ -1781,6 +1913,27 @@ channels. The checks at the pins (the tracked packet leaving, flow order,
 link ownership and output credits) are not reached by the bound and rest on
 the Verilator run. The cover task shows an input drop, a head on a row bus
 and a flit on a column channel within 20 steps.
+
+Most of that depth goes on reset and the role write, so ``make formal-deep``
+also runs the same harness from the state in which the write has taken
+effect (``klv_formal_router_configured``). Before the check, Yosys simulates
+the harness for 12 cycles with every partner input at zero (``sim -w``),
+which takes the router through reset, the write and the first credits to
+the upstream partners, and that end state becomes the initial state of the
+check. Flops without a reset are X in that simulation and stay free. The
+solver drives the partners from the first step on, and every property above
+is checked. From this start a head reaches a row bus at step 5, a column
+channel at step 8 and the pins at step 13, and a 2-flit tracked packet
+leaves whole, tail included, at step 14. Depth 15 therefore takes the
+checks at the pins into the bound. With four partners sending, each step
+past the first flits at the pins costs several times the one before, so a
+second task lets only the partners of ports 0 and 3 send (``SENDERS``),
+one in each tile row and column, and goes two steps further. Their packets
+meet in every output tile, where the column buffers of the two rows compete
+for the link VCs, but never in one subswitch. Its cover task shows the second packet of an ordered flow leaving after the
+first. The start is one concrete state, so the age clock, the route unit's
+random state and the congestion filters begin at the simulated values, and
+traffic sent during reset or the write is left to the check from reset.
 
 Each property is also a concurrent assertion in the harness's checker
 (``klv_formal_*_checker.sv``, bound into the harness). ``make formal-sim``
@@ -1801,18 +1954,31 @@ The proofs leave out the following:
   marks a tracked flit, and a tracked flit is written into a slot taken
   from the free stack (its cover task reaches each by step 5), but longer
   runs of the free stack are not checked. Its bounded model check slows
-  down sharply past step 7 (step 8 did not finish in two minutes), and
-  the unbounded attempt was undecided after 900 s. The front proof keeps the link up and
+  down sharply past step 7. Induction lemmas for it (ghost state giving
+  every slot its list and position, or its depth in the free stack) were
+  written for the input-side pipelining and held in a bounded check to
+  depth 8, but induction over them did not finish (see the table), and
+  they are not in this tree. The front is proved by k-induction over 3 steps with smtbmc. Its
+  lemmas make the committed count of each VC exact (outstanding credits,
+  plus the forwarded flits in stages 3 and 4 and in the write register,
+  plus the flits held), tie the front's registered allotment and
+  reservations to the configuration, carry a stage 2 drop reason down the
+  pipeline, and state that nothing is counted in the first cycle after
+  reset. The assertions are written in ``always_comb`` so that induction
+  assumes them on every step it unrolls. The front proof keeps the link up and
   leaves out the flush, the dead-link end and configuration writes after
   reset. Neither proof covers the full-size buffer of 256 slots, and the
   joint order of the lists through the row-bus arbiter rests on the
   router check and on simulation.
-* The router check is bounded at depth 20 in CI and at depth 22 in
-  ``make formal-deep``, and neither reaches the pins (see "Router
+* The router check from reset is bounded at depth 20 in CI and at depth 22
+  in ``make formal-deep``, and neither reaches the pins (see "Router
   harness"). With the column-queue input port the check at depth 22 took
   357 s of CPU, which with the other tasks passed the CI budget of 900 s,
-  so CI now stops at depth 20. Depth 24, the first that reaches the pins,
-  is expected to take well over ten minutes. Its partners keep the link up, send no poison and no
+  so CI stops at depth 20. The checks from the configured state reach the
+  pins, but only in ``make formal-deep``, and only the one with ports 0 and
+  3 has passed its depth so far. A run by hand with ports 0 and 3
+  to depth 15 took 149 s of CPU, more than the 120 s that CI can still
+  give the proofs. All of them are bounded. The partners keep the link up, send no poison and no
   malformed packet, and send packets of at most 2 flits. There is no port
   reset, link death, drain, table, adaptive routing or APB access after the
   first write. "Exactly once" is checked as at most once, intact and in
@@ -1820,10 +1986,19 @@ The proofs leave out the following:
 * The switch check is bounded at depth 12. Each of its last steps took about
   five times as long as the one before, so depth 13 is expected to pass the
   ten-minute limit. Its unbounded attempt (``abc pdr``, in ``make
-  formal-deep``) has no lemmas yet and was undecided when stopped. Within
-  the bound the tracked flit leaves and a column buffer fills (its cover
-  task), but longer sequences rest on the unit proofs above and on
-  simulation.
+  formal-deep``) was undecided when stopped (see "Formal runs outside CI"
+  in the verification document). The row-loop balance and the lemma that
+  ties the flits of each row input to the entry register, the row buffer,
+  the returning credit and the column channel are the first steps toward
+  k-induction. With them, induction over 4 steps (``smtbmc yices``) still
+  fails on ``row_credit_with_departure``: its counterexample starts from a
+  flit on the column channel whose VC field differs from the queue it was
+  read from, because nothing yet ties the VC and row-input fields of the
+  stored slots, the read register and the channel register to the queue
+  and grant they came through. The tracked flit would also need its slot
+  and position in the row buffer's list. Within the bound the tracked flit leaves and a column buffer fills
+  (its cover task), but longer sequences rest on the unit proofs above and
+  on simulation.
 * The buffer proof takes ``klv_vc_buffer`` alone with the read bypass on. It
   does not cover the row and column buffers' reserved-slot rules, which the
   switch and subswitch checks take up.

@@ -324,23 +324,72 @@ group of macros, and a registered copy of the column VC lift. None of them
 is in this tree.
 
 
+Input-side pipelining, outside this tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A version of the input port lands the row-buffer credits and blocked bits
+in flops, reads the input buffer through an address register per group of
+six macros, takes the row-bus class weights from a register and the
+row-bus escalation from ``klv_escalation_check``. It is kept out of this
+tree because it costs ``dr2_owner_streams`` a cycle (the follower took 34
+cycles for 33 flits in a full-size regression of the tree with it, against
+33 in this tree). A ``make synth`` of 21 December 2026 on the tree with it
+(the switch and output slices as in this tree) gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - cells
+     - worst slack (ps)
+     - flop to flop (ps)
+   * - ``klv_tile`` (whole tile)
+     - 734,538
+     - -1,071.2
+     - -1,071.2
+   * - ``klv_input_port``
+     - 185,456
+     - -1,071.2
+     - -1,071.2
+   * - ``klv_input_buffer``
+     - 72,491
+     - 9.4
+     - 1,044.0
+   * - ``klv_rowbus_arbiter``
+     - 67,163
+     - -905.4
+     - -24.7
+   * - ``klv_input_front``
+     - 14,412
+     - 127.1
+     - 601.8
+   * - ``klv_route_unit``
+     - 16,893
+     - -144.7
+     - 19.9
+
+Its worst path runs from the input front's write control through the
+bypass decision and the row-bus arbiter into the input buffer's list heads
+and the arbiter's error-tail state. Its layout is described under the
+layout results below.
+
+
 Layout and gate-level checks
 ----------------------------
 
 ``make pnr`` takes one unit of the reduced build through the stock OpenROAD
 flow on ASAP7, from ``syn/pnr/config.mk`` and the constraints in
 ``syn/pnr/klv_layout.sdc``. The flow's synthesis of the whole reduced router
-gave 231,607 cells, 42,047 of them flops, with the input port before its
-column queues, which is far past the 30,000 or so cells that route in an hour
-on our 24 GB machines. The router with the column-queue input port has not
-been counted again. Most of that
-is the 137-bit flit path. The row and column buffers stay in flops at four
-flits, and every pipeline register and crossbar leg carries a whole flit.
-``FLIT_W`` cannot go below the 128-bit header, and one tile is still a quarter
-of the router. We therefore lay the router out unit by unit. The unit laid out
-today is the input port (``klv_input_port``), because it holds the input
-buffer macros. The switch slice, the output slice and the register block have
-no layout run yet.
+gives 213,106 cells, 37,495 of them flops, which is far past the 30,000 or so
+cells that route in an hour on our 24 GB machines. Most of that is the
+137-bit flit path. The row and column buffers stay in flops at four flits,
+and every pipeline register and crossbar leg carries a whole flit.
+``FLIT_W`` cannot go below the 128-bit header, and one tile is still a
+quarter of the router. We therefore lay the router out unit by unit. The unit
+laid out today is the input port (``klv_input_port``), because it holds the
+input buffer macros and the row-bus arbiter, the deepest logic of the tile.
+The switch slice, the output slice and the register block have no layout run
+yet.
 
 The layout build is the reduced build with ``KLV_LAYOUT`` defined as well.
 ``KLV_LAYOUT`` only deepens the input buffer from 4 to 32 flits, so that its
@@ -360,10 +409,10 @@ this build too (``lint-layout``).
      - cells
      - flops
      - macros
-   * - ``klv_router``, layout build, input port before its column queues
-     - gate-level checks
-     - 231,607
-     - 42,047
+   * - ``klv_router``, layout build
+     - ``make gate``, ``make gate-x``
+     - 213,106
+     - 37,495
      - 12
    * - ``klv_input_port``, layout build
      - ``make pnr``
@@ -371,7 +420,9 @@ this build too (``lint-layout``).
      - 2,510
      - 3
 
-Cell counts are those of the flow's synthesis step (``synth_stat.txt``).
+Cell counts are those of the flow's synthesis step (``synth_stat.txt``) on
+this tree. With the input-side pipelining the input port had 18,295 cells
+and 2,614 flops.
 
 Constraints
 ~~~~~~~~~~~
@@ -416,10 +467,17 @@ The flow runs with the slow corner (``WC``) for optimization and both corners
 (``WC`` and ``BC``) for timing, the macros from the platform's LEF and
 Liberty files, 40 % core utilization and a placement density of 0.6. Setup
 repair is limited to the worst tenth of the failing endpoints
-(``TNS_END_PERCENT = 10``). While the row-bus arbiter misses by hundreds of
-picoseconds, a full repair kept the clock-tree step busy for a quarter of an
-hour and moved the worst slack by about 25 ps. The limit changes nothing once
-the design meets timing.
+(``TNS_END_PERCENT = 10``), because on the tree with the input-side
+pipelining a repair of every failing
+endpoint, tried by hand after global route, ended only about 0.5 ps better
+(see "Results"). The limit changes nothing once the
+design meets timing.
+
+A trial setting goes to the flow on the command line and is never kept in
+``config.mk``. ``PNR_FLOW_ARGS`` is passed to the flow's make as it is, and a
+separate ``BUILD`` keeps the trial's flow folder apart, for example::
+
+    make pnr BUILD=build-lvt PNR_FLOW_ARGS="ASAP7_USE_VT='RVT LVT'"
 
 ``make pnr`` starts from a clean flow folder and takes more than an hour on
 a shared machine, so it runs outside CI.
@@ -430,70 +488,135 @@ What make pnr checks
 At the end of the flow's final report, ``syn/pnr/signoff.tcl`` writes the
 worst setup and hold slack at each corner (``WC`` and ``BC``) and every
 signal net with two or more pins and no wire to ``6_klv_signoff.rpt``.
-``scripts/pnr_report.py`` then reads that report, the detailed router's
-``5_route_drc.rpt`` and the flow's ``6_finish.rpt``. It fails on an unrouted
-net, a router DRC violation, negative setup or hold slack at either corner,
-a missing report, a line it cannot parse, or a worst slack in
-``6_finish.rpt`` that disagrees with the per-corner figures.
+``scripts/pnr_report.py`` then reads that report and the detailed router's
+``5_route_drc.rpt``, and checks both against the flow's own figures: the
+worst setup slack in ``6_finish.rpt``, the worst setup and hold slack in the
+final metrics (``6_report.json``) and the router's violation count in its
+metrics (``5_2_route.json``). It fails on an unrouted net, a router DRC
+violation, negative setup or hold slack at either corner, a missing report
+or metric, a line it cannot parse, a corner with no timed setup or hold
+path, or a figure that disagrees with the flow's.
+
+No run of this tree has reached the final report yet. We ran
+``signoff.tcl`` by hand on the globally routed database of the run below.
+It gave the flow's own worst slacks for that stage (-602.9 ps setup at
+``WC``, +2.2 ps hold at ``BC``) and counted all 22,228 signal nets as
+unrouted, as it should before detailed routing.
 
 Results
 ~~~~~~~
 
-No ``make pnr`` run has completed on the column-queue input port, so
-``make pnr`` has no pass on this tree. The latest run was started by
-``make pnr``, stopped in the clock-tree step, and resumed from the placed
-design with the flow's own make, first with the setup repair limited as
-above and then with setup repair turned off (``SETUP_SLACK_MARGIN=-700`` on
-the command line), because the setup misses below are in the RTL and the
-repair only used up time. It reached global routing before it was stopped, so
-there are no routed, DRC or signoff figures for it. The figures below come
-from the flow's reports of that run. Setup is at the slow corner and hold at
-both corners.
+``make pnr`` has no pass on this tree, because setup misses at the slow
+corner by far more than the flow can repair. The run below was started by
+``make pnr`` with the settings above and was still in detailed routing when
+these figures were taken. Setup is at the slow corner and hold at the fast
+corner. Every figure comes from the flow's report or metrics of the stage
+named, except the flop-to-flop column, which we timed with OpenSTA on the
+stage's database with the same parasitics (by hand, outside ``make pnr``).
 
 .. list-table::
    :header-rows: 1
 
    * - point in the flow
      - worst setup slack (ps)
-     - setup violations
+     - failing setup endpoints
      - worst hold slack (ps)
-   * - after synthesis, ideal clock, no wires (OpenSTA on ``1_synth.odb``)
-     - -787
-     - 596
-     - not timed
-   * - after detailed placement (``3_detailed_place.rpt``)
-     - -837
-     - not reported
-     - not timed
-   * - clock tree built, 2,714 hold buffers (+6.9 % area), no setup repair
+     - flop-to-flop setup slack (ps)
+   * - floorplan, ideal clock, no wires, after the flow's repair
+       (``2_floorplan_final.rpt``)
+     - -709.1
+     - 585
+     - -11.7
+     - +228.7
+   * - detailed placement, ideal clock (``3_detailed_place.rpt``)
+     - -835.2
+     - 603
+     - -9.1
+     - +16.8
+   * - clock tree built and repaired, 1,778 hold buffers
        (``4_cts_final.rpt``)
-     - -681
-     - 581
-     - 0.00, no violation
+     - -544.9
+     - 573
+     - +0.1
+     - +56.1
+   * - global route, after the flow's repair (``5_global_route.rpt``)
+     - -602.9
+     - 582
+     - +2.2
+     - -18.9
 
-The clock-tree step's setup repair, full in the first attempt and limited
-in the second, reached -548 ps at best in both before they were stopped; that design was not kept. After the clock
-tree the worst flop-to-flop path meets setup by 32 ps, so every setup
-violation starts at an input port.
+Global routing used 14.6 % of the routing resources with no overflow
+(115,377 um of wire).
 
-The worst setup paths start at the row-buffer blocked bits
-(``rowbuf_input_blocked``, which get the 1,333 ps array budget) and at the
-class weights in ``cfg_global``, and run through the row-bus arbiter's flit
-pick into the input buffer's pop slot and list-tail update, about 40 gates.
-The blocked bits reach that logic without a landing flop, against the
-architecture's rule for signals that cross the tile array, so the flow cannot
-close these paths. A version of the arbiter that lands the blocked bits and
-the class weights in flops first, and keeps each slot's successor tail beside
-its link, has no setup violation after synthesis in the same check (worst
-flop-to-flop slack +329 ps). It has not been laid out.
+Every worst path of the run starts at the input ``rowbuf_input_blocked``
+and ends in the input buffer's list tails (``buffer_arbiter_list_tail``),
+through the row-bus arbiter's flit pick. The port is a row-buffer blocked
+bit from across the array, so it is given 1,333 ps of the cycle, and about
+1,590 ps of logic follows it on the flow's synthesis netlist. The architecture registers every port that
+crosses the array at both ends, and in this tree the input port uses the
+blocked bits before any flop. ``cfg_global`` misses by 323.7 ps on the
+flow's synthesis netlist, through the same cone. Flop to flop the input
+port nearly meets timing. The worst such path after global route runs from
+the input front's buffered flit (``front_buffer_flit``) through 42 cells to
+the same list tails.
 
-Before the hold repair, 1,028 endpoints missed hold by up to 216 ps. The
-misses are on inputs that go straight into flops, such as the
-configuration registers of the input front and the route unit. They come
-from the 50 ps minimum input delay against a clock tree of four buffer levels
-at the capturing flop. The launching flop in the neighbouring unit sits
-behind a similar tree, so these buffers are partly pessimism of the
-constraints, which have been left as they are.
+The slack after the clock tree is better than after placement only because
+the capturing flops get the clock's insertion delay (224 to 266 ps at the
+slow corner) and the input delay has none. Timed with an ideal clock, the
+clock-tree stage gives -789.0 ps and the global-route stage -827.5 ps. A
+unit that drives these ports would see its own insertion delay as well, so
+the ideal-clock figure is the fair one for the input ports.
+
+Attempts
+~~~~~~~~
+
+The stock flow cannot recover a miss of this size. At the floorplan, the
+flow's repair took the miss from -787.3 ps to -709.1 ps in 1,031 iterations
+and stopped. We then tried the one setting that changes the speed of every
+cell, a second threshold voltage. With ``ASAP7_USE_VT = RVT LVT`` the flow
+mapped 2,776 of 17,165 cells to LVT in synthesis, and its repairs swapped 384
+more at the floorplan and 270 at the clock tree.
+That trial was stopped after the clock tree to free the machine. As a bound
+on what cells alone can do, we also timed the flow's synthesis netlist
+with every cell swapped to LVT and then to SLVT, ideal clock and no wires,
+in OpenSTA by hand.
+
+.. list-table::
+   :header-rows: 1
+
+   * - attempt
+     - make target or command
+     - best worst setup slack (ps)
+     - flop to flop (ps)
+   * - RVT cells, settings above
+     - ``make pnr``
+     - -544.9 after the clock tree (-789.0 with an ideal clock)
+     - +56.1
+   * - RVT and LVT cells
+     - ``make pnr PNR_FLOW_ARGS="ASAP7_USE_VT='RVT LVT'"``
+     - -179.6 after the clock tree (-408.1 with an ideal clock)
+     - +324.7
+   * - every cell LVT, synthesis netlist, no wires
+     - OpenSTA by hand
+     - -374.9
+     - not taken
+   * - every cell SLVT, synthesis netlist, no wires
+     - OpenSTA by hand
+     - -155.6
+     - not taken
+
+Even all-SLVT cells leave the blocked-bit path short by 155.6 ps before
+any wire, so placement density and repair settings cannot close it either,
+and we did not spend a layout run on them. The fix is in
+the RTL, a landing flop for the blocked bits (and the class weights), as in
+the input-side pipelining.
+
+On the tree with the input-side pipelining, which lands those bits in
+flops, the same flow reached -6.2 ps after global route with hold met
+(-0.3 ps after the clock tree), and a repair of every failing endpoint by
+hand took it to -5.7 ps. Its worst paths there were flop to flop, from the
+row-bus arbiter's deficit counters and class weights into the same list
+state. That run was stopped in detailed routing.
 
 Gate level
 ~~~~~~~~~~
@@ -527,11 +650,31 @@ expected output of each packet comes from the routing rules of the interface
 specification. The testbench checks that every packet leaves once, on its
 output and on VC ``mclass``, with its data, head, tail and poison intact, that
 flows keep their order, that no flit leaves without a downstream credit, and
-that at the end every input has granted back exactly its ``ALLOTMENT``. The X check of
-``gate_reset_x`` stays on throughout.
+that at the end every input has granted back exactly its ``ALLOTMENT``. The X
+check of ``gate_reset_x`` stays on throughout. The results below are from
+this tree. The netlist is the flow's synthesis of the reduced router before
+placement, so it has no hold buffers or clock tree, and the cell models
+carry no delays.
 
-``make gate-rtl`` passes on this tree: 26 of 26 packets in 324 cycles, with
-a 32-flit input buffer. On the netlist of the same tree, from the flow's
-synthesis of the reduced router (213,326 cells, 13 minutes), ``make gate``
-passes with 26 of 26 packets in 325 cycles and ``make gate-x`` passes,
-every control output known from the end of reset on.
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - design
+     - result
+   * - ``make gate-rtl``
+     - RTL, layout build
+     - pass, 26 of 26 packets in 324 cycles
+   * - ``make gate``
+     - flow netlist of the reduced router, 213,106 cells
+     - pass, 26 of 26 packets in 325 cycles
+   * - ``make gate-x``
+     - the same netlist, from X
+     - pass, every control output known from the second cycle of reset to 400
+       cycles after ``ready``
+
+The netlist takes one cycle more than the RTL for the whole test. The RTL
+gives 324 cycles with every initial value zero, every value one and two
+random seeds, so the extra cycle does not come from the RTL's initial state.
+We have not found where the two runs part. The same one-cycle difference
+was seen on the tree with the input-side pipelining.
