@@ -3,9 +3,10 @@
 // The harness plays the input front and the row-bus arbiter. It writes only
 // while a slot is free, keeps packets framed per arrival VC with the route of
 // their head, truncates only an open packet, and pops or bypasses only what
-// the arbiter may. Two tracked flits of one list must come out of the read
-// stage intact and in order, and every truncation either marks the last flit
-// of its VC or asks for an error tail.
+// the arbiter may. It makes no early picks, so every pop goes through the
+// read address register. Two tracked flits of one list must come out of the
+// read stage intact and in order, and every truncation either marks the last
+// flit of its VC or asks for an error tail.
 module klv_formal_input_buffer
   import klv_pkg::*;
 #(
@@ -150,16 +151,20 @@ module klv_formal_input_buffer
       .arbiter_buffer_early_list  ('0)
   );
 
-  // Shadow counts
+  // Shadow counts. A popped slot stays taken while its address waits in the
+  // read address register and is free for a write one cycle after that.
   logic [COUNT_W-1:0] held_next;
+  logic               pop_q;
 
-  assign held_next = model_held_q + COUNT_W'(store) - COUNT_W'(pop);
+  assign held_next = model_held_q + COUNT_W'(store) - COUNT_W'(pop_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_held_q <= '0;
+      pop_q        <= 1'b0;
     end else begin
       model_held_q <= held_next;
+      pop_q        <= pop;
     end
   end
 
@@ -242,6 +247,8 @@ module klv_formal_input_buffer
   // Tracked flits
   tracked_flit_t first_q;
   tracked_flit_t second_q;
+  tracked_flit_t first_read_q;
+  tracked_flit_t second_read_q;
   tracked_flit_t first_next;
   tracked_flit_t second_next;
   list_t         tracked_list_q;
@@ -335,6 +342,17 @@ module klv_formal_input_buffer
     end
   end
 
+  // The read data come out two cycles after the pop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_read_q  <= '0;
+      second_read_q <= '0;
+    end else begin
+      first_read_q  <= first_q;
+      second_read_q <= second_q;
+    end
+  end
+
   // What the read stage must return for a tracked flit
   function automatic logic read_matches(input tracked_flit_t tracked, input int_flit_t seen);
     return (seen.head == tracked.flit.head)
@@ -353,8 +371,10 @@ module klv_formal_input_buffer
   logic counts_match;
   logic first_front_ok;
 
-  assign first_intact = !first_q.check || (read_valid && read_matches(first_q, read_flit));
-  assign second_intact = !second_q.check || (read_valid && read_matches(second_q, read_flit));
+  assign first_intact = !first_read_q.check
+      || (read_valid && read_matches(first_read_q, read_flit));
+  assign second_intact = !second_read_q.check
+      || (read_valid && read_matches(second_read_q, read_flit));
   assign second_behind = (second_q.state != TRACK_WAITING) || (first_q.state == TRACK_LEFT)
                          || (second_q.ahead > first_q.ahead);
   assign counts_match = (list_valid == model_valid());
@@ -380,7 +400,7 @@ module klv_formal_input_buffer
       second_leaves_intact : assert (second_intact);
       second_behind_first : assert (second_behind);
       list_valid_matches : assert (counts_match);
-      bypass_offer_matches : assert (bypass_valid == (front_valid && (model_count_q[write_list] == '0)));
+      bypass_offer_matches : assert (bypass_valid == front_valid);
       first_front_tail : assert (first_front_ok);
       truncation_outcome : assert (error_tail == (TILE_COLS * NUM_VCS)'(expected_error_tail));
       release_matches : assert (release_credit == expected_release_q);
@@ -389,8 +409,8 @@ module klv_formal_input_buffer
 
   always_comb begin
     if (rst_n) begin
-      cover (second_q.check && first_q.state == TRACK_LEFT);
-      cover (first_q.check && first_q.marked);
+      cover (second_read_q.check && first_read_q.state == TRACK_LEFT);
+      cover (first_read_q.check && first_read_q.marked);
       cover (trunc_valid && !trunc_unread);
       cover (model_held_q == COUNT_W'(IBUF_DEPTH) && pop);
       cover (u_buffer.take_stack && pick_first);

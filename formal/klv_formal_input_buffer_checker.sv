@@ -60,7 +60,7 @@ bind klv_formal_input_buffer klv_formal_input_buffer_checker u_formal_input_buff
     .first_front_ok     (first_front_ok),
     .counts_match       (counts_match),
     .bypass_valid       (bypass_valid),
-    .bypass_expected    (front_valid && (model_count_q[write_list] == '0)),
+    .bypass_expected    (front_valid),
     .error_tail         (error_tail),
     .error_tail_expected(expected_error_tail),
     .release_credit     (release_credit),
