@@ -4,7 +4,13 @@
 // write, since it arrives with its final route. Heads, tails, non-empty bits
 // and the tail bit of every list front are flops, so the row-bus arbiter sees
 // all 256 lists without a RAM read. Free slots come from a fill counter after
-// reset and then from a stack threaded through the link flops.
+// reset and then from a stack threaded through the link flops. A pick is read
+// from the RAM a cycle later, through an address register per macro group.
+// When the arbiter names the list it expects to pick next, the register holds
+// that list's front already, and a pick of it is read on the next edge. If
+// the list stays named, its front moves on to the read data and then into the
+// row-bus register, with the next slot in the address register behind it, so
+// that its picks reach the row bus one edge later and back to back.
 module klv_input_buffer
   import klv_pkg::*;
 (
@@ -27,15 +33,29 @@ module klv_input_buffer
     output logic      [TILE_COLS-1:0][NUM_VCS-1:0] buffer_arbiter_error_tail,
     output logic                                   buffer_arbiter_read_valid,
     output int_flit_t                              buffer_arbiter_read_flit,
+    output logic                                   buffer_arbiter_early_valid,
+    output logic      [   LIST_W-1:0]              buffer_arbiter_early_list,
+    output logic                                   buffer_arbiter_ready_valid,
+    output logic                                   buffer_arbiter_ready_hold,
 
     // Picks from the row-bus arbiter
     input logic              arbiter_buffer_pop,
     input logic [LIST_W-1:0] arbiter_buffer_pop_list,
-    input logic              arbiter_buffer_bypass
+    input logic              arbiter_buffer_bypass,
+    input logic              arbiter_buffer_early_valid,
+    input logic [LIST_W-1:0] arbiter_buffer_early_list
 );
 
   localparam int SLOT_W = IBUF_ADDR_W;
   localparam int FLIT_BITS = $bits(int_flit_t);
+
+  // The full-width RAM is split by bit range into groups of macros, each read
+  // through its own address register, so that no one net drives every macro.
+  // Narrow builds keep one RAM, so the layout build still maps to macros.
+  localparam int RAM_GROUPS = (FLIT_BITS > 384) ? 3 : 1;
+  localparam int MACRO_BITS = 64;
+  localparam int GROUP_BITS = (FLIT_BITS + RAM_GROUPS * MACRO_BITS - 1)
+      / (RAM_GROUPS * MACRO_BITS) * MACRO_BITS;
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [LIST_W-1:0] list_t;
@@ -61,6 +81,7 @@ module klv_input_buffer
   slot_t      [ NUM_LISTS-1:0] list_tail_q;
   logic       [ NUM_LISTS-1:0] front_tail_q;
   slot_t      [IBUF_DEPTH-1:0] link_q;
+  logic       [IBUF_DEPTH-1:0] next_tail_q;
   slot_info_t [IBUF_DEPTH-1:0] info_q;
 
   // Free slots
@@ -71,8 +92,19 @@ module klv_input_buffer
   logic       [IBUF_CNT_W-1:0] fill_q;
 
   list_t      [   NUM_VCS-1:0] last_list_q;
+  slot_t      [   NUM_VCS-1:0] last_before_q;
   logic                        read_valid_q;
   logic                        read_mark_q;
+  logic                        address_valid_q;
+  slot_t                       address_slot_q;
+  logic                        address_mark_q;
+  logic                        address_early_q;
+  logic                        early_valid_q;
+  list_t                       early_list_q;
+  logic                        ready_valid_q;
+  logic                        ready_hold_q;
+  logic                        ahead_valid_q;
+  slot_t                       ahead_slot_q;
   logic       [   NUM_VCS-1:0] release_q;
 
   // Write and pick decode
@@ -82,9 +114,8 @@ module klv_input_buffer
   slot_t                       pop_slot;
   slot_t                       pop_link;
   logic                        pop_single;
-  /* verilator lint_off UNUSEDSIGNAL */  // the mark of the slot read, the tail of the next
+  /* verilator lint_off UNUSEDSIGNAL */  // the mark of the slot read
   slot_info_t                  pop_info;
-  slot_info_t                  pop_link_info;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign write_list = list_of(
@@ -97,10 +128,10 @@ module klv_input_buffer
   assign pop_single = (pop_slot == list_tail_q[arbiter_buffer_pop_list]);
   assign pop_link = link_q[pop_slot];
   assign pop_info = info_q[pop_slot];
-  assign pop_link_info = info_q[pop_link];
 
-  // Free slots. A popped slot waits one cycle in the freed register, where a
-  // write can take it back straight away.
+  // Free slots. A popped slot waits for its read in the address register and
+  // then one cycle in the freed register, where a write can take it back
+  // straight away. Its write then lands on the edge after its read.
   logic  stack_nonempty;
   logic  take_stack;
   logic  take_fill;
@@ -124,15 +155,19 @@ module klv_input_buffer
 
   // Truncation marks the tail of the list that took the last flit of the
   // VC. A tail popped in this same cycle has been read already, so the
-  // arbiter sends an error tail instead.
+  // arbiter sends an error tail instead. The tail bit of a slot behind the
+  // front is kept beside the link that names it, so the mark also sets that
+  // bit in the slot before it, which the VC remembers from its last write.
   list_t mark_list;
   slot_t mark_slot;
+  slot_t mark_before;
   logic  mark_popped;
   logic  mark_unread;
   logic  mark_apply;
 
   assign mark_list   = last_list_q[front_buffer_trunc_vc];
   assign mark_slot   = list_tail_q[mark_list];
+  assign mark_before = last_before_q[front_buffer_trunc_vc];
   assign mark_popped = arbiter_buffer_pop && (arbiter_buffer_pop_list == mark_list) && pop_single;
   assign mark_unread = list_valid_q[mark_list] && !mark_popped;
   assign mark_apply  = front_buffer_trunc_valid && mark_unread;
@@ -162,7 +197,8 @@ module klv_input_buffer
     assign emptied = pop_here && pop_single;
     assign start_fresh = append_here && (!list_valid_q[l] || emptied);
     assign front_marked = mark_apply && (mark_list == list_t'(l)) && (mark_slot == list_head_q[l]);
-    assign link_marked = mark_apply && (mark_list == list_t'(l)) && (mark_slot == pop_link);
+    assign link_marked = mark_apply && (mark_list == list_t'(l)) && (mark_slot != list_head_q[l])
+        && (mark_before == list_head_q[l]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -183,7 +219,7 @@ module klv_input_buffer
         front_tail_q[l] <= write_info.tail;
       end else if (pop_here && !pop_single) begin
         list_head_q[l]  <= pop_link;
-        front_tail_q[l] <= pop_link_info.tail || link_marked;
+        front_tail_q[l] <= next_tail_q[pop_slot] || link_marked;
       end else if (front_marked && !pop_here) begin
         front_tail_q[l] <= 1'b1;
       end
@@ -206,22 +242,36 @@ module klv_input_buffer
   assign append_link = store && list_valid_q[write_list] && !(arbiter_buffer_pop
       && (arbiter_buffer_pop_list == write_list) && pop_single);
 
+  logic mark_behind_front;
+
+  assign mark_behind_front = mark_apply && (mark_slot != list_head_q[mark_list]);
+
   for (genvar slot = 0; slot < IBUF_DEPTH; slot++) begin : g_slot
     logic link_append;
     logic link_free;
     logic info_write;
     logic info_mark;
+    logic link_mark;
 
     assign link_append = append_link && (append_after == SLOT_W'(slot));
     assign link_free   = push_freed && (freed_slot_q == SLOT_W'(slot));
     assign info_write  = store && (alloc_slot == SLOT_W'(slot));
     assign info_mark   = mark_apply && (mark_slot == SLOT_W'(slot));
+    assign link_mark   = mark_behind_front && (mark_before == SLOT_W'(slot));
 
     always_ff @(posedge clk) begin
       if (link_append) begin
         link_q[slot] <= alloc_slot;
       end else if (link_free) begin
         link_q[slot] <= free_top_q;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (link_append) begin
+        next_tail_q[slot] <= write_info.tail;
+      end else if (link_mark) begin
+        next_tail_q[slot] <= 1'b1;
       end
     end
 
@@ -242,9 +292,9 @@ module klv_input_buffer
     end else if (fault_input_flush) begin
       freed_valid_q <= 1'b0;
     end else begin
-      freed_valid_q <= arbiter_buffer_pop;
-      if (arbiter_buffer_pop) begin
-        freed_slot_q <= pop_slot;
+      freed_valid_q <= address_valid_q;
+      if (address_valid_q) begin
+        freed_slot_q <= address_slot_q;
       end
     end
   end
@@ -279,41 +329,197 @@ module klv_input_buffer
     end
   end
 
-  // List of the last flit written per VC, bypassed or stored
+  // List of the last flit written per VC, bypassed or stored, and the slot
+  // before it in that list
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_list_q <= '0;
+      last_list_q   <= '0;
+      last_before_q <= '0;
     end else if (front_buffer_valid) begin
-      last_list_q[front_buffer_flit.vc] <= write_list;
+      last_list_q[front_buffer_flit.vc]   <= write_list;
+      last_before_q[front_buffer_flit.vc] <= append_after;
     end
   end
 
-  // Flit data
+  // Early reads. The address registers hold the front of the early list, so
+  // a pick of that list is read on the next edge. Its next front follows it
+  // there while the list stays non-empty. Any other pick takes the registers
+  // for its own slot, and no list is early in the cycle after it, so an early
+  // read never lands on the same edge as the read of an earlier pick.
+  //
+  // A list that stays named for one more cycle becomes ready: its front is in
+  // the read data and then held in the arbiter's row-bus register, and the
+  // address registers hold the slot behind it. A pick of a ready list lands
+  // on the next edge, and the slot behind it is read on that same edge, so
+  // a run of picks streams at one flit per edge. A cycle without a pick while
+  // streaming moves the front into the row-bus register again. The RAM enable
+  // comes from a register, so a ready list is only ever reached through idle
+  // cycles, never right behind a pick of another list.
+  list_t early_list;
+  slot_t early_head;
+  logic  pop_early;
+  logic  pop_ready;
+  logic  pop_other;
+  logic  stay_ready;
+  logic  stream_on;
+  logic  ready_next;
+  logic  early_next;
+  slot_t early_slot;
+  slot_t second_slot;
+  logic  second_valid;
+  logic  ahead_next;
+  slot_t read_slot;
+  logic  read_next;
+  logic  early_marked;
+
+  assign early_list = early_list_q;
+  assign early_head = list_head_q[early_list];
+  assign early_marked = front_buffer_trunc_valid && (mark_list == early_list);
+
+  assign pop_early = arbiter_buffer_pop && early_valid_q && (arbiter_buffer_pop_list == early_list);
+  assign pop_ready = arbiter_buffer_pop && ready_valid_q && (arbiter_buffer_pop_list == early_list);
+  assign pop_other = arbiter_buffer_pop && !pop_early && !pop_ready;
+
+  assign stay_ready = !arbiter_buffer_pop && (early_valid_q || ready_valid_q)
+      && arbiter_buffer_early_valid && (arbiter_buffer_early_list == early_list) && !early_marked;
+  assign stream_on = pop_ready && ahead_valid_q && !front_tail_q[early_list] && !early_marked;
+  assign ready_next = stream_on || stay_ready;
+
+  assign early_next = arbiter_buffer_pop ? ((pop_early || (pop_ready && !stream_on)) && !pop_single)
+      : (arbiter_buffer_early_valid && !stay_ready);
+  assign early_slot = arbiter_buffer_pop ? pop_link : list_head_q[arbiter_buffer_early_list];
+
+  // Slot behind the front of the next cycle
+  assign second_slot = stream_on ? link_q[ahead_slot_q] : link_q[early_head];
+  assign second_valid = stream_on ? (ahead_slot_q != list_tail_q[early_list])
+      : (early_head != list_tail_q[early_list]);
+  assign ahead_next = ready_next && second_valid;
+
+  always_comb begin
+    if (pop_other) begin
+      read_slot = pop_slot;
+    end else if (ahead_next) begin
+      read_slot = second_slot;
+    end else if (stay_ready) begin
+      read_slot = early_head;
+    end else begin
+      read_slot = early_slot;
+    end
+  end
+
+  assign read_next = pop_other || early_next || ahead_next || stay_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_valid_q <= 1'b0;
+      early_list_q  <= '0;
+    end else if (fault_input_flush) begin
+      early_valid_q <= 1'b0;
+    end else begin
+      early_valid_q <= early_next;
+      if (!arbiter_buffer_pop) begin
+        early_list_q <= arbiter_buffer_early_list;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_valid_q <= 1'b0;
+      ready_hold_q  <= 1'b0;
+      ahead_valid_q <= 1'b0;
+      ahead_slot_q  <= '0;
+    end else if (fault_input_flush) begin
+      ready_valid_q <= 1'b0;
+      ready_hold_q  <= 1'b0;
+      ahead_valid_q <= 1'b0;
+    end else begin
+      ready_valid_q <= ready_next;
+      ready_hold_q  <= stay_ready && ready_valid_q;
+      ahead_valid_q <= ahead_next;
+      if (ahead_next) begin
+        ahead_slot_q <= second_slot;
+      end
+    end
+  end
+
+  // Read address stage. The slot leaves the free-list count here and comes
+  // back through the freed register once it has been read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      address_valid_q <= 1'b0;
+      address_slot_q  <= '0;
+      address_mark_q  <= 1'b0;
+      address_early_q <= 1'b0;
+    end else begin
+      address_valid_q <= arbiter_buffer_pop;
+      address_early_q <= pop_early || pop_ready;
+      if (arbiter_buffer_pop) begin
+        address_slot_q <= pop_slot;
+        address_mark_q <= pop_info.mark;
+      end
+    end
+  end
+
+  // Flit data, one RAM and one read address register per group
+  logic      [FLIT_BITS-1:0] ram_write_data;
   logic      [FLIT_BITS-1:0] ram_read_data;
   int_flit_t                 read_flit;
 
-  klv_ram_1r1w #(
-      .DEPTH(IBUF_DEPTH),
-      .WIDTH(FLIT_BITS)
-  ) u_data_ram (
-      .clk         (clk),
-      .write_enable(store),
-      .write_addr  (alloc_slot),
-      .write_data  (front_buffer_flit),
-      .read_enable (arbiter_buffer_pop),
-      .read_addr   (pop_slot),
-      .read_data   (ram_read_data)
-  );
+  assign ram_write_data = front_buffer_flit;
 
-  // Read stage
+  for (genvar group = 0; group < RAM_GROUPS; group++) begin : g_ram_group
+    localparam int LSB = group * GROUP_BITS;
+    localparam int WIDTH = (FLIT_BITS - LSB < GROUP_BITS) ? FLIT_BITS - LSB : GROUP_BITS;
+
+    (* keep *) logic  read_enable_q;
+    (* keep *) slot_t read_addr_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_enable_q <= 1'b0;
+      end else begin
+        read_enable_q <= read_next;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_next) begin
+        read_addr_q <= read_slot;
+      end
+    end
+
+    klv_ram_1r1w #(
+        .DEPTH(IBUF_DEPTH),
+        .WIDTH(WIDTH)
+    ) u_data_ram (
+        .clk         (clk),
+        .write_enable(store),
+        .write_addr  (alloc_slot),
+        .write_data  (ram_write_data[LSB+:WIDTH]),
+        .read_enable (read_enable_q),
+        .read_addr   (read_addr_q),
+        .read_data   (ram_read_data[LSB+:WIDTH])
+    );
+  end
+
+  // Read data stage, one edge after an early pick and two after any other
+  logic read_late;
+
+  assign read_late = address_valid_q && !address_early_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_q <= 1'b0;
       read_mark_q  <= 1'b0;
     end else begin
-      read_valid_q <= arbiter_buffer_pop;
-      if (arbiter_buffer_pop) begin
+      read_valid_q <= read_late || pop_early;
+      if (pop_early) begin
         read_mark_q <= pop_info.mark;
+      end else if (read_late) begin
+        read_mark_q <= address_mark_q;
+      end else if (ready_next) begin
+        read_mark_q <= info_q[stream_on ? ahead_slot_q : early_head].mark;
       end
     end
   end
@@ -343,10 +549,14 @@ module klv_input_buffer
   // Outputs
   assign buffer_arbiter_list_valid   = list_valid_q;
   assign buffer_arbiter_list_tail    = front_tail_q;
-  assign buffer_arbiter_bypass_valid = front_buffer_valid && !list_valid_q[write_list];
+  assign buffer_arbiter_bypass_valid = front_buffer_valid;
   assign buffer_arbiter_bypass_flit  = front_buffer_flit;
   assign buffer_arbiter_read_valid   = read_valid_q;
   assign buffer_arbiter_read_flit    = read_flit;
   assign buffer_front_release        = release_q;
+  assign buffer_arbiter_early_valid  = early_valid_q;
+  assign buffer_arbiter_early_list   = early_list_q;
+  assign buffer_arbiter_ready_valid  = ready_valid_q;
+  assign buffer_arbiter_ready_hold   = ready_hold_q;
 
 endmodule

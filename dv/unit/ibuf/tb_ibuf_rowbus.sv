@@ -25,7 +25,7 @@ module tb_ibuf_rowbus;
     bit    big_allotment;   // VC 0 may hold the whole buffer
   } seed_t;
 
-  seed_t seeds[3];
+  seed_t seeds[4];
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -49,6 +49,12 @@ module tb_ibuf_rowbus;
   logic arbiter_buffer_pop;
   logic [LIST_W-1:0] arbiter_buffer_pop_list;
   logic arbiter_buffer_bypass;
+  logic buffer_arbiter_early_valid;
+  logic [LIST_W-1:0] buffer_arbiter_early_list;
+  logic buffer_arbiter_ready_valid;
+  logic buffer_arbiter_ready_hold;
+  logic arbiter_buffer_early_valid;
+  logic [LIST_W-1:0] arbiter_buffer_early_list;
 
   // Configuration and row side
   logic [NUM_SCLASSES-1:0][WEIGHT_W-1:0] cfg_class_weight;
@@ -78,7 +84,13 @@ module tb_ibuf_rowbus;
       .buffer_arbiter_read_flit   (buffer_arbiter_read_flit),
       .arbiter_buffer_pop         (arbiter_buffer_pop),
       .arbiter_buffer_pop_list    (arbiter_buffer_pop_list),
-      .arbiter_buffer_bypass      (arbiter_buffer_bypass)
+      .arbiter_buffer_bypass      (arbiter_buffer_bypass),
+      .buffer_arbiter_early_valid (buffer_arbiter_early_valid),
+      .buffer_arbiter_early_list  (buffer_arbiter_early_list),
+      .buffer_arbiter_ready_valid (buffer_arbiter_ready_valid),
+      .buffer_arbiter_ready_hold  (buffer_arbiter_ready_hold),
+      .arbiter_buffer_early_valid (arbiter_buffer_early_valid),
+      .arbiter_buffer_early_list  (arbiter_buffer_early_list)
   );
 
   klv_rowbus_arbiter u_rowbus_arbiter (
@@ -95,6 +107,12 @@ module tb_ibuf_rowbus;
       .arbiter_buffer_pop         (arbiter_buffer_pop),
       .arbiter_buffer_pop_list    (arbiter_buffer_pop_list),
       .arbiter_buffer_bypass      (arbiter_buffer_bypass),
+      .buffer_arbiter_early_valid (buffer_arbiter_early_valid),
+      .buffer_arbiter_early_list  (buffer_arbiter_early_list),
+      .buffer_arbiter_ready_valid (buffer_arbiter_ready_valid),
+      .buffer_arbiter_ready_hold  (buffer_arbiter_ready_hold),
+      .arbiter_buffer_early_valid (arbiter_buffer_early_valid),
+      .arbiter_buffer_early_list  (arbiter_buffer_early_list),
       .cfg_class_weight           (cfg_class_weight),
       .cfg_age_threshold          (cfg_age_threshold),
       .age_clock                  (age_clock),
@@ -133,6 +151,9 @@ module tb_ibuf_rowbus;
   longint total_rowbus;
   longint total_error_tails;
   longint total_marked;
+  longint total_early;
+  longint total_ready;
+  longint total_held;
   longint shared_arrivals;
   longint late_blocked_arrivals;
   int most_shared;
@@ -319,6 +340,20 @@ module tb_ibuf_rowbus;
     end
   endfunction
 
+  // RAM picks whose slot the input buffer had in its read address registers already, and
+  // those whose flit was ready in the read data or the row-bus register
+  always @(negedge clk) begin
+    if (rst_n && arbiter_buffer_pop && buffer_arbiter_early_valid
+        && arbiter_buffer_pop_list == buffer_arbiter_early_list) begin
+      total_early++;
+    end
+    if (rst_n && arbiter_buffer_pop && buffer_arbiter_ready_valid
+        && arbiter_buffer_pop_list == buffer_arbiter_early_list) begin
+      total_ready++;
+      if (buffer_arbiter_ready_hold) total_held++;
+    end
+  end
+
   // One write of the front, and perhaps a truncation before it
   task automatic front_step(input bit closing);
     int candidates[$];
@@ -440,6 +475,9 @@ module tb_ibuf_rowbus;
     total_rowbus = 0;
     total_error_tails = 0;
     total_marked = 0;
+    total_early = 0;
+    total_ready = 0;
+    total_held = 0;
     shared_arrivals = 0;
     late_blocked_arrivals = 0;
     most_shared = 0;
@@ -509,6 +547,8 @@ module tb_ibuf_rowbus;
     if (buffer_arbiter_list_valid != '0) fail("a list is still valid after the drain");
     $display("seed %s: %0d packets, %0d row-bus flits, %0d error tails, %0d marked tails",
              seed.name, next_packet, total_rowbus, total_error_tails, total_marked);
+    $display("seed %s: %0d RAM picks read early, %0d ready (%0d of them held on the row bus)",
+             seed.name, total_early, total_ready, total_held);
     $display("%s", $sformatf({"seed %s: %0d flits took a shared row-buffer slot, %0d of them ",
                               "within %0d cycles of a blocked bit rising; at most %0d shared ",
                               "slots in use and %0d input slots held"}, seed.name,
@@ -529,6 +569,9 @@ module tb_ibuf_rowbus;
                  columns: TILE_COLS, long_share: 20,
                  drain_rate: '{20, 100, 40, 100, 70, 100, 30, 100}, blocked_rate: 10,
                  age_threshold: 64, big_allotment: 1'b0};
+    seeds[3] = '{name: "lone", cycles: 30_000, load: 30, trunc_rate: 20, columns: 1,
+                 long_share: 60, drain_rate: '{default: 25}, blocked_rate: 10,
+                 age_threshold: AGE_THRESHOLD_RESET, big_allotment: 1'b0};
 
     errors = 0;
     foreach (seeds[k]) begin
