@@ -400,8 +400,13 @@ baseline ran 1% apart. The first profile build was trained on
      - ``hotspot_fair`` (20,000 cycles)
      - 57.1 against 64.4 for ``-O1`` with a profile (-11%)
 
+A full ``make tb`` with this setting and the four training lines, with a
+relative ``BUILD`` and the top's objects found in ccache, took 476 s of CPU.
+Its testbench ran ``uniform_random uniform_a`` in 29.4 s of CPU against
+69.5 s for the gcc 12 ``-O1`` one beside it (-58%), with the same log.
+
 The gcc 12 ``-O1`` build of the tile library took 173 s of CPU in the same
-way, without ccache. The profile build therefore adds about 200 s of CPU to
+way as the trials, without ccache. The profile build therefore adds about 200 s of CPU to
 a clean build: two clang compiles instead of one gcc compile, and the
 training. Nearly all of the rest of the 2,246 s that the clean-clone CI
 spends on the testbench build is the top, which did not change.
