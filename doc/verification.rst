@@ -411,6 +411,17 @@ a clean build: two clang compiles instead of one gcc compile, and the
 training. Nearly all of the rest of the 2,246 s that the clean-clone CI
 spends on the testbench build is the top, which did not change.
 
+Building only the top's objects that hold test coroutines and no clocked
+code at ``-O0`` was tried and not adopted. The 31 objects, 67% of the top's
+optimized C++, were chosen by their content and compiled in 99 s of CPU.
+Beside the same profile build of the tile library, ``port_reset_local
+preset_local_a`` then took 55.4 s against 50.7 s (+9%) and ``uniform_random
+uniform_a`` 27.1 s against 26.1 s (+4%), while ``all_pairs`` and
+``hotspot_fair`` stayed within 3%. A profile of the slower
+``port_reset_local`` run shows the standard map templates behind the
+testbench's associative arrays, compiled out of line, among its hottest
+functions.
+
 The top is compiled by gcc as before. A whole testbench built by clang at
 ``-O1`` was stopped after 949 s of CPU, with the tile library and 32 of the
 95 top objects done, while the clean-clone CI builds all of it with gcc in
