@@ -338,9 +338,9 @@ runtime. A profile changes how clang arranges and optimizes the code, never
 what it computes, so a line the training does not cover still runs
 correctly. Its speed can differ, which is why untrained lines were measured
 too. We did not profile the new build, so the reason for the gain is not
-measured. The clocked code is mostly branches that no cycle takes (assertion
-checks and enables), and the profile lets clang move them off the path that
-runs.
+measured. A likely one is that much of the clocked code sits behind branches
+that no cycle takes (assertion failures and idle enables), which the profile
+lets clang move off the path that runs.
 
 Each trial below rebuilt only the tile library of the ``make tb`` build
 from the clean-clone CI of this tree and relinked the top. The trial binary
