@@ -403,7 +403,8 @@ baseline ran 1% apart. The first profile build was trained on
 A full ``make tb`` with this setting and the four training lines, with a
 relative ``BUILD`` and the top's objects found in ccache, took 476 s of CPU.
 Its testbench ran ``uniform_random uniform_a`` in 29.4 s of CPU against
-69.5 s for the gcc 12 ``-O1`` one beside it (-58%), with the same log.
+69.5 s for the gcc 12 ``-O1`` one beside it (-58%), and ``hotspot_fair`` cut
+at 20,000 cycles in 51.4 s against 133.0 s (-61%), each with the same log.
 
 The gcc 12 ``-O1`` build of the tile library took 173 s of CPU in the same
 way as the trials, without ccache. The profile build therefore adds about 200 s of CPU to
