@@ -25,8 +25,8 @@ TB_FLAGS     := --main --exe --timing --assert --hierarchical --x-assign unique 
 TB_OPT       := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # The tile library takes nearly all of the simulation time, so clang builds it with a
 # profile from a few short training runs. The clocked code is straight-line functions
-# of up to 36,000 lines, and the profile lets clang move the branches that no cycle
-# takes out of the way. At -O1 it took 53% less CPU than gcc 12 at -O1 on uniform_random
+# of up to 36,000 lines, and the profile most likely lets clang move the branches that
+# no cycle takes out of the way. At -O1 it took 53% less CPU than gcc 12 at -O1 on uniform_random
 # and hotspot_fair, and -O2 took 11% less again. The top is compiled by gcc as before.
 TB_TILE_CXX  ?= clang++-19
 TB_PROFDATA  ?= llvm-profdata-19
