@@ -338,9 +338,9 @@ runtime. A profile changes how clang arranges and optimizes the code, never
 what it computes, so a line the training does not cover still runs
 correctly. Its speed can differ, which is why untrained lines were measured
 too. We did not profile the new build, so the reason for the gain is not
-measured. The clocked code is mostly branches that no cycle takes (assertion
-checks and enables), and the profile lets clang move them off the path that
-runs.
+measured. A likely one is that much of the clocked code sits behind branches
+that no cycle takes (assertion failures and idle enables), which the profile
+lets clang move off the path that runs.
 
 Each trial below rebuilt only the tile library of the ``make tb`` build
 from the clean-clone CI of this tree and relinked the top. The trial binary
@@ -400,11 +400,28 @@ baseline ran 1% apart. The first profile build was trained on
      - ``hotspot_fair`` (20,000 cycles)
      - 57.1 against 64.4 for ``-O1`` with a profile (-11%)
 
+A full ``make tb`` with this setting and the four training lines, with a
+relative ``BUILD`` and the top's objects found in ccache, took 476 s of CPU.
+Its testbench ran ``uniform_random uniform_a`` in 29.4 s of CPU against
+69.5 s for the gcc 12 ``-O1`` one beside it (-58%), and ``hotspot_fair`` cut
+at 20,000 cycles in 51.4 s against 133.0 s (-61%), each with the same log.
+
 The gcc 12 ``-O1`` build of the tile library took 173 s of CPU in the same
-way, without ccache. The profile build therefore adds about 200 s of CPU to
+way as the trials, without ccache. The profile build therefore adds about 200 s of CPU to
 a clean build: two clang compiles instead of one gcc compile, and the
 training. Nearly all of the rest of the 2,246 s that the clean-clone CI
 spends on the testbench build is the top, which did not change.
+
+Building only the top's objects that hold test coroutines and no clocked
+code at ``-O0`` was tried and not adopted. The 31 objects, 67% of the top's
+optimized C++, were chosen by their content and compiled in 99 s of CPU.
+Beside the same profile build of the tile library, ``port_reset_local
+preset_local_a`` then took 55.4 s against 50.7 s (+9%) and ``uniform_random
+uniform_a`` 27.1 s against 26.1 s (+4%), while ``all_pairs`` and
+``hotspot_fair`` stayed within 3%. A profile of the slower
+``port_reset_local`` run shows the standard map templates behind the
+testbench's associative arrays, compiled out of line, among its hottest
+functions.
 
 The top is compiled by gcc as before. A whole testbench built by clang at
 ``-O1`` was stopped after 949 s of CPU, with the tile library and 32 of the
