@@ -156,27 +156,13 @@ mapping alone is at best about half of its time.
 Results
 ~~~~~~~
 
-A ``make synth`` of the present RTL ran to its end, with the one-process
-flow, beside other work on the machine, in 2 hours 53 minutes. The tile
-took 2 hours 29 minutes of it, 85 minutes in ABC and most of those on the
-subswitch allocator. Its
-table is in the README. The whole tile misses by 2,591.6 ps (2,586.8 ps
-flop to flop), almost all of it in the input port (-2,988.3 ps). The worst
-paths start at the row-buffer blocked bits (``rowbuf_input_blocked``, which
-come from across the array) and at the class weights, and run through the
-row-bus arbiter's pick over the 64 (column, VC) pairs into the input
-buffer's list tails (``front_tail_q``), list heads, links and read mark.
-The switch slice misses by 758.1 ps and the tile output by 114.7 ps, much
-less than in the run before, and the subswitch allocator by 88.4 ps flop to
-flop. The top, timed against the tile and register-block models, misses by
-1,344.8 ps on the blocked bits from a tile's ``rowbuf_blocked`` output to
-the input port that reads them.
-
-The table below is the one ``make synth`` printed in the run before that,
-on the RTL before the column queues, whole-path escalation and the tile's
-configuration register. It took 76 minutes on a machine loaded by
-simulations, 46 of them in ABC and about 35 of those on the subswitch
-allocator.
+The last ``make synth`` that ran to its end, top included, was on the tree
+just before this one (commit 7d350f9, 22 December 2026). This tree differs
+from it in the input port (the input-side pipelining and the ready picks
+described below) and in the switch slice (the lift of a row-buffer front by
+an escalated head behind it), and neither has been through ``make synth``
+in this form. The run took just under two hours beside six engineers' work
+on the machine.
 
 .. list-table::
    :header-rows: 1
@@ -188,101 +174,112 @@ allocator.
      - worst slack (ps)
      - flop-to-flop slack (ps)
    * - ``klv_tile`` (whole tile)
-     - 556,599
-     - 93,239
+     - 715,327
+     - 110,075
      - 218
-     - -2001.8
-     - -862.0
+     - -2,533.6
+     - -2,533.6
    * - ``klv_input_port``
-     - 147,924
-     - 27,164
+     - 165,684
+     - 28,942
      - 26
-     - -1451.8
-     - -841.9
+     - -2,923.4
+     - -2,533.6
    * - ``klv_input_front``
-     - 14,392
-     - 2,163
+     - 14,412
+     - 2,169
      - 0
-     - 237.6
-     - 563.3
+     - 127.1
+     - 601.8
    * - ``klv_route_unit``
-     - 16,909
-     - 4,757
+     - 16,912
+     - 4,768
      - 8
-     - -154.1
-     - 32.3
+     - -208.6
+     - -14.8
    * - ``klv_input_buffer``
-     - 83,977
-     - 16,176
+     - 62,101
+     - 12,906
      - 18
-     - 402.9
-     - 1075.7
+     - -248.3
+     - 614.3
    * - ``klv_rowbus_arbiter``
-     - 13,731
-     - 1,828
+     - 57,419
+     - 7,263
      - 0
-     - -1080.1
-     - 440.7
+     - -1,873.6
+     - -218.8
    * - ``klv_tile_switch``
-     - 288,520
-     - 42,176
+     - 385,414
+     - 52,651
      - 96
-     - -1972.6
-     - -862.0
+     - -563.0
+     - -563.0
    * - ``klv_subswitch_alloc``
-     - 117,971
-     - 13,007
+     - 139,481
+     - 15,282
      - 0
-     - -1857.1
-     - -247.9
+     - -756.2
+     - 79.2
    * - ``klv_crossbar``
-     - 65,791
-     - 7,860
+     - 67,959
+     - 8,133
      - 0
      - 702.5
-     - 1753.9
+     - 1,752.9
    * - ``klv_vc_buffer`` (row buffer)
-     - 10,972
-     - 2,305
+     - 19,476
+     - 3,234
      - 12
-     - 778.3
-     - 1317.4
+     - 727.8
+     - 1,227.7
    * - ``klv_tile_output``
-     - 102,602
-     - 21,386
+     - 145,076
+     - 25,728
      - 96
-     - -1503.3
-     - -527.8
+     - -123.7
+     - -46.6
    * - ``klv_output_alloc``
-     - 21,364
-     - 2,693
+     - 35,898
+     - 4,451
      - 0
-     - -1230.1
-     - 464.3
+     - 13.6
+     - 323.8
    * - ``klv_output_port``
-     - 11,452
-     - 1,357
+     - 10,295
+     - 1,101
      - 0
-     - 706.9
-     - 1663.6
+     - 748.6
+     - 1,673.9
    * - ``klv_vc_buffer`` (column buffer)
-     - 6,531
-     - 1,810
+     - 10,235
+     - 2,157
      - 12
-     - 789.1
-     - 1322.6
+     - 707.9
+     - 1,368.4
    * - ``klv_regs``
      - 92,602
      - 12,213
      - 0
      - 582.9
-     - 1273.0
+     - 1,273.0
+   * - ``klv_router`` (top, 64 tile and register-block models)
+     - 19,792
+     - 7,041,883
+     - 0
+     - -1,280.0
+     - -1,280.0
 
 The worst slack covers every path, including those that start or end at a
-port with the budgets above, and the flop-to-flop slack leaves the ports
-out. Most worst paths of that run started at ``cfg_global``, which then came
-straight from the array with its wire budget. The tile now takes it on a
-register of its own first, which has not been through a complete run.
+port with the budgets of ``syn/klv.sdc``, and the flop-to-flop slack leaves
+the ports out. The whole tile misses by 2,533.6 ps, all of it in the input
+port: from the input front's write control through the bypass decision and
+the row-bus arbiter's pick over the 64 (column, VC) pairs into the input
+buffer's list tails, heads, links and read mark. The worst port path of the
+row-bus arbiter starts at the class weights. The top misses by 1,280.0 ps on
+the row-buffer blocked bits from a tile's ``rowbuf_blocked`` output to the
+input port that reads them unregistered. The input-side pipelining of this
+tree lands those bits in a flop.
 
 Paths that still miss
 ~~~~~~~~~~~~~~~~~~~~~
@@ -324,17 +321,20 @@ group of macros, and a registered copy of the column VC lift. None of them
 is in this tree.
 
 
-Input-side pipelining, outside this tree
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Input-side pipelining
+~~~~~~~~~~~~~~~~~~~~~
 
-A version of the input port lands the row-buffer credits and blocked bits
+The input port of this tree lands the row-buffer credits and blocked bits
 in flops, reads the input buffer through an address register per group of
 six macros, takes the row-bus class weights from a register and the
-row-bus escalation from ``klv_escalation_check``. It is kept out of this
-tree because it costs ``dr2_owner_streams`` a cycle (the follower took 34
-cycles for 33 flits in a full-size regression of the tree with it, against
-33 in this tree). A ``make synth`` of 21 December 2026 on the tree with it
-(the switch and output slices as in this tree) gave:
+row-bus escalation from ``klv_escalation_check``. The address register
+alone would cost ``dr2_owner_streams`` a cycle (the follower took 34 cycles
+for 33 flits), so a waiting open packet whose list is the input's only
+queued list is held ready, with its front in the read data or the row-bus
+register, and its picks stream one per edge. The ready picks have not been
+through ``make synth``. A ``make synth`` of 21 December 2026 on the
+pipelining without them (the switch and output slices as in commit
+7d350f9) gave:
 
 .. list-table::
    :header-rows: 1

@@ -205,62 +205,59 @@ holds the row buffers and the subswitch of one tile, at ``-O1`` with and
 without ``--coverage-line --coverage-user`` and ran seeds 1 to 8 of each in
 turn: 3.70 s of CPU without the counters and 7.84 s with them. Most of the
 difference is in the clocked logic itself, not in setting up or writing the
-counters. At that ratio the list alone would take about 25,000 s of CPU on
-the coverage build, against the 11,987 s of the plain one below, so
-coverage fits in neither way of running it on two cores: a second pass over
-the list, or the regression run once on a build with the counters. The
-figures of the next section leave no room for either.
+counters. The coverage build's tile library is built by gcc without a
+profile, so at that ratio the list alone would take about 18,000 s of CPU
+on it, against the 3,412 s of the regression on the profiled build in the
+next section. Two cores have no room for that in CI, either as a second
+pass over the list or as the regression run once on a build with the
+counters.
 
 CPU time of each step
 ~~~~~~~~~~~~~~~~~~~~~
 
 The table gives the CPU time (user and system) of each step of a
-clean-clone ``bash .ci/run`` of the tree before the output fairness rework
-on the 8-core development machine,
-from its ``ci: cpu`` lines and its result files. Cores 0 and 1 were held
-by a two-core run of the same tree at the time, so the run had 6 cores in
-effect with 8 jobs. It took 63 minutes 11 seconds and closed with
-``127 passed, 0 failed``.
+clean-clone ``CI_JOBS=2 taskset -c 0,1 bash .ci/run`` with an empty
+``HOME`` on 22 December 2026, from its ``ci: cpu`` lines and its result
+files. It ran the tree with the profiled tile library and the mutant
+runner's netlist check, before the input-side pipelining and the row-front
+lift were merged, took 59 minutes 55 seconds and closed with
+``135 passed, 0 failed``.
 
 .. list-table::
    :header-rows: 1
 
    * - step
      - CPU s
-   * - 64-port testbench build, empty ccache, 8 jobs on 6 cores
-     - 2,239
+   * - 64-port testbench build, empty ccache, with the instrumented tile
+       library, four training runs and the profiled rebuild
+     - 1,689
    * - ``make lint``, ``make elab``
-     - 54, 40
-   * - unit testbenches, 22 builds and runs
-     - 924
-   * - unit mutant rows, 30 live, with the eqy checks of the survivors
-     - 1,042
+     - 34, 27
+   * - unit testbenches
+     - 598
+   * - unit mutant rows, with the netlist and eqy checks of the survivors
+     - 793
    * - ``make formal``, 17 tasks and the Verilator run of the checkers
-     - 868
+     - 513
    * - regression step, 65 lines
-     - 11,987 in the lines' own runs (14,046 printed, see below)
+     - 3,412
    * - the 4 share lines (``hotspot_fair``, ``hotspot_classes``,
        ``hotspot_classes_split``, ``hotspot_rows``)
-     - 1,066 to 1,105 each
+     - 275 to 308 each
    * - the 4 age lines
-     - 584 to 649 each
-   * - the other 57 lines
-     - 16 to 221 each
+     - 161 to 169 each
    * - whole run
-     - 17,157
+     - 7,069
 
-Two cores therefore need at least 143 minutes, over the 100 minutes we aim
-for and the 120 minutes CI allows. The same steps on the tree before the
-column queues took 8,805 s of CPU for 57 lines in a two-core run, whose
-regression ended after 98.5 minutes (the share lines took 727 to 778 s
-each there). The column queues made every 64-port line 30 to 45% more
-expensive to simulate, which is where the time went. The testbench build
-took 854 s of CPU on two cores for the earlier tree; the 2,239 s above are
-inflated by 8 jobs sharing 6 cores.
+The same steps took 14,791 s of CPU in the 6-core run of the tree before,
+with the tile library built by gcc at ``-O1`` (regression 9,149 s, share
+lines 910 to 958 s each). The profiled clang build of the tile library is
+what took the regression from 9,149 s to 3,412 s.
 
-The limits of the list are five times each line's CPU time in this run
-plus 120 s, rounded up to 10 s, and never lower than before. The ``~N``
-figures are the same CPU times.
+The limits of the list are five times each line's CPU time plus 120 s,
+rounded up to 10 s, taking the larger of its CPU times in this run and in
+the 4-core run of this tree (README, Continuous integration). The ``~N``
+figures are those CPU times.
 
 The top-level mutant rows moved out of CI to ``make mutants-top``. They
 took 1,158 s of CPU in the two-core run of the earlier tree, 935 s of it

@@ -182,68 +182,75 @@ at 2,222 ps (450 MHz) with the budgets of `syn/klv.sdc`. The tile is
 synthesized as a whole with every unit kept and timed on its own, the
 register block alone, and the top with 64 tile and register-block models.
 
-No `make synth` has run on this tree as a whole. The switch and output
-slices and the register block are the same RTL as in a `make synth` run of
-21 December 2026 on a tree that also held the input-side pipelining, and
-their figures below come from that run. The input side (input port, input
-front, route unit, input buffer, row-bus arbiter) is the same RTL as in
-the `make synth` run before it, and its figures come from there. The
-whole tile and the top were therefore not timed on this tree. On the tree
-with the input-side pipelining the whole tile gave -1,071.2 ps flop to
-flop (`doc/implementation.rst`).
+The last `make synth` ran to its end on the tree just before this one
+(commit 7d350f9, 22 December 2026, just under two hours). This tree
+differs from it in the input port, which now has the input-side
+pipelining, and in the switch slice, which now compares the stamps of the
+heads behind each row-buffer front; neither has been through `make synth`
+in this form.
 
 | block | cells | area (um2) | macros | worst slack (ps) | flop to flop (ps) |
 |---|---|---|---|---|---|
-| `klv_input_port` | 166,503 | 29,004 | 26 | -2,988.3 | -2,586.8 |
-| `klv_input_front` | 14,607 | 2,188 | 0 | 217.6 | 616.2 |
-| `klv_route_unit` | 17,212 | 4,801 | 8 | -144.5 | 79.7 |
-| `klv_input_buffer` | 62,591 | 12,939 | 18 | -303.0 | 543.2 |
+| `klv_tile` (whole tile) | 715,327 | 110,075 | 218 | -2,533.6 | -2,533.6 |
+| `klv_input_port` | 165,684 | 28,942 | 26 | -2,923.4 | -2,533.6 |
+| `klv_input_front` | 14,412 | 2,169 | 0 | 127.1 | 601.8 |
+| `klv_route_unit` | 16,912 | 4,768 | 8 | -208.6 | -14.8 |
+| `klv_input_buffer` | 62,101 | 12,906 | 18 | -248.3 | 614.3 |
 | `klv_rowbus_arbiter` | 57,419 | 7,263 | 0 | -1,873.6 | -218.8 |
-| `klv_tile_switch` | 384,753 | 52,573 | 96 | -563.2 | -563.2 |
-| `klv_subswitch_alloc` | 138,820 | 15,204 | 0 | -753.3 | 47.7 |
+| `klv_tile_switch` | 385,414 | 52,651 | 96 | -563.0 | -563.0 |
+| `klv_subswitch_alloc` | 139,481 | 15,282 | 0 | -756.2 | 79.2 |
 | `klv_crossbar` | 67,959 | 8,133 | 0 | 702.5 | 1,752.9 |
 | `klv_vc_buffer` (row buffer) | 19,476 | 3,234 | 12 | 727.8 | 1,227.7 |
-| `klv_tile_output` | 145,151 | 25,720 | 96 | -102.9 | -102.9 |
-| `klv_output_alloc` | 35,773 | 4,439 | 0 | -18.5 | 275.6 |
+| `klv_tile_output` | 145,076 | 25,728 | 96 | -123.7 | -46.6 |
+| `klv_output_alloc` | 35,898 | 4,451 | 0 | 13.6 | 323.8 |
 | `klv_output_port` | 10,295 | 1,101 | 0 | 748.6 | 1,673.9 |
 | `klv_vc_buffer` (column buffer) | 10,235 | 2,157 | 12 | 707.9 | 1,368.4 |
 | `klv_regs` | 92,602 | 12,213 | 0 | 582.9 | 1,273.0 |
+| `klv_router` (top, with 64 tile and register-block models) | 19,792 | 7,041,883 | 0 | -1,280.0 | -1,280.0 |
 
 The worst slack includes the paths from and to the unit's ports with their
-budgets, and the flop-to-flop slack leaves the ports out. The input port
-misses by 2.6 ns flop to flop: the row-buffer blocked bits and the class
-weights run through the row-bus arbiter's pick over 64 (column, VC) pairs
-into the input buffer's list tails, heads and links. The switch slice
-misses by 563 ps from a row buffer's count into its RAM read enable, the
-subswitch allocator by 753 ps from its row-front inputs, and the tile
-output by 103 ps from a column buffer's front into the output allocator's
-escalation counters. Details and the earlier runs are in
+budgets, and the flop-to-flop slack leaves the ports out. In that tree the
+tile misses by 2.5 ns in the input port, from the input front's write
+control through the bypass decision and the row-bus arbiter's pick over
+64 (column, VC) pairs into the input buffer's list state, and the top by
+1,280 ps on the row-buffer blocked bits that cross the array unregistered.
+A `make synth` of the input-side pipelining without the ready picks gave
+the whole tile -1,071.2 ps (input port -1,071.2, row-bus arbiter -905.4,
+input buffer +9.4). The switch slice misses by 563 ps from a row buffer's
+count into its RAM read enable and the subswitch allocator by 756 ps from
+its row-front inputs. Details and the earlier runs are in
 `doc/implementation.rst`.
 
 ### Formal
 
 `make formal` on the reduced build (2 x 2 tiles, 2 VCs, 4-flit buffers,
-128-bit flits, of which the harnesses drive 1 or 2 data bits), from the
-6-core CI run of this tree:
+128-bit flits, of which the harnesses drive 1 or 2 data bits). Results and
+CPU times (sby process time) from a run of `scripts/run_formal.sh` and
+`make formal-sim` on this tree's formal harnesses beside other work:
 
 | task | result | CPU s |
 |---|---|---|
-| VC buffer (`klv_formal_vc_buffer`) | proved (unbounded) | 176 |
+| VC buffer (`klv_formal_vc_buffer`) | proved (unbounded) | 124 |
 | round-robin arbiter (`klv_formal_rr_arbiter`) | proved (unbounded) | 0 |
-| output port, link up and link drops (`klv_formal_output`, `klv_formal_output_link`) | proved (unbounded) | 38, 15 |
-| subswitch allocator: column-VC ownership and column-buffer credits, with free lift requests | proved (unbounded) | 5 |
-| input front: every flit written or counted as dropped, credits, allotment, reservation | proved (unbounded, k-induction over 3 steps with lemmas) | 3 |
-| input buffer: list order, no loss or duplication, truncation, slot returns | bounded, no failure to depth 8 | 11 |
-| switch slice: tracked flit, column-VC owners, both credit loops | bounded, no failure to depth 12 | 77 |
-| reduced router with link partners: tracked packet once and intact, flow order, column-VC and link-VC owners, credits on every loop | bounded, no failure to depth 20 | 239 |
-| cover tasks of the harnesses | every cover reached | 14 together |
-| every property of the harnesses as assertions in a Verilator run of 20,000 cycles (`make formal-sim`) | pass | in the step's 687 |
+| output port, link up and link drops (`klv_formal_output`, `klv_formal_output_link`) | proved (unbounded) | 44, 12 |
+| subswitch allocator: column-VC ownership and column-buffer credits, with free lift requests | proved (unbounded) | 3 |
+| input front: every flit written or counted as dropped, credits, allotment, reservation | proved (unbounded, k-induction over 3 steps with lemmas) | 2 |
+| input buffer: list order, no loss or duplication, truncation, slot returns, with the read address stage | bounded, no failure to depth 8 | 10 |
+| switch slice: tracked flit, column-VC owners, exact row-buffer and column-buffer credit balances | bounded, no failure to depth 12 | 42 |
+| reduced router with link partners: tracked packet at most once and intact, flow order, column-VC and link-VC owners, exact credit balances on the row and column loops | bounded, no failure to depth 20 | 175 |
+| cover tasks of the harnesses | every cover reached | 7 together |
+| every property of the harnesses as assertions in a Verilator run of 20,000 cycles (`make formal-sim`) | pass | 74 |
 
-The router check does not reach the pins within depth 20, so the tracked
-packet leaving, flow order and link ownership rest on the Verilator run
-there. `make formal-deep` holds the unbounded attempts of the bounded
-checks, each left undecided when last run (`doc/architecture.rst`, formal
-section).
+The router check from reset does not reach the pins within depth 20.
+`formal/deep/klv_formal_router_configured.sby` (`make formal-deep`, outside
+CI) starts from the configured state instead: with ports 0 and 3 sending it
+finds no failure to depth 17 (399 s), its covers show the tracked packet's
+tail and an ordered second packet at the pins by step 14, and with all four
+partners sending it found no failure to depth 14 before it was stopped
+after 54 minutes. The unbounded attempts of the switch and the input
+buffer were left undecided at a 590 s limit. The input buffer harness ties
+the early and ready picks of the input-side pipelining to zero. Details
+are in `doc/verification.rst`.
 
 ### Mutants
 
@@ -267,24 +274,44 @@ and not run on this tree. Method and waivers are in `doc/verification.rst`.
 
 ### Coverage
 
-`make coverage` has not run on this RTL (see the known issues). The method
-and the last figures are in `doc/verification.rst`.
+`make coverage` (the 64-port testbench with line, branch and cover-point
+counters and the regression list on it) has not run on this RTL.
+`make coverage-small` builds the same counters into the reduced build and
+runs `dv/tests/cases/regression_small.list` on it. Its largest run took
+45 MB against 42 MB without counters, so the counters are not what makes a
+full-size coverage run large; the full-size run's memory has not been
+measured again. The reduced list leaves out the 64-port tests, so its
+figures are not the design's coverage and the target fails by design
+(`klv_regs` under 90%, 15 of 47 cover points not hit). The method is in
+`doc/verification.rst`.
 
 ### Layout and gate level
 
 `make pnr` lays out the reduced build's input port with its three RAM
 macros, because the reduced router is far past what routes here, and
 `scripts/pnr_report.py` fails the run on any missing report, unrouted net,
-DRC violation or negative setup or hold slack at either corner. No run has
-completed, and none has run on this tree. The latest, on the input port
-with the input-side pipelining, routed every net globally with no overflow
-and missed setup by 6.2 ps on 40 endpoints after the flow's repair, flop to
-flop from the row-bus arbiter's deficit counters into the input buffer's
-list state, with hold met at both corners; it was stopped in detailed
-routing. `make gate` and `make gate-x` synthesize the whole reduced router
-through the flow and run the netlist in Icarus with the ASAP7 cell models;
-on the tree with the input-side pipelining the netlist passed the directed
-port testbench `dv/gate/klv_gate_tb.sv` (26 of 26 packets) and left reset
+DRC violation, corner without a timed path, or negative setup or hold
+slack at either corner. No run has completed. The last, on the input port
+of the tree before the input-side pipelining (commit 7d350f9), was stopped
+in detailed routing after 2 hours with 695 router violations left:
+
+| stage (`make pnr`) | worst setup, WC (ps) | failing setup endpoints | worst hold, BC (ps) |
+|---|---|---|---|
+| detailed placement | -835.2 | 603 | -9.1 |
+| clock tree | -544.9 | 573 | +0.1 |
+| global route | -602.9 | 582 | +2.2 |
+
+Its worst path runs from the input `rowbuf_input_blocked` through the
+row-bus arbiter into the input buffer's list tails, the path that the
+input-side pipelining of this tree registers. A second attempt with LVT
+cells beside RVT reached -179.6 ps after the clock tree. The input port of
+this tree has not been laid out; on the pipelining without the ready picks
+the last run missed setup by 6.2 ps after global route. `make gate`,
+`make gate-x` and `make gate-rtl` synthesize the whole reduced router
+through the flow and run the netlist in Icarus with the ASAP7 cell models:
+on the tree before the input-side pipelining the netlist (213,106 cells,
+12 macros) passed the directed port testbench `dv/gate/klv_gate_tb.sv`
+(26 of 26 packets in 325 cycles, against 324 for the RTL) and left reset
 with every control output known. Details are in `doc/implementation.rst`.
 
 ## Known issues
