@@ -149,9 +149,9 @@ otherwise.
        ``age_slow_owner`` (a head behind an owner served at 1/129 of the
        link); the escalation case of ``tb_klv_dwrr``, ``tb_subswitch_age``
        and ``tb_output_alloc_age``. Two directed tests at
-       ``AGE_THRESHOLD_MIN`` check the reach of an escalation;
-       ``escalation_row_slots`` is a known failure until the input raises
-       the row-bus lift. In ``escalation_row_front`` a head
+       ``AGE_THRESHOLD_MIN`` check the reach of an escalation, and
+       ``tb_switch_buried_age`` checks the lift by a head behind a
+       row-buffer front on one switch slice. In ``escalation_row_front`` a head
        escalates at its row-buffer front behind a row-mate that holds the
        column VC, and it must take the link VC ahead of the next owner
        already chosen from another row. In ``escalation_row_slots`` a head
