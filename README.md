@@ -58,8 +58,9 @@ its test.
 
 ## How to run
 
-The tools are Verilator 5.052, clang 19 with LLVM 19, slang, Yosys with `read_slang`, OpenSTA,
-SymbiYosys, eqy, OpenROAD-flow-scripts and GNU make. The test command is:
+The tools are Verilator 5.052, clang 19 with LLVM 19, slang, Yosys with
+`read_slang`, OpenSTA, SymbiYosys, eqy, OpenROAD-flow-scripts and GNU make.
+The test command is:
 
 ```
 make lint elab test
