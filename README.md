@@ -106,7 +106,7 @@ target or covers a design-review row is in CI with its full window.
 |---|---|---|---|
 | `CI_JOBS=2 taskset -c 0,1 bash .ci/run`, two cores, on the tree before the input-side pipelining and the row-front lift were merged | 59 min 55 s | 7,069 s | `135 passed, 0 failed`, 7 known failures run |
 | `CI_JOBS=4 taskset -c 2-5 bash .ci/run`, four cores beside the two-core run, this tree's RTL | 38 min 18 s | 8,421 s | `138 passed, 0 failed`, 7 known failures run |
-| `bash .ci/run`, all 6 cores of the development machine, this tree | stopped after 17 minutes in the testbench build, when the machine's disk filled (`No space left on device` from the compiler); not repeated | | |
+| `bash .ci/run`, all 6 cores of the development machine, this tree (a first attempt stopped in the testbench build when the machine's disk filled) | 28 min 26 s | 8,175 s | `138 passed, 0 failed`, 7 known failures run |
 
 The CPU time of each step, from the `ci: cpu` lines:
 
