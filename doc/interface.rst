@@ -955,6 +955,13 @@ writes.
      - RW
      - all ones
      - one bit per port, a clear bit removes the port from routing
+   * - ``0x0038``
+     - ``VTIME_SCALE``
+     - RW
+     - 63
+     - ``[6:0]`` virtual-time scale, the amount by which an input's virtual
+       stamp for an output advances per flit it sends there, 1 to 127; a
+       write of 0 is refused (see "Sharing an output")
    * - ``0x0040 + 4k``
      - ``PORT_ROLE``
      - RW

@@ -114,6 +114,9 @@ package klv_pkg;
   localparam int WEIGHT_W = 8;
   localparam int AGE_W = 16;
   localparam int STAMP_W = AGE_W + 1;
+  localparam int VTIME_W = 20;
+  localparam int VRANK_W = 10;
+  localparam int VTIME_SCALE_W = 7;
   localparam int WATCHDOG_W = 20;
   localparam int RESET_TIME_W = 16;
   localparam int GROUP_COUNT_W = GT_INDEX_W + 1;
@@ -126,6 +129,8 @@ package klv_pkg;
   typedef logic [LEVEL_W-1:0] level_t;
   typedef logic [ALLOT_W-1:0] allot_t;
   typedef logic [STAMP_W-1:0] stamp_t;
+  typedef logic [VTIME_W-1:0] vtime_t;
+  typedef logic signed [VRANK_W-1:0] vrank_t;
 
   // Header in the low 128 bits of a head flit
   typedef struct packed {
@@ -253,6 +258,7 @@ package klv_pkg;
     logic [GROUP_COUNT_W-1:0] group_count;
     logic [NUM_SCLASSES-1:0][WEIGHT_W-1:0] class_weight;
     logic [AGE_W-1:0] age_threshold;
+    logic [VTIME_SCALE_W-1:0] vtime_scale;
     logic [WATCHDOG_W-1:0] watchdog_interval;
     logic [RESET_TIME_W-1:0] reset_min_time;
   } cfg_global_t;
@@ -415,6 +421,7 @@ package klv_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_INT_ENABLE = 16'h0024;
   localparam logic [APB_ADDR_W-1:0] REG_PORT_VALID_LO = 16'h0030;
   localparam logic [APB_ADDR_W-1:0] REG_PORT_VALID_HI = 16'h0034;
+  localparam logic [APB_ADDR_W-1:0] REG_VTIME_SCALE = 16'h0038;
   localparam logic [APB_ADDR_W-1:0] REG_PORT_ROLE_BASE = 16'h0040;
   localparam logic [APB_ADDR_W-1:0] REG_CONG_CTRL = 16'h001C;
   localparam logic [APB_ADDR_W-1:0] REG_UGAL_BIAS = 16'h0028;
@@ -453,6 +460,7 @@ package klv_pkg;
   localparam int CLASS_WEIGHT_RESET[NUM_SCLASSES] = '{8, 4, 2, 1};
   localparam int AGE_THRESHOLD_RESET = 32768;
   localparam int AGE_THRESHOLD_MIN = 2176;
+  localparam int VTIME_SCALE_RESET = 63;
   localparam int WATCHDOG_RESET = 0;
   localparam int RESET_MIN_TIME_RESET = 512;
 
@@ -479,6 +487,7 @@ package klv_pkg;
         WEIGHT_W'(CLASS_WEIGHT_RESET[0])
       },
       age_threshold: AGE_W'(AGE_THRESHOLD_RESET),
+      vtime_scale: VTIME_SCALE_W'(VTIME_SCALE_RESET),
       watchdog_interval: WATCHDOG_W'(WATCHDOG_RESET),
       reset_min_time: RESET_TIME_W'(RESET_MIN_TIME_RESET)
   };

@@ -89,6 +89,7 @@ module klv_regs
     KIND_PORT_ROLE,
     KIND_CLASS_WEIGHT,
     KIND_AGE_THRESHOLD,
+    KIND_VTIME_SCALE,
     KIND_WATCHDOG,
     KIND_RESET_MIN_TIME,
     KIND_PORT_RESET,
@@ -130,6 +131,7 @@ module klv_regs
   logic             [GROUP_COUNT_W-1:0]                  group_count_q;
   logic             [ NUM_SCLASSES-1:0][   WEIGHT_W-1:0] class_weight_q;
   logic             [        AGE_W-1:0]                  age_threshold_q;
+  logic             [VTIME_SCALE_W-1:0]                  vtime_scale_q;
   logic             [   WATCHDOG_W-1:0]                  watchdog_q;
   logic             [ RESET_TIME_W-1:0]                  reset_min_time_q;
   logic             [    NUM_PORTS-1:0]                  port_valid_q;
@@ -297,6 +299,7 @@ module klv_regs
       REG_GROUP_COUNT: decode_kind = KIND_GROUP_COUNT;
       REG_CLASS_WEIGHT: decode_kind = KIND_CLASS_WEIGHT;
       REG_AGE_THRESHOLD: decode_kind = KIND_AGE_THRESHOLD;
+      REG_VTIME_SCALE: decode_kind = KIND_VTIME_SCALE;
       REG_WATCHDOG: decode_kind = KIND_WATCHDOG;
       REG_RESET_MIN_TIME: decode_kind = KIND_RESET_MIN_TIME;
       REG_PORT_VALID_LO, REG_PORT_VALID_HI: begin
@@ -371,6 +374,7 @@ module klv_regs
       KIND_RESERVATION: decode_value_ok = int'(write_allot) <= IBUF_DEPTH;
       KIND_DS_ALLOTMENT: decode_value_ok = int'(write_allot) <= DS_ALLOT_MAX;
       KIND_AGE_THRESHOLD: decode_value_ok = int'(request_data_q[AGE_W-1:0]) >= AGE_THRESHOLD_MIN;
+      KIND_VTIME_SCALE: decode_value_ok = request_data_q[VTIME_SCALE_W-1:0] != '0;
       KIND_GROUP_COUNT:
       decode_value_ok = (int'(request_data_q[GROUP_COUNT_FIELD_W-1:0]) >= GROUP_COUNT_MIN) &&
           (int'(request_data_q[GROUP_COUNT_FIELD_W-1:0]) <= GROUP_TABLE_DEPTH);
@@ -465,6 +469,7 @@ module klv_regs
       KIND_GROUP_COUNT: global_read = APB_DATA_W'(group_count_q);
       KIND_CLASS_WEIGHT: global_read = APB_DATA_W'(class_weight_q);
       KIND_AGE_THRESHOLD: global_read = APB_DATA_W'(age_threshold_q);
+      KIND_VTIME_SCALE: global_read = APB_DATA_W'(vtime_scale_q);
       KIND_WATCHDOG: global_read = APB_DATA_W'(watchdog_q);
       KIND_RESET_MIN_TIME: global_read = APB_DATA_W'(reset_min_time_q);
       KIND_PORT_VALID, KIND_PORT_RESET, KIND_LINK_DEAD, KIND_DRAIN_DONE, KIND_RESET_DONE:
@@ -668,6 +673,14 @@ module klv_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      vtime_scale_q <= VTIME_SCALE_W'(VTIME_SCALE_RESET);
+    end else if (early_write && kind_q == KIND_VTIME_SCALE) begin
+      vtime_scale_q <= request_data_q[VTIME_SCALE_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       watchdog_q <= WATCHDOG_W'(WATCHDOG_RESET);
     end else if (early_write && kind_q == KIND_WATCHDOG) begin
       watchdog_q <= request_data_q[WATCHDOG_W-1:0];
@@ -786,7 +799,7 @@ module klv_regs
     end else begin
       cfg_update_q <= early_write && (kind_q inside {KIND_CTRL, KIND_ROUTER_ID, KIND_FIELD_WIDTHS,
           KIND_INPUT_TIMEOUT, KIND_CONG_CTRL, KIND_UGAL_BIAS, KIND_GROUP_COUNT, KIND_CLASS_WEIGHT,
-          KIND_AGE_THRESHOLD, KIND_WATCHDOG, KIND_RESET_MIN_TIME, KIND_PORT_VALID, KIND_PORT_ROLE});
+          KIND_AGE_THRESHOLD, KIND_VTIME_SCALE, KIND_WATCHDOG, KIND_RESET_MIN_TIME, KIND_PORT_VALID, KIND_PORT_ROLE});
     end
   end
 
@@ -810,6 +823,7 @@ module klv_regs
     cfg_global.group_count       = group_count_q;
     cfg_global.class_weight      = class_weight_q;
     cfg_global.age_threshold     = age_threshold_q;
+    cfg_global.vtime_scale       = vtime_scale_q;
     cfg_global.watchdog_interval = watchdog_q;
     cfg_global.reset_min_time    = reset_min_time_q;
     for (int port = 0; port < NUM_PORTS; port++) begin

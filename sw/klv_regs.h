@@ -19,6 +19,7 @@
 #define KLV_REG_GROUP_COUNT       0x002Cu
 #define KLV_REG_PORT_VALID_LO     0x0030u
 #define KLV_REG_PORT_VALID_HI     0x0034u
+#define KLV_REG_VTIME_SCALE       0x0038u
 #define KLV_REG_PORT_ROLE(k)      (0x0040u + 4u * (uint32_t)(k))
 #define KLV_REG_CLASS_WEIGHT      0x0050u
 #define KLV_REG_AGE_THRESHOLD     0x0054u
@@ -102,6 +103,7 @@
 /* AGE_THRESHOLD, WATCHDOG and RESET_MIN_TIME in cycles */
 #define KLV_AGE_THRESHOLD_RESET   32768u
 #define KLV_AGE_THRESHOLD_MIN     2176u
+#define KLV_VTIME_SCALE_RESET     63u
 #define KLV_WATCHDOG_MASK         0xFFFFFu
 #define KLV_WATCHDOG_RESET        0u
 #define KLV_RESET_MIN_TIME_RESET  512u
