@@ -113,8 +113,14 @@ package klv_pkg;
   localparam int BIAS_W = 8;
   localparam int WEIGHT_W = 8;
   localparam int AGE_W = 16;
+`ifdef KLV_NARROW_STAMP
+  // Test build only: stamps that wrap within a test, for thresholds below 4,096
+  localparam int STAMP_W = 13;
+  localparam int VTIME_W = 14;
+`else
   localparam int STAMP_W = AGE_W + 1;
   localparam int VTIME_W = 20;
+`endif
   localparam int VRANK_W = 10;
   localparam int VTIME_SCALE_W = 7;
   localparam int WATCHDOG_W = 20;
