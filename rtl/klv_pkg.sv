@@ -122,6 +122,8 @@ package klv_pkg;
   localparam int VTIME_W = 20;
 `endif
   localparam int VRANK_W = 10;
+  localparam int VRANK_SHIFT = 3;
+  localparam int VTIME_LEAD_MAX = 4096;
   localparam int VTIME_SCALE_W = 7;
   localparam int WATCHDOG_W = 20;
   localparam int RESET_TIME_W = 16;
@@ -384,6 +386,22 @@ package klv_pkg;
     stamp_t difference;
     difference = cutoff - stamp;
     return !difference[STAMP_W-1];
+  endfunction
+
+  // Rank of a virtual stamp: its signed distance from the clock in units of
+  // 2^VRANK_SHIFT cycles, saturated, so lower is older
+  function automatic vrank_t vtime_rank(input vtime_t vtime, input vtime_t clock);
+    logic signed [VTIME_W-1:0] distance;
+    logic signed [VTIME_W-1:0] scaled;
+    distance = $signed(vtime - clock);
+    scaled   = distance >>> VRANK_SHIFT;
+    if (scaled > $signed(VTIME_W'(2 ** (VRANK_W - 1) - 1))) begin
+      return vrank_t'(2 ** (VRANK_W - 1) - 1);
+    end
+    if (scaled < -$signed(VTIME_W'(2 ** (VRANK_W - 1)))) begin
+      return vrank_t'(-(2 ** (VRANK_W - 1)));
+    end
+    return vrank_t'(scaled);
   endfunction
 
   // Payload bits above the header are not part of it
