@@ -183,6 +183,10 @@ task automatic cfg_allotment(input int port, input int vc, input int credits);
   bfm_grants_since_cfg[port][vc] = 0;
 endtask
 
+task automatic cfg_vtime_scale(input int scale);
+  reg_write(REG_VTIME_SCALE, 32'(scale));
+endtask
+
 task automatic cfg_reservation(input int port, input int vc, input int slots);
   reg_write(16'(REG_RESERVATION_BASE + 4 * (VC_STRIDE * port + vc)), 32'(slots));
 endtask

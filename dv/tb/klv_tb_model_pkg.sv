@@ -46,6 +46,7 @@ package klv_tb_model_pkg;
   int m_group_count;
   logic [31:0] m_class_weight;
   int m_age_threshold;
+  int m_vtime_scale;
   int m_watchdog;
   int m_reset_min_time;
   logic [NUM_PORTS-1:0] m_port_reset;
@@ -78,6 +79,7 @@ package klv_tb_model_pkg;
     m_group_count = GROUP_TABLE_DEPTH;
     for (int c = 0; c < NUM_SCLASSES; c++) m_class_weight[8*c+:8] = 8'(CLASS_WEIGHT_RESET[c]);
     m_age_threshold = AGE_THRESHOLD_RESET;
+    m_vtime_scale = VTIME_SCALE_RESET;
     m_watchdog = WATCHDOG_RESET;
     m_reset_min_time = RESET_MIN_TIME_RESET;
     m_port_reset = '0;
@@ -200,6 +202,11 @@ package klv_tb_model_pkg;
         m_age_threshold = int'(data[15:0]);
         return 1'b0;
       end
+      if (addr == REG_VTIME_SCALE) begin
+        if (data[VTIME_SCALE_W-1:0] == '0) return 1'b1;
+        m_vtime_scale = int'(data[VTIME_SCALE_W-1:0]);
+        return 1'b0;
+      end
       if (addr == REG_WATCHDOG) begin
         m_watchdog = int'(data[19:0]);
         return 1'b0;
@@ -317,6 +324,7 @@ package klv_tb_model_pkg;
       else if (addr == REG_GROUP_COUNT) data = {21'b0, 11'(m_group_count)};
       else if (addr == REG_CLASS_WEIGHT) data = m_class_weight;
       else if (addr == REG_AGE_THRESHOLD) data = {16'b0, 16'(m_age_threshold)};
+      else if (addr == REG_VTIME_SCALE) data = 32'(m_vtime_scale);
       else if (addr == REG_WATCHDOG) data = {12'b0, 20'(m_watchdog)};
       else if (addr == REG_RESET_MIN_TIME) data = {16'b0, 16'(m_reset_min_time)};
       else if (addr == REG_PORT_RESET_LO || addr == REG_PORT_RESET_HI) begin

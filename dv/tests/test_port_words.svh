@@ -1,4 +1,4 @@
-// Per-port bit and role register words against the model, in either build
+// Per-port bit, role and virtual-time scale register words against the model, in either build
 
 task automatic port_words_check(input logic [15:0] addr, input logic [31:0] data);
   logic [31:0] value;
@@ -26,6 +26,16 @@ task automatic test_port_words();
     for (int i = 0; i < 16 && 16 * k + i < NUM_PORTS; i++) roles[2*i+:2] = m_role[16*k+i];
     port_words_check(16'(REG_PORT_ROLE_BASE + 4 * k), roles);
   end
+
+  // Virtual-time scale: reset value, both ends of its range, and a refused zero that leaves
+  // the last value in place
+  reg_expect(REG_VTIME_SCALE, 32'(VTIME_SCALE_RESET));
+  port_words_check(REG_VTIME_SCALE, 32'd1);
+  port_words_check(REG_VTIME_SCALE, 32'(2 ** VTIME_SCALE_W - 1));
+  reg_write(REG_VTIME_SCALE, 32'd0);
+  reg_expect(REG_VTIME_SCALE, 32'(2 ** VTIME_SCALE_W - 1));
+  reg_write(REG_VTIME_SCALE, 32'(VTIME_SCALE_RESET));
+  reg_expect(REG_VTIME_SCALE, 32'(VTIME_SCALE_RESET));
 
   // Read-only words answer reads by the same rule
   reg_read(REG_DRAIN_DONE_LO, value);
