@@ -30,6 +30,7 @@ package klv_tb_link_pkg;
   bit link_up_q[NUM_PORTS] = '{default: 1'b0};
   int unsigned link_rate_state[NUM_PORTS];
   int unsigned link_return_slot[NUM_PORTS][DELAY_SLOTS][NUM_VCS];
+  logic [31:0] link_last_grant[NUM_PORTS][NUM_VCS] = '{default: '0};
   int link_deficit[NUM_PORTS][NUM_VCS][NUM_SCLASSES] = '{default: 0};
   int link_class_pointer[NUM_PORTS][NUM_VCS] = '{default: 0};
   int link_next_class[NUM_PORTS][NUM_VCS];
@@ -306,12 +307,18 @@ package klv_tb_link_pkg;
                 end
               end
             end
+            // A VC with a grant period gets at most one credit per period
             default: begin
-              for (int v = 0; v < NUM_VCS; v++) credit_next[v] = bfm_owed[port][v] > 0;
+              for (int v = 0; v < NUM_VCS; v++) begin
+                credit_next[v] = bfm_owed[port][v] > 0 &&
+                    (bfm_grant_period[port][v] == 0 ||
+                     tb_cycle - link_last_grant[port][v] >= 32'(bfm_grant_period[port][v]));
+              end
             end
           endcase
           for (int v = 0; v < NUM_VCS; v++) begin
             if (credit_next[v]) begin
+              link_last_grant[port][v] = tb_cycle;
               bfm_owed[port][v]--;
               bfm_router_holds[port][v]++;
             end

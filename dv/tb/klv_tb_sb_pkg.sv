@@ -96,6 +96,7 @@ package klv_tb_sb_pkg;
   int bfm_return_mode[NUM_PORTS];
   int bfm_return_delay[NUM_PORTS];
   int bfm_allotment[NUM_PORTS][NUM_VCS];
+  int bfm_grant_period[NUM_PORTS][NUM_VCS];
   bit bfm_check_grant_limit = 1'b1;
 
   // One-shot stimulus that a partner drives on its next edge whatever its link state, for
@@ -165,7 +166,10 @@ package klv_tb_sb_pkg;
       bfm_stray_flit_id[p] = 0;
       bfm_stray_flit_vc[p] = 0;
       bfm_stray_credit[p] = '0;
-      for (int v = 0; v < NUM_VCS; v++) bfm_allotment[p][v] = DS_ALLOTMENT_RESET;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        bfm_allotment[p][v] = DS_ALLOTMENT_RESET;
+        bfm_grant_period[p][v] = 0;
+      end
     end
   endfunction
 
