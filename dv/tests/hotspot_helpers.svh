@@ -12,8 +12,10 @@ localparam real HotspotTolerance = 0.05;
 int hs_output = -1;
 bit hs_sender[NUM_PORTS];
 int hs_vc[NUM_PORTS];
+int hs_second_vc[NUM_PORTS];
 bit hs_offers[NUM_PORTS][NUM_SCLASSES];
 int hs_length[2];
+int hs_port_length[NUM_PORTS][2];
 bit hs_stop;
 string hs_failures[$];
 
@@ -118,7 +120,8 @@ task automatic hs_class_weights(input int weight[NUM_SCLASSES]);
   reg_write(REG_CLASS_WEIGHT, data);
 endtask
 
-// Every port but the output sends on VC 0 in class 0
+// Every port but the output sends on VC 0 in class 0. A sender may be given a second VC,
+// and lengths of its own in place of hs_length (0 keeps hs_length).
 function automatic void hs_setup(input int output_port);
   hs_output = output_port;
   hs_length[0] = 8;
@@ -126,6 +129,8 @@ function automatic void hs_setup(input int output_port);
   for (int p = 0; p < NUM_PORTS; p++) begin
     hs_sender[p] = p != output_port;
     hs_vc[p] = 0;
+    hs_second_vc[p] = -1;
+    hs_port_length[p] = '{0, 0};
     for (int c = 0; c < NUM_SCLASSES; c++) hs_offers[p][c] = c == 0;
   end
 endfunction
@@ -138,12 +143,16 @@ function automatic int hs_senders();
 endfunction
 
 // One packet from a sender to the hotspot
-task automatic hs_queue_one(input int port, input int sclass);
+task automatic hs_queue_one(input int port, input int vc, input int sclass);
   logic [HEADER_W-1:0] header;
+  int pick;
+  int length;
   int id;
-  header = hdr_make(terminal_address(hs_output), terminal_address(port),
-                    hs_length[rand_range(0, 1)], hs_vc[port] / NUM_LEVELS, sclass);
-  id = pkt_create(port, hs_vc[port], header);
+  pick = rand_range(0, 1);
+  length = (hs_port_length[port][pick] != 0) ? hs_port_length[port][pick] : hs_length[pick];
+  header = hdr_make(terminal_address(hs_output), terminal_address(port), length, vc / NUM_LEVELS,
+                    sclass);
+  id = pkt_create(port, vc, header);
   if (pkt_exp_kind[id] != EXP_DELIVER || pkt_exp_port[id] != hs_output) begin
     tb_fail($sformatf("model does not deliver %s to the hotspot", pkt_text(id)));
   end
@@ -152,13 +161,18 @@ endtask
 
 // Keeps each offered partner queue a few packets deep
 task automatic hs_refill();
+  int vc;
   while (!hs_stop) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (!hs_sender[p]) continue;
       for (int c = 0; c < NUM_SCLASSES; c++) begin
         if (!hs_offers[p][c]) continue;
-        while (queue_wr[p][hs_vc[p]][c] - queue_rd[p][hs_vc[p]][c] < HotspotQueued) begin
-          hs_queue_one(p, c);
+        for (int k = 0; k < 2; k++) begin
+          vc = (k == 0) ? hs_vc[p] : hs_second_vc[p];
+          if (vc < 0) continue;
+          while (queue_wr[p][vc][c] - queue_rd[p][vc][c] < HotspotQueued) begin
+            hs_queue_one(p, vc, c);
+          end
         end
       end
     end
