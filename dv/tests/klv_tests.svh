@@ -48,6 +48,8 @@
 `include "test_column_queue_stall.svh"
 `include "test_escalation_scope.svh"
 `include "test_port_words.svh"
+`include "test_hotspot_shares.svh"
+`include "test_dr23_stamp_wrap.svh"
 
 // Each test runs from its own process, which keeps the generated code of one test apart
 // from the others and lets the C++ build run in parallel
@@ -115,3 +117,12 @@
 `KLV_TEST(escalation_row_front)
 `KLV_TEST(escalation_row_slots)
 `KLV_TEST(port_words)
+`KLV_TEST(hotspot_row_sizes)
+`KLV_TEST(hotspot_mixed_lengths)
+`KLV_TEST(hotspot_long_row)
+`KLV_TEST(hotspot_two_vcs)
+`KLV_TEST(hotspot_one_flit)
+`KLV_TEST(dr15_slow_owner)
+`KLV_TEST(dr15_stalled_column)
+`KLV_TEST(dr15_slow_column)
+`KLV_TEST(dr23_stamp_wrap)
