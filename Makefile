@@ -38,7 +38,8 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 .PHONY: all lint lint-full lint-small lint-layout elab elab-full elab-small test tb unit mutants mutants-top \
         regress regress-extra probe age-probe synth pnr gate gate-x gate-rtl formal formal-prove formal-deep formal-sim \
-        coverage coverage-tb coverage-small coverage-small-tb tb-small test-small clean
+        coverage coverage-tb coverage-small coverage-small-tb tb-small test-small tb-small-narrow \
+        test-small-narrow clean
 
 all: lint elab test
 
@@ -140,6 +141,28 @@ test-small: tb-small
 	cat dv/tests/cases/known_failures.list dv/tests/cases/known_failures_small.list > $(BUILD)/tests_small/known.list
 	scripts/run_tests.sh $(TB_SMALL_BIN) dv/tests/cases/regression_small.list $(BUILD)/tests_small/known.list \
 	  $(BUILD)/tests_small $(JOBS)
+
+# The reduced build again with narrow stamps, which wrap within a test, and its own list
+TB_NARROW_BIN := $(BUILD)/tb_small_narrow/V$(TB_TOP)
+
+tb-small-narrow: $(TB_NARROW_BIN)
+
+$(TB_NARROW_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh)
+	mkdir -p $(BUILD)/tb_small_narrow
+	touch $(BUILD)/tb_small_narrow/sources_read
+	VERILATOR=$(VERILATOR) scripts/verilate_tb.sh $(BUILD)/tb_small_narrow $(TB_TOP) $(TB_FLAGS) +define+KLV_SMALL \
+	  +define+KLV_NARROW_STAMP -f $(RTL_F) -f $(TB_F) > $(BUILD)/tb_small_narrow/build.log 2>&1 || \
+	  { tail -50 $(BUILD)/tb_small_narrow/build.log; exit 1; }
+	$(MAKE) -C $(BUILD)/tb_small_narrow -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) \
+	  >> $(BUILD)/tb_small_narrow/build.log 2>&1 || { tail -50 $(BUILD)/tb_small_narrow/build.log; exit 1; }
+	touch -r $(BUILD)/tb_small_narrow/sources_read $@
+
+test-small-narrow: tb-small-narrow
+	rm -rf $(BUILD)/tests_small_narrow
+	mkdir -p $(BUILD)/tests_small_narrow
+	cat dv/tests/cases/known_failures.list dv/tests/cases/known_failures_small.list > $(BUILD)/tests_small_narrow/known.list
+	scripts/run_tests.sh $(TB_NARROW_BIN) dv/tests/cases/regression_small_narrow.list \
+	  $(BUILD)/tests_small_narrow/known.list $(BUILD)/tests_small_narrow $(JOBS)
 
 # Unit testbenches, then their mutant rows; results go beside the regression's for one tally
 unit:
