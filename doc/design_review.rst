@@ -5,7 +5,9 @@ The plan was reviewed before design began by engineers who had no part in
 it. They worked concrete cases through it and reported each fault with the
 case that shows it. A second review of the plan against the requirements
 added five more cases (SR rows), and a review of the column queues and the
-pipelining for 450 MHz added DR-14 to DR-18. The table gives each case, its severity,
+pipelining for 450 MHz added DR-14 to DR-18. A review of fair shares by
+virtual time and of stalled owners in shared buffers added DR-19 to DR-23.
+The table gives each case, its severity,
 the fix now in the architecture and the test or run that covers it. A test
 named here is in ``dv/tests`` and runs in ``make test`` unless the row says
 otherwise.
@@ -63,7 +65,9 @@ otherwise.
        counters at the output.
      - ``hotspot_rows``: two rows of 7 senders, the others of 8, and one row
        with inputs alone on arrival levels 1 and 2. ``hotspot_fair`` is the
-       plain 63-to-1 case.
+       plain 63-to-1 case. In ``hotspot_row_sizes`` the rows hold 1 to 8
+       senders in random order, each on a random arrival level, with
+       ``VTIME_SCALE`` set to the 36 senders.
    * - DR-5
      - Flits sent minus credits returned is never positive under grant
        initialisation, so the congestion estimate reads zero.
@@ -235,6 +239,83 @@ otherwise.
      - ``adaptive_target_4groups``: the adaptive target run with 4 groups
        programmed must reach at least 4 times the rate with adaptive routing
        off.
+   * - DR-19
+     - A VC owner that is stopped or slow behind its downstream keeps the
+       shared slots of its row buffer. With the 450 MHz stages the slot
+       loop is 6 to 9 cycles, so the owner needs 5 to 8 shared slots to
+       stream, fills them and then stalls, and a VC-1 packet of the same
+       input is left 3 slots (3/7 flit per cycle) or its reserved slot alone
+       (1/9). A per-VC cap only fits a loop of 5 or less, and a stall mark
+       frees nothing already taken. The column buffer's loop of about 8
+       cycles has no slack either.
+     - high
+     - Each buffer's slot loop is stated from the pipelined stages. A per-VC
+       cap on shared slots is used where the loop allows it. Otherwise a
+       flit takes a shared slot only against a downstream credit already
+       given to its packet, with column-buffer credits forwarded to the
+       owning input and link credits to the owning row over flop-to-flop
+       crossings.
+     - ``dr15_vc_past_stalled`` (stopped owner, row buffer),
+       ``dr15_slow_owner`` (the owner gets one downstream credit per 250
+       cycles), and ``dr15_stalled_column`` and ``dr15_slow_column``, where
+       half the VC-1 packets go to the owner's own output and share its
+       column buffer. The VC-1 packets must leave at 0.99 flits per cycle or
+       more in each. ``dr2_owner_streams`` still needs one flit per cycle
+       for the owner.
+   * - DR-20
+     - Age order serves one packet per input per round. With 1- and 33-flit
+       packets mixed, the flits an input gets in 100,000 cycles vary by
+       about 10%, so most inputs leave the 5% band, and a row that sends
+       only 33-flit packets gets 33 times the flits of a row that sends
+       1-flit packets.
+     - high
+     - Virtual time per input and output. A packet takes the later of the
+       clock and its input's stamp for that output, the stamp advances by
+       the packet's length times ``VTIME_SCALE``, and every point after the
+       input ranks heads by stamp less clock.
+     - ``hotspot_mixed_lengths``: every packet is 1 or 33 flits at random.
+       ``hotspot_long_row``: one row sends 33-flit packets and every other
+       input 1-flit packets. Every input must be within 5% of an equal share.
+   * - DR-21
+     - With a stamp per list front, an input that sends on two levels to one
+       output has two fronts. With 31 such inputs and 32 on one VC, a
+       two-VC input gets 2/94 of the output (34% over) and a one-VC input
+       1/94 (33% under).
+     - high
+     - One stamp sequence per input and output, shared by the input's VCs,
+       so its second head ranks a packet behind the first.
+     - ``hotspot_two_vcs``: 31 inputs send on levels 0 and 3 at once and the
+       other 32 on level 0. Every input must be within 5% of an equal share.
+   * - DR-22
+     - Eight age classes across a threshold of about 30,700 cycles are 3,840
+       cycles wide. With 1-flit packets every head sits in class 0 and round
+       robin decides, so the 7 senders of the hotspot's row get 1/56 (12.5%
+       over) and a lone level-1 sender wins half the link-VC picks.
+     - high
+     - Rank by a signed virtual-time difference of about ten bits, not by
+       classes that span the threshold. The output's 64-way lowest pick is
+       split into a lowest per row and a lowest across rows.
+     - ``hotspot_one_flit``: 1-flit packets at the reset threshold, with one
+       input alone on arrival level 1. Every input must be within 5% of an
+       equal share.
+   * - DR-23
+     - A modular difference of a 17-bit stamp reads a head older than 65,536
+       cycles as young. With 2-flit allotments over a 500 ns link a hotspot
+       round takes about 234,000 cycles, so the oldest heads would rank
+       youngest and could miss the wait bound by a wrap.
+     - medium
+     - A head whose difference would leave the narrowed range reads as the
+       oldest (an old bit or a wider stamp), and escalation is sticky and
+       travels with the head.
+     - ``dr23_stamp_wrap`` in ``make test-small-narrow``, the reduced build
+       with a 13-bit age stamp and 14-bit virtual time. Withheld credits
+       hold a head at its output for 9,192 cycles, past a wrap of both, while
+       a head of another row arrives 300 cycles before the credits return on
+       its own link VC. Both VCs get credits in the same cycle, and the held
+       head must leave first and within ``AGE_THRESHOLD_MIN`` plus 64
+       cycles, once with both heads in class 0 and once with the held head
+       in class 3 against class 0. ``make test-small`` runs the same test
+       with a hold of 525,288 cycles, past the 17-bit and 20-bit wraps.
    * - SR-1
      - ``ready`` is only an output, so a router cannot see a neighbouring
        router reset, and the link hangs with stale credits at both ends.

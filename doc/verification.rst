@@ -141,6 +141,15 @@ to the full-size known failures. ``dr15_vc_past_stalled`` runs with
 runs its VC-1 traffic alone for the same window, so that the cost of the
 stalled VC-0 packet can be read on this build too.
 
+``make tb-small-narrow`` builds the reduced testbench once more with
+``+define+KLV_NARROW_STAMP`` in ``build/tb_small_narrow``. Its age stamp is
+13 bits and its virtual time 14 bits, so both wrap within 10,000 cycles,
+and the age threshold must stay below 4,096 there. ``make
+test-small-narrow`` runs ``dv/tests/cases/regression_small_narrow.list``
+on it, which holds ``dr23_stamp_wrap``. The same test is also on the
+reduced list, where it holds its head past the wraps of the full-width
+stamps. Neither target is part of CI.
+
 .. list-table:: Reduced-build figures, ``make test-small``
    :header-rows: 1
 
