@@ -41,10 +41,11 @@ function automatic int dr23_packet(input int port, input int vc, input int sclas
   return id;
 endfunction
 
-task automatic dr23_round(input int round, input int old_vc, input int old_class,
-                          input int young_class);
+task automatic dr23_round(input int round, input int old_row, input int old_vc,
+                          input int old_class, input int young_class);
   int taken[$];
   int rows[$];
+  int other_rows[$];
   int no_rows[$];
   int output_port;
   int old_port;
@@ -64,7 +65,8 @@ task automatic dr23_round(input int round, input int old_vc, input int old_class
   hold = int'(dr23_hold());
   output_port = age_draw(taken, rows);
   taken.push_back(output_port);
-  old_port = age_draw(taken, rows);
+  for (int row = 0; row < TILE_ROWS; row++) if (row != old_row) other_rows.push_back(row);
+  old_port = age_draw(taken, other_rows);
   taken.push_back(old_port);
   rows.push_back(old_port / TILE_COLS);
   young_port = age_draw(taken, rows);
@@ -130,9 +132,10 @@ task automatic dr23_round(input int round, input int old_vc, input int old_class
 endtask
 
 // Round 0 has both heads in one class. In rounds 1 and 2 the old head is in class 3 and the
-// young one in class 0, so only escalation puts the old head ahead of the class deficits, and
-// round 2 swaps the two link VCs.
+// young one in class 0, so only escalation puts the old head ahead of the class deficits.
+// The old head's row alternates, and round 2 swaps the two link VCs.
 task automatic test_dr23_stamp_wrap();
+  int first_row;
   if (dr23_hold() >= (longint'(1) << VTIME_W)) begin
     tb_fail("no hold passes both wraps in this build");
     return;
@@ -140,7 +143,8 @@ task automatic test_dr23_stamp_wrap();
   cfg_terminal_fabric();
   reg_write(REG_AGE_THRESHOLD, 32'(AGE_THRESHOLD_MIN));
   reg_expect(REG_AGE_THRESHOLD, 32'(AGE_THRESHOLD_MIN));
-  dr23_round(0, 0, 0, 0);
-  dr23_round(1, 0, NUM_SCLASSES - 1, 0);
-  dr23_round(2, NUM_LEVELS, NUM_SCLASSES - 1, 0);
+  first_row = rand_range(0, TILE_ROWS - 1);
+  dr23_round(0, first_row, 0, 0, 0);
+  dr23_round(1, (first_row + 1) % TILE_ROWS, 0, NUM_SCLASSES - 1, 0);
+  dr23_round(2, first_row, NUM_LEVELS, NUM_SCLASSES - 1, 0);
 endtask
