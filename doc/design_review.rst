@@ -313,9 +313,10 @@ otherwise.
        a head of another row arrives 300 cycles before the credits return on
        its own link VC. Both VCs get credits in the same cycle, and the held
        head must leave first and within ``AGE_THRESHOLD_MIN`` plus 64
-       cycles, once with both heads in class 0 and once with the held head
-       in class 3 against class 0. ``make test-small`` runs the same test
-       with a hold of 525,288 cycles, past the 17-bit and 20-bit wraps.
+       cycles. It runs three rounds: both heads in class 0, then the held
+       head in class 3 against class 0 from the other row, and then with the
+       two link VCs swapped. ``make test-small`` runs the same test with a
+       hold of 525,288 cycles, past the 17-bit and 20-bit wraps.
    * - SR-1
      - ``ready`` is only an output, so a router cannot see a neighbouring
        router reset, and the link hangs with stale credits at both ends.
