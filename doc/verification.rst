@@ -143,8 +143,9 @@ stalled VC-0 packet can be read on this build too.
 
 ``make tb-small-narrow`` builds the reduced testbench once more with
 ``+define+KLV_NARROW_STAMP`` in ``build/tb_small_narrow``. Its age stamp is
-13 bits and its virtual time 14 bits, so both wrap within 10,000 cycles,
-and the age threshold must stay below 4,096 there. ``make
+13 bits and its virtual time 14 bits, so a head held for 9,192 cycles is
+past a wrap of the stamp and past half the range of virtual time, and the
+age threshold must stay below 4,096 there. ``make
 test-small-narrow`` runs ``dv/tests/cases/regression_small_narrow.list``
 on it, which holds ``dr23_stamp_wrap``. The same test is also on the
 reduced list, where it holds its head past the wraps of the full-width
