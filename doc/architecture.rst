@@ -41,8 +41,11 @@ Units and files
      - wrapper of the input front, route unit, input buffer and row-bus
        arbiter
    * - ``klv_input_front``
-     - link register, framing and length checks, credit grants, input
-       timeout, counter events, route result joined to the head
+     - link register, framing and length checks, input timeout, counter
+       events, route result joined to the head
+   * - ``klv_input_front_credit``
+     - credit grants from the committed count per VC, allotment and
+       reservation
    * - ``klv_route_unit``
      - double-banked group and in-group tables, routing function, level rule,
        least loaded parallel link, pre-drawn intermediate group
@@ -531,10 +534,14 @@ The input front registers the link, checks framing per VC, and asks the
 route unit for a route for every head that passed its own checks. Each flit
 then waits two cycles in a delay line to meet its head's route, and is
 written to the buffer, or discarded when the packet is dropped whole. The
-front also grants credits. It keeps ``committed`` per VC and running totals
-of ``committed`` and of the shared slots in use, updated incrementally, so
-no stage adds more than one small term. Reservation, allotment and credit
-grants stay per arrival VC.
+credit grant sits in a module of its own inside the front
+(``klv_input_front_credit``). It keeps ``committed`` per VC and running
+totals of ``committed`` and of the shared slots in use, updated
+incrementally, so no stage adds more than one small term. The front hands
+it the flits taken per VC and the slots freed by drops and buffer releases,
+and gets back which VCs still have credit outstanding, for the framing
+checks and the input timeout. Reservation, allotment and credit grants stay
+per arrival VC.
 
 Column queues
 ~~~~~~~~~~~~~

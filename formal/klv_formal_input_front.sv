@@ -243,12 +243,12 @@ module klv_formal_input_front
       for (int s = 1; s <= PIPE_STAGES; s++) begin
         on_the_way[v] = on_the_way[v] + SUM_W'(sent_q[s].valid && (sent_q[s].vc == vc_t'(v)));
       end
-      committed_ok[v] = (SUM_W'(u_front.committed_q[v]) >= covered[v])
-                        && (SUM_W'(u_front.committed_q[v]) <= covered[v] + on_the_way[v]);
-      allotment_ok[v] = (u_front.committed_q[v] <= allotment_q[v]);
-      committed_total = committed_total + SUM_W'(u_front.committed_q[v]);
-      claimed_total = claimed_total + SUM_W'((u_front.committed_q[v] > reservation_q[v])
-                                             ? u_front.committed_q[v] : reservation_q[v]);
+      committed_ok[v] = (SUM_W'(u_front.u_credit.committed_q[v]) >= covered[v])
+                        && (SUM_W'(u_front.u_credit.committed_q[v]) <= covered[v] + on_the_way[v]);
+      allotment_ok[v] = (u_front.u_credit.committed_q[v] <= allotment_q[v]);
+      committed_total = committed_total + SUM_W'(u_front.u_credit.committed_q[v]);
+      claimed_total = claimed_total + SUM_W'((u_front.u_credit.committed_q[v] > reservation_q[v])
+                                             ? u_front.u_credit.committed_q[v] : reservation_q[v]);
       held_total = held_total + SUM_W'(held_q[v]);
     end
   end
@@ -281,10 +281,11 @@ module klv_formal_input_front
     always_comb begin
       if (rst_n) begin
         outstanding_lemma :
-        assert (SUM_W'(u_front.outstanding_q[v]) == SUM_W'(partner_credit_q[v]) + SUM_W'(rx_credit[v])
+        assert (SUM_W'(u_front.u_credit.outstanding_q[v])
+                == SUM_W'(partner_credit_q[v]) + SUM_W'(rx_credit[v])
                 + SUM_W'(sent_q[1].valid && (sent_q[1].vc == vc_t'(v))));
         committed_lemma :
-        assert (SUM_W'(u_front.committed_q[v]) == SUM_W'(u_front.outstanding_q[v])
+        assert (SUM_W'(u_front.u_credit.committed_q[v]) == SUM_W'(u_front.u_credit.outstanding_q[v])
                 + SUM_W'(u_front.slot_s3.forward && u_front.slot_s3.vc == vc_t'(v))
                 + SUM_W'(u_front.slot_s4.forward && u_front.slot_s4.vc == vc_t'(v))
                 + SUM_W'(buffer_valid && buffer_flit.vc == vc_t'(v)) + SUM_W'(held_q[v]));
@@ -297,12 +298,13 @@ module klv_formal_input_front
   always_comb begin
     if (rst_n) begin
       sums_lemma :
-      assert (!(u_front.link_up_s2 && (u_front.settle_q == '0))
-              || ((SUM_W'(u_front.total_now) == committed_total)
-                  && (SUM_W'(u_front.claim_now) == claimed_total)));
+      assert (!(u_front.link_up_s2 && (u_front.u_credit.settle_q == '0))
+              || ((SUM_W'(u_front.u_credit.total_now) == committed_total)
+                  && (SUM_W'(u_front.u_credit.claim_now) == claimed_total)));
       config_lemma :
       assert ((!u_front.link_up_s2
-               || (u_front.allotment_q == allotment_q && u_front.reservation_q == reservation_q))
+               || (u_front.u_credit.allotment_q == allotment_q
+                   && u_front.u_credit.reservation_q == reservation_q))
               && timeout_q <= TIMEOUT_W'(3)
               && SUM_W'(reservation_q[0]) + SUM_W'(reservation_q[1]) <= SUM_W'(IBUF_DEPTH)
               && allotment_q[0] <= ALLOT_W'(7) && allotment_q[1] <= ALLOT_W'(7));
@@ -313,10 +315,10 @@ module klv_formal_input_front
       assert (!(sent_q[3].valid && sent_q[3].head && u_front.drop_s4) || sent_q[3].stage2_reason);
       start_lemma :
       assert (u_front.link_up_s2 || (committed_total == '0 && held_total == '0
-              && partner_credit_q == '0 && u_front.outstanding_q == '0 && !sent_q[1].valid
+              && partner_credit_q == '0 && u_front.u_credit.outstanding_q == '0 && !sent_q[1].valid
               && !sent_q[2].valid && !sent_q[3].valid && !sent_q[4].valid
-              && u_front.grant_q == '0 && u_front.delta_total_q == '0
-              && u_front.delta_claim_q == '0));
+              && u_front.u_credit.grant_q == '0 && u_front.u_credit.delta_total_q == '0
+              && u_front.u_credit.delta_claim_q == '0));
       link_stage_lemma :
       assert ((u_front.link_valid_s2 == sent_q[1].valid)
               && (!sent_q[1].valid || (u_front.link_vc_s2 == sent_q[1].vc)));
@@ -339,7 +341,7 @@ module klv_formal_input_front
       cover (oldest.valid && oldest.head && dropped_now && !oldest.stage2_reason);
       cover (held_total == SUM_W'(IBUF_DEPTH));
       cover (trunc_valid);
-      cover (u_front.committed_q[0] > reservation_q[0] && reservation_q[1] != '0);
+      cover (u_front.u_credit.committed_q[0] > reservation_q[0] && reservation_q[1] != '0);
     end
   end
 `endif

@@ -1,28 +1,26 @@
 // Input front of one port
 //
-// We register the link, check framing and length per VC, and ask the route
-// unit for every head that passes its own checks. Each flit then waits in a
-// two-stage delay line so that it meets its head's route, and is written to
-// the input buffer or dropped. A packet that loses its end after its head was
-// written is closed with a truncation request to the buffer. Credits are
-// granted from a committed count per VC that covers credits outstanding, flits
-// on their way through the front and flits held in the buffer.
+// We register the link, check framing and length per VC, and send every head
+// that passes to the route unit. Each flit then waits in a two-stage delay
+// line to meet its head's route before it is written to the input buffer or
+// dropped, and a packet that loses its end after its head was written is
+// closed with a truncation request. Credits come from klv_input_front_credit.
 module klv_input_front
   import klv_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  port_t                         port_id,
-    input  logic                          link_up,
-    input  logic                          fault_input_end,
-    input  logic                          fault_input_flush,
-    input  logic                          rx_valid,
-    input  logic                          rx_head,
-    input  logic                          rx_tail,
-    input  logic                          rx_poison,
-    input  vc_t                           rx_vc,
-    input  logic        [     FLIT_W-1:0] rx_data,
-    output logic        [    NUM_VCS-1:0] rx_credit,
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  port_t                     port_id,
+    input  logic                      link_up,
+    input  logic                      fault_input_end,
+    input  logic                      fault_input_flush,
+    input  logic                      rx_valid,
+    input  logic                      rx_head,
+    input  logic                      rx_tail,
+    input  logic                      rx_poison,
+    input  vc_t                       rx_vc,
+    input  logic        [ FLIT_W-1:0] rx_data,
+    output logic        [NUM_VCS-1:0] rx_credit,
     /* verilator lint_off UNUSEDSIGNAL */  // routing fields belong to the route unit
     input  cfg_global_t               cfg_global,
     input  cfg_port_t                 cfg_port,
@@ -42,12 +40,6 @@ module klv_input_front
     input  logic        [NUM_VCS-1:0] buffer_front_release,
     output in_event_t                 front_event
 );
-
-  localparam int SUM_W = ALLOT_W + VC_W;
-  localparam int DELTA_W = VC_W + 3;
-  localparam int NUM_PAIRS = NUM_VCS / 2;
-  localparam int FREED_W = 2;
-  localparam int EXCESS_W = 2;
 
   typedef enum logic [1:0] {
     PACKET_IDLE,
@@ -124,22 +116,22 @@ module klv_input_front
   end
 
   // Packet state of the flit's VC
-  packet_state_e [NUM_VCS-1:0]              packet_state_q;
-  logic          [NUM_VCS-1:0][  LEN_W-1:0] flit_count_q;
-  logic          [NUM_VCS-1:0][  LEN_W-1:0] length_q;
-  logic          [NUM_VCS-1:0][ALLOT_W-1:0] outstanding_q;
+  packet_state_e [NUM_VCS-1:0]            packet_state_q;
+  logic          [NUM_VCS-1:0][LEN_W-1:0] flit_count_q;
+  logic          [NUM_VCS-1:0][LEN_W-1:0] length_q;
+  logic          [NUM_VCS-1:0]            credit_outstanding;
 
-  header_t                                  link_header;
-  packet_state_e                            vc_state;
-  logic          [  LEN_W-1:0]              vc_count;
-  logic          [  LEN_W-1:0]              vc_length;
-  logic                                     has_credit;
+  header_t                                link_header;
+  packet_state_e                          vc_state;
+  logic          [  LEN_W-1:0]            vc_count;
+  logic          [  LEN_W-1:0]            vc_length;
+  logic                                   has_credit;
 
   assign link_header = flit_header(link_data_s2);
   assign vc_state = packet_state_q[link_vc_s2];
   assign vc_count = flit_count_q[link_vc_s2];
   assign vc_length = length_q[link_vc_s2];
-  assign has_credit = (outstanding_q[link_vc_s2] != '0);
+  assign has_credit = credit_outstanding[link_vc_s2];
 
   // Head checks
   port_role_e arrival_role_q;
@@ -241,7 +233,7 @@ module klv_input_front
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_timer
     assign flit_on_vc[v] = link_valid_s2 && (link_vc_s2 == vc_t'(v));
     assign timer_run[v] = link_up_s2 && (packet_state_q[v] == PACKET_OPEN) &&
-        (outstanding_q[v] != '0) && !flit_on_vc[v] && (cfg_global.input_timeout != '0);
+        credit_outstanding[v] && !flit_on_vc[v] && (cfg_global.input_timeout != '0);
     assign timer_fire[v] = timer_run[v] &&
         ((idle_cycles_q[v] + TIMEOUT_W'(1)) == cfg_global.input_timeout);
 
@@ -600,205 +592,30 @@ module klv_input_front
   end
 
   // Credit returns per VC
-  logic [NUM_VCS-1:0]              arrival;
-  logic [NUM_VCS-1:0]              drop_here;
-  logic [NUM_VCS-1:0]              drop_late;
-  logic [NUM_VCS-1:0][FREED_W-1:0] freed;
+  logic [NUM_VCS-1:0] arrival;
+  logic [NUM_VCS-1:0] drop_here;
+  logic [NUM_VCS-1:0] drop_late;
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_freed
-    assign arrival[v] = taken && flit_on_vc[v];
+    assign arrival[v]   = taken && flit_on_vc[v];
     assign drop_here[v] = drop_taken && flit_on_vc[v];
     assign drop_late[v] = slot_s4.forward && flit_drop && (slot_vc == vc_t'(v));
-    assign freed[v] = FREED_W'(drop_here[v]) + FREED_W'(drop_late[v]) +
-        FREED_W'(buffer_front_release[v]);
   end
 
-  // Totals for the grant rule. The claimed count is the sum over VCs of
-  // max(committed, reservation), which is below IBUF_DEPTH exactly when the
-  // shared pool has room. We rebuild both sums from the per-VC counts every
-  // cycle, which takes two cycles, and add the changes made since on top, so
-  // no wide add sits behind the grant. A reservation write or the link going
-  // down moves the counts without such a change, so grants pause for two
-  // cycles until the rebuilt sums catch up.
-  logic        [  NUM_VCS-1:0][ALLOT_W-1:0] committed_q;
-  logic        [  NUM_VCS-1:0][ALLOT_W-1:0] reservation_q;
-  logic        [  NUM_VCS-1:0][ALLOT_W-1:0] allotment_q;
-  logic        [NUM_PAIRS-1:0][  SUM_W-1:0] pair_total_q;
-  logic        [NUM_PAIRS-1:0][  SUM_W-1:0] pair_claim_q;
-  logic        [    SUM_W-1:0]              base_total_q;
-  logic        [    SUM_W-1:0]              base_claim_q;
-  logic signed [  DELTA_W-1:0]              delta_total_q;
-  logic signed [  DELTA_W-1:0]              delta_claim_q;
-  logic        [    SUM_W-1:0]              total_now;
-  logic        [    SUM_W-1:0]              claim_now;
-  logic        [    SUM_W-1:0]              base_total_next;
-  logic        [    SUM_W-1:0]              base_claim_next;
-
-  function automatic logic [SUM_W-1:0] claim_of(input logic [ALLOT_W-1:0] committed,
-                                                input logic [ALLOT_W-1:0] reservation);
-    return SUM_W'((committed > reservation) ? committed : reservation);
-  endfunction
-
-  function automatic logic [SUM_W-1:0] widen(input logic signed [DELTA_W-1:0] delta);
-    return SUM_W'(delta);
-  endfunction
-
-  assign total_now = base_total_q + widen(delta_total_q);
-  assign claim_now = base_claim_q + widen(delta_claim_q);
-
-  always_comb begin
-    base_total_next = widen(delta_total_q);
-    base_claim_next = widen(delta_claim_q);
-    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      base_total_next = base_total_next + pair_total_q[pair];
-      base_claim_next = base_claim_next + pair_claim_q[pair];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pair_total_q <= '0;
-      pair_claim_q <= '0;
-      base_total_q <= '0;
-      base_claim_q <= '0;
-    end else begin
-      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-        pair_total_q[pair] <= SUM_W'(committed_q[2*pair]) + SUM_W'(committed_q[2*pair+1]);
-        pair_claim_q[pair] <= claim_of(
-            committed_q[2*pair], reservation_q[2*pair]
-        ) + claim_of(
-            committed_q[2*pair+1], reservation_q[2*pair+1]
-        );
-      end
-      base_total_q <= base_total_next;
-      base_claim_q <= base_claim_next;
-    end
-  end
-
-  // Grant decision
-  logic               reservation_change;
-  logic [        1:0] settle_q;
-  logic               grant_enable;
-  logic               room_total;
-  logic               room_shared;
-  logic               wide_open;
-  logic [NUM_VCS-1:0] eligible;
-  logic [NUM_VCS-1:0] grant;
-  logic [NUM_VCS-1:0] single_grant;
-  logic               single_grant_valid;
-  logic [NUM_VCS-1:0] grant_q;
-
-  assign reservation_change = (cfg_port.reservation != reservation_q);
-  assign grant_enable = link_up && link_up_s2 && (settle_q == '0);
-  assign room_total = (total_now < SUM_W'(IBUF_DEPTH));
-  assign room_shared = (claim_now < SUM_W'(IBUF_DEPTH));
-  assign wide_open = (total_now <= SUM_W'(IBUF_DEPTH - NUM_VCS)) &&
-      (claim_now <= SUM_W'(IBUF_DEPTH - NUM_VCS));
-
-  for (genvar v = 0; v < NUM_VCS; v++) begin : g_eligible
-    assign eligible[v] = grant_enable && room_total &&
-        (committed_q[v] < allotment_q[v]) &&
-        ((committed_q[v] < reservation_q[v]) || room_shared);
-  end
-
-  // Near the limits one VC at a time, so that the totals cannot overshoot
-  klv_rr_arbiter #(
-      .N(NUM_VCS)
-  ) u_grant_arbiter (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (eligible),
-      .advance    (!wide_open && single_grant_valid),
-      .grant      (single_grant),
-      .grant_valid(single_grant_valid),
-      /* verilator lint_off PINCONNECTEMPTY */  // the grant is used one-hot
-      .grant_index()
-      /* verilator lint_on PINCONNECTEMPTY */
+  klv_input_front_credit u_credit (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .link_up             (link_up),
+      .link_up_s2          (link_up_s2),
+      .fault_input_flush   (fault_input_flush),
+      .cfg_allotment       (cfg_port.allotment),
+      .cfg_reservation     (cfg_port.reservation),
+      .arrival             (arrival),
+      .drop_here           (drop_here),
+      .drop_late           (drop_late),
+      .buffer_front_release(buffer_front_release),
+      .credit_outstanding  (credit_outstanding),
+      .rx_credit           (rx_credit)
   );
-
-  assign grant = wide_open ? eligible : single_grant;
-
-  // The allotment is taken from a register, because the compare and the
-  // delta sums behind the grant leave too little of the cycle for the wire
-  // from the register block. A write reaches the grants one cycle later.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      allotment_q <= '0;
-      reservation_q <= '0;
-      settle_q <= '1;
-      grant_q <= '0;
-    end else begin
-      allotment_q <= cfg_port.allotment;
-      if (reservation_change) begin
-        reservation_q <= cfg_port.reservation;
-      end
-      settle_q <= {settle_q[0], reservation_change || !link_up_s2};
-      grant_q  <= grant;
-    end
-  end
-
-  assign rx_credit = grant_q & {NUM_VCS{link_up}};
-
-  // Committed and outstanding counts, and the change of the totals
-  logic        [NUM_VCS-1:0]               claim_at_or_above;
-  logic        [NUM_VCS-1:0][EXCESS_W-1:0] excess;
-  logic signed [DELTA_W-1:0]               delta_total_next;
-  logic signed [DELTA_W-1:0]               delta_claim_next;
-
-  for (genvar v = 0; v < NUM_VCS; v++) begin : g_committed
-    logic [ALLOT_W-1:0] above_reservation;
-
-    assign claim_at_or_above[v] = (committed_q[v] >= reservation_q[v]);
-    assign above_reservation = committed_q[v] - reservation_q[v];
-    assign excess[v] = (above_reservation > ALLOT_W'(3)) ? EXCESS_W'(3) :
-        above_reservation[EXCESS_W-1:0];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        committed_q[v]   <= '0;
-        outstanding_q[v] <= '0;
-      end else if (fault_input_flush) begin
-        committed_q[v]   <= '0;
-        outstanding_q[v] <= '0;
-      end else if (!link_up_s2) begin
-        committed_q[v]   <= committed_q[v] - outstanding_q[v] - ALLOT_W'(freed[v]);
-        outstanding_q[v] <= '0;
-      end else begin
-        committed_q[v]   <= committed_q[v] + ALLOT_W'(grant[v]) - ALLOT_W'(freed[v]);
-        outstanding_q[v] <= outstanding_q[v] + ALLOT_W'(grant[v]) - ALLOT_W'(arrival[v]);
-      end
-    end
-  end
-
-  // Above its reservation a VC's claim moves with its committed count, and a
-  // fall stops at the reservation.
-  always_comb begin
-    int total_change;
-    int claim_change;
-    total_change = 0;
-    claim_change = 0;
-    for (int v = 0; v < NUM_VCS; v++) begin
-      int net;
-      int floor;
-      net = int'(grant[v]) - int'(freed[v]);
-      floor = -int'(excess[v]);
-      total_change = total_change + net;
-      if (claim_at_or_above[v]) begin
-        claim_change = claim_change + ((net > floor) ? net : floor);
-      end
-    end
-    delta_total_next = DELTA_W'(total_change);
-    delta_claim_next = DELTA_W'(claim_change);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      delta_total_q <= '0;
-      delta_claim_q <= '0;
-    end else begin
-      delta_total_q <= delta_total_next;
-      delta_claim_q <= delta_claim_next;
-    end
-  end
 
 endmodule

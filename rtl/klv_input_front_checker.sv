@@ -1,41 +1,31 @@
-// Input front credit, write and route timing checks
+// Input front write and route timing checks
 module klv_input_front_checker
   import klv_pkg::*;
 (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic                                      link_up,
-    input logic                                      flush,
-    input logic                                      rx_valid,
-    input vc_t                                       rx_vc,
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    link_up,
+    input logic                    flush,
+    input logic                    rx_valid,
+    input vc_t                     rx_vc,
     /* verilator lint_off UNUSEDSIGNAL */  // only the allotments are checked
-    input cfg_port_t                                 cfg_port,
+    input cfg_port_t               cfg_port,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic      [     NUM_VCS-1:0]              grant,
-    input logic      [     NUM_VCS-1:0][ALLOT_W-1:0] committed_q,
-    input logic      [     NUM_VCS-1:0][ALLOT_W-1:0] reservation_q,
-    input logic      [ALLOT_W+VC_W-1:0]              total_now,
-    input logic      [ALLOT_W+VC_W-1:0]              claim_now,
-    input logic      [             1:0]              settle_q,
-    input logic      [     NUM_VCS-1:0][ALLOT_W-1:0] outstanding_q,
-    input logic                                      link_up_s2,
-    input logic      [     NUM_VCS-1:0][        1:0] freed,
-    input logic                                      slot_forward_s4,
-    input logic                                      slot_head_s4,
-    input logic                                      route_front_valid_s4,
-    input logic                                      front_buffer_valid,
+    input logic                    slot_forward_s4,
+    input logic                    slot_head_s4,
+    input logic                    route_front_valid_s4,
+    input logic                    front_buffer_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // the checks need the framing bits and VC only
-    input int_flit_t                                 front_buffer_flit,
+    input int_flit_t               front_buffer_flit,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                      front_buffer_trunc_valid,
-    input vc_t                                       front_buffer_trunc_vc,
-    input logic      [     NUM_VCS-1:0]              buffer_front_release,
-    input logic      [     NUM_VCS-1:0][ALLOT_W-1:0] allotment_q,
-    input logic      [     NUM_VCS-1:0]              timer_fire,
-    input logic      [     NUM_VCS-1:0]              end_fire,
-    input logic                                      head_good,
-    input vc_t                                       head_vc,
-    input logic      [       LEN_W-1:0]              head_length
+    input logic                    front_buffer_trunc_valid,
+    input vc_t                     front_buffer_trunc_vc,
+    input logic      [NUM_VCS-1:0] buffer_front_release,
+    input logic      [NUM_VCS-1:0] timer_fire,
+    input logic      [NUM_VCS-1:0] end_fire,
+    input logic                    head_good,
+    input vc_t                     head_vc,
+    input logic      [  LEN_W-1:0] head_length
 );
 
   localparam int HELD_W = IBUF_CNT_W + 1;
@@ -45,76 +35,6 @@ module klv_input_front_checker
   logic in_reset;
 
   assign in_reset = !rst_n;
-
-  // Grants. An allotment write reaches the grant rule one cycle after the pins.
-  for (genvar v = 0; v < NUM_VCS; v++) begin : g_grant
-    grant_within_allotment :
-    assert property (@(posedge clk) disable iff (in_reset)
-        grant[v] |-> committed_q[v] < $past(cfg_port.allotment[v]))
-    else
-      $error(
-          "VC %0d granted with %0d committed, allotment %0d",
-          v,
-          committed_q[v],
-          $past(cfg_port.allotment[v])
-      );
-
-    committed_covers_outstanding :
-    assert property (@(posedge clk) disable iff (in_reset) committed_q[v] >= outstanding_q[v])
-    else $error("VC %0d committed %0d below outstanding %0d", v, committed_q[v], outstanding_q[v]);
-
-    committed_never_negative :
-    assert property (@(posedge clk) disable iff (in_reset)
-        int'(committed_q[v]) + int'(grant[v]) >=
-        int'(freed[v]) + (link_up_s2 ? 0 : int'(outstanding_q[v])))
-    else $error("VC %0d committed count would go below zero", v);
-  end
-
-  // The grant rule against sums taken straight from the per-VC counts
-  localparam int SUM_W = ALLOT_W + VC_W + 1;
-
-  logic [SUM_W-1:0] true_total;
-  logic [SUM_W-1:0] true_claim;
-  logic [SUM_W-1:0] grant_count;
-  logic [SUM_W-1:0] shared_grant_count;
-
-  always_comb begin
-    true_total = '0;
-    true_claim = '0;
-    grant_count = '0;
-    shared_grant_count = '0;
-    for (int v = 0; v < NUM_VCS; v++) begin
-      true_total = true_total + SUM_W'(committed_q[v]);
-      true_claim = true_claim + SUM_W'((committed_q[v] > reservation_q[v]) ? committed_q[v] :
-                                       reservation_q[v]);
-      grant_count = grant_count + SUM_W'(grant[v]);
-      shared_grant_count = shared_grant_count +
-          SUM_W'(grant[v] && (committed_q[v] >= reservation_q[v]));
-    end
-  end
-
-  sums_track_counts :
-  assert property (@(posedge clk) disable iff (in_reset)
-      link_up_s2 && (settle_q == '0) |->
-      (SUM_W'(total_now) == true_total) && (SUM_W'(claim_now) == true_claim))
-  else
-    $error(
-        "running sums %0d and %0d, counts give %0d and %0d",
-        total_now,
-        claim_now,
-        true_total,
-        true_claim
-    );
-
-  grants_fit_buffer :
-  assert property (@(posedge clk) disable iff (in_reset)
-      (|grant) |-> int'(true_total) + int'(grant_count) <= IBUF_DEPTH)
-  else $error("%0d credits granted with %0d committed", grant_count, true_total);
-
-  grants_fit_shared_pool :
-  assert property (@(posedge clk) disable iff (in_reset)
-      (shared_grant_count != '0) |-> int'(true_claim) + int'(shared_grant_count) <= IBUF_DEPTH)
-  else $error("%0d shared credits granted with %0d claimed", shared_grant_count, true_claim);
 
   // Buffer contents as the buffer sees them, and the packets open in it
   logic [    NUM_VCS-1:0][HELD_W-1:0] held_q;
@@ -189,11 +109,15 @@ module klv_input_front_checker
   else $error("route result valid %b does not meet a head in stage 4", route_front_valid_s4);
 
   // Corner cases reached
-  logic [NUM_VCS-1:0] held_by_total;
+  logic [NUM_VCS-1:0][ALLOT_W-1:0] allotment_q;
 
-  for (genvar v = 0; v < NUM_VCS; v++) begin : g_held_by_total
-    assign held_by_total[v] = (committed_q[v] < allotment_q[v]) &&
-        (committed_q[v] < reservation_q[v]) && (int'(total_now) >= IBUF_DEPTH);
+  // Same register as the one the grant rule compares against
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allotment_q <= '0;
+    end else begin
+      allotment_q <= cfg_port.allotment;
+    end
   end
 
   input_timeout_fires :
@@ -202,15 +126,9 @@ module klv_input_front_checker
   dead_link_ends_open_packet :
   cover property (@(posedge clk) disable iff (in_reset) end_fire != '0);
 
-  grant_held_by_buffer_total :
-  cover property (@(posedge clk) disable iff (in_reset) link_up && (held_by_total != '0));
-
   longest_packet_on_two_flit_allotment :
   cover property (@(posedge clk) disable iff (in_reset)
       head_good && (int'(allotment_q[head_vc]) == 2) && (int'(head_length) == MAX_PKT_LEN));
-
-  link_drops_with_packet_open :
-  cover property (@(posedge clk) disable iff (in_reset) $fell(link_up) && (outstanding_q != '0));
 
 `ifdef KLV_COVERAGE
   // A body flit written in the cycle after its head takes the head's route
@@ -245,15 +163,6 @@ bind klv_input_front klv_input_front_checker u_input_front_checker (
     .rx_valid                (rx_valid),
     .rx_vc                   (rx_vc),
     .cfg_port                (cfg_port),
-    .grant                   (grant),
-    .committed_q             (committed_q),
-    .reservation_q           (reservation_q),
-    .total_now               (total_now),
-    .claim_now               (claim_now),
-    .settle_q                (settle_q),
-    .outstanding_q           (outstanding_q),
-    .link_up_s2              (link_up_s2),
-    .freed                   (freed),
     .slot_forward_s4         (slot_s4.forward),
     .slot_head_s4            (slot_s4.head),
     .route_front_valid_s4    (route_front_valid_s4),
@@ -262,7 +171,6 @@ bind klv_input_front klv_input_front_checker u_input_front_checker (
     .front_buffer_trunc_valid(front_buffer_trunc_valid),
     .front_buffer_trunc_vc   (front_buffer_trunc_vc),
     .buffer_front_release    (buffer_front_release),
-    .allotment_q             (allotment_q),
     .timer_fire              (timer_fire),
     .end_fire                (end_fire),
     .head_good               (head_good),

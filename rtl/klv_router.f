@@ -6,6 +6,8 @@ rtl/klv_ugal_decide.sv
 rtl/klv_ugal_decide_checker.sv
 rtl/klv_adaptive_unit.sv
 rtl/klv_adaptive_unit_checker.sv
+rtl/klv_input_front_credit.sv
+rtl/klv_input_front_credit_checker.sv
 rtl/klv_input_front.sv
 rtl/klv_input_front_checker.sv
 rtl/klv_input_buffer.sv

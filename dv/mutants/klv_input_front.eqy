@@ -4,11 +4,11 @@
 # bound moved by one gives. We let it warn instead, so that the write is dropped as the
 # language says and eqy decides whether anything else changed.
 [gold]
-read_slang -Wno-error=index-oob --top klv_input_front gold/rtl/klv_pkg.sv gold/rtl/klv_rr_arbiter.sv gold/rtl/klv_input_front.sv
+read_slang -Wno-error=index-oob --top klv_input_front gold/rtl/klv_pkg.sv gold/rtl/klv_rr_arbiter.sv gold/rtl/klv_input_front_credit.sv gold/rtl/klv_input_front.sv
 prep -top klv_input_front
 
 [gate]
-read_slang -Wno-error=index-oob --top klv_input_front gate/rtl/klv_pkg.sv gate/rtl/klv_rr_arbiter.sv gate/rtl/klv_input_front.sv
+read_slang -Wno-error=index-oob --top klv_input_front gate/rtl/klv_pkg.sv gate/rtl/klv_rr_arbiter.sv gate/rtl/klv_input_front_credit.sv gate/rtl/klv_input_front.sv
 prep -top klv_input_front
 
 # The wide data buses in one partition instead of one per bit

@@ -1,0 +1,16 @@
+# Equivalence of a surviving klv_input_front_credit mutant: the clean tree is gold/, the mutant copy gate/
+#
+# slang rejects a constant index past the end of an array, which is what a loop or generate
+# bound moved by one gives. We let it warn instead, so that the write is dropped as the
+# language says and eqy decides whether anything else changed.
+[gold]
+read_slang -Wno-error=index-oob --top klv_input_front_credit gold/rtl/klv_pkg.sv gold/rtl/klv_rr_arbiter.sv gold/rtl/klv_input_front_credit.sv
+prep -top klv_input_front_credit
+
+[gate]
+read_slang -Wno-error=index-oob --top klv_input_front_credit gate/rtl/klv_pkg.sv gate/rtl/klv_rr_arbiter.sv gate/rtl/klv_input_front_credit.sv
+prep -top klv_input_front_credit
+
+[strategy induction]
+use sat
+depth 5
