@@ -472,6 +472,40 @@ package klv_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_VC_COUNTER_BASE = 16'hC000;
   localparam logic [31:0] KLV_ID_VALUE = 32'h4B4C_5652;
 
+  // Register kinds, from the address decode of the register block
+  typedef enum logic [4:0] {
+    KIND_NONE,
+    KIND_ID,
+    KIND_PARAMS,
+    KIND_CTRL,
+    KIND_STATUS,
+    KIND_ROUTER_ID,
+    KIND_FIELD_WIDTHS,
+    KIND_INPUT_TIMEOUT,
+    KIND_CONG_CTRL,
+    KIND_INT_STATUS,
+    KIND_INT_ENABLE,
+    KIND_UGAL_BIAS,
+    KIND_GROUP_COUNT,
+    KIND_PORT_VALID,
+    KIND_PORT_ROLE,
+    KIND_CLASS_WEIGHT,
+    KIND_AGE_THRESHOLD,
+    KIND_VTIME_SCALE,
+    KIND_WATCHDOG,
+    KIND_RESET_MIN_TIME,
+    KIND_PORT_RESET,
+    KIND_LINK_DEAD,
+    KIND_DRAIN_DONE,
+    KIND_RESET_DONE,
+    KIND_ALLOTMENT,
+    KIND_RESERVATION,
+    KIND_DS_ALLOTMENT,
+    KIND_GROUP_TABLE,
+    KIND_INGROUP_TABLE,
+    KIND_COUNTER
+  } reg_kind_e;
+
   // Reset values
   localparam int ALLOTMENT_RESET = IBUF_DEPTH / NUM_VCS;
   localparam int RESERVATION_RESET = 2;
