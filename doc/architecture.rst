@@ -69,7 +69,13 @@ Units and files
    * - ``klv_congestion_relay``
      - the tile's two registers of the estimate broadcast
    * - ``klv_regs``
-     - APB4 completer, configuration, table writes, counter accesses
+     - APB4 completer, address decode, table writes, counter accesses
+   * - ``klv_regs_global``
+     - global configuration registers, port valid mask and roles, and their
+       read values
+   * - ``klv_regs_allotment``
+     - allotment, reservation and downstream allotment of every port and VC,
+       and the allotment sum check
    * - ``klv_regs_status``
      - interrupt status and enable, port reset and re-enable, port status
    * - ``klv_regs_fanout``
@@ -363,7 +369,12 @@ at the top, ``irq``, ``cfg_global`` (``cfg_global_t``), ``cfg_update``
 
 Every transfer takes the same eight cycles: capture, decode, fetch, select,
 sum, gather, commit and respond, with ``apb_pready`` high in respond. Nothing
-in the sequence waits on a tile, so every latency is fixed.
+in the sequence waits on a tile, so every latency is fixed. ``klv_regs``
+holds the sequence, the address decode and the response. The global
+registers and their read values are in ``klv_regs_global``, and the
+allotment, reservation and downstream allotment of every port and VC, with
+the allotment sum, are in ``klv_regs_allotment``. Both take the decoded kind
+of the transfer (``reg_kind_e`` in the package).
 
 The global configuration and the table writes would otherwise be single
 nets from the block to all 64 tiles. ``klv_regs_fanout`` in the top

@@ -685,7 +685,11 @@ leaves the table only when its line is gone or the mutant does not build.
 The numbers were last brought up to date on this tree. M10 and M13 had
 moved 206 and 209 lines, and M27 had followed its text, a loop header that
 the subswitch allocator has six times, to another loop. It is back on the
-column-VC ownership loop it was drawn on. A row is killed only by a failing check of its testbench or by the
+column-VC ownership loop it was drawn on. The splits of the input front
+and the register block moved rows with their lines, whose text did not
+change: M21, M24, M25 and M29 now name ``rtl/klv_input_front_credit.sv``,
+M09 and M16 ``rtl/klv_regs_allotment.sv``, M34 ``rtl/klv_regs_global.sv``
+and M37 a new line of ``rtl/klv_regs.sv``. A row is killed only by a failing check of its testbench or by the
 testbench's cycle watchdog, whose limit is three times the longest clean
 run of the catching testbenches. A build error or a wall-clock time-out is
 no kill.
@@ -744,6 +748,15 @@ counted the stopped eqy runs, gave the same verdict on every row.
      - M02, M03, M12, M14, M15, M17 (the input buffer was rewritten for
        the column queues), M28 (the macro choice moved into ``klv_pkg``),
        and M20 (top-level) and M45 before this run
+
+After the splits of the input front and the register block, the unit rows
+on the split files ran again (``MUTANT_ROWS`` set to M04, M05, M07, M21,
+M24, M25, M29, M34 and M37, ``JOBS=2``). M04, M05, M07, M25, M29 and M37
+were killed, and M21 and M24 gave the clean netlist by the gold script of
+``dv/mutants/klv_input_front_credit.eqy``. M34 gave the clean netlist by
+the gold script of ``dv/mutants/klv_regs_global.eqy``, which reads the
+global registers alone, so its waiver was dropped and one of the two
+allowed waivers is free.
 
 The run closed with ``32 killed or proved equivalent, 11 left the table or
 waived, 3 known failures, 0 failed``. The table has 50 rows, of which 40 are

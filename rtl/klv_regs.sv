@@ -1,14 +1,12 @@
 // APB4 register block
 //
-// Every APB transfer runs through the same fixed sequence, one step per
-// cycle: capture, decode, fetch, select, sum, gather, commit and respond, so
-// each step holds at most one narrow add or one wide mux. The tiles see the
-// configuration and table writes through two distribution registers, so we
-// apply those writes two steps before commit, which their checks allow. A
-// counter access is decoded from the APB address and sent at capture, and
-// the bank's reply comes back through a row register in time for commit.
-// apb_pready comes from a flop that is clear in reset, which holds off any
-// transfer until the block is out of reset.
+// Every APB transfer runs through the same fixed sequence, one step per cycle
+// (capture, decode, fetch, select, sum, gather, commit and respond), so each
+// step holds at most one narrow add or one wide mux. The global registers sit
+// in klv_regs_global and the per-port VC registers in klv_regs_allotment, and
+// a counter access is sent at capture so that the bank's reply is back for
+// commit. apb_pready comes from a flop that is clear in reset, which holds off
+// any transfer until the block is out of reset.
 module klv_regs
   import klv_pkg::*;
 (
@@ -54,9 +52,7 @@ module klv_regs
   localparam int VC_FIELD_W = $clog2(VC_STRIDE);
   localparam int PORT_FIELD_W = 6;
   localparam int PORT_WORD_BITS = 32;
-  localparam int PORT_WORDS = 2;
   localparam int ROLE_WORD_PORTS = 16;
-  localparam int ROLE_WORDS = 4;
   localparam int STROBE_W = APB_DATA_W / 8;
 
   // Field limits
@@ -65,44 +61,8 @@ module klv_regs
   localparam int FIELD_WIDTH_SUM_MAX = 20;
   localparam int ALLOT_MIN = 2;
   localparam int DS_ALLOT_MAX = 256;
-  localparam int ALLOT_SUM_W = ALLOT_W + VC_W;
-  localparam int NUM_PAIRS = (NUM_VCS + 1) / 2;
   localparam int GROUP_COUNT_FIELD_W = 11;
   localparam int GROUP_COUNT_MIN = 2;
-
-
-  typedef enum logic [4:0] {
-    KIND_NONE,
-    KIND_ID,
-    KIND_PARAMS,
-    KIND_CTRL,
-    KIND_STATUS,
-    KIND_ROUTER_ID,
-    KIND_FIELD_WIDTHS,
-    KIND_INPUT_TIMEOUT,
-    KIND_CONG_CTRL,
-    KIND_INT_STATUS,
-    KIND_INT_ENABLE,
-    KIND_UGAL_BIAS,
-    KIND_GROUP_COUNT,
-    KIND_PORT_VALID,
-    KIND_PORT_ROLE,
-    KIND_CLASS_WEIGHT,
-    KIND_AGE_THRESHOLD,
-    KIND_VTIME_SCALE,
-    KIND_WATCHDOG,
-    KIND_RESET_MIN_TIME,
-    KIND_PORT_RESET,
-    KIND_LINK_DEAD,
-    KIND_DRAIN_DONE,
-    KIND_RESET_DONE,
-    KIND_ALLOTMENT,
-    KIND_RESERVATION,
-    KIND_DS_ALLOTMENT,
-    KIND_GROUP_TABLE,
-    KIND_INGROUP_TABLE,
-    KIND_COUNTER
-  } access_kind_e;
 
   typedef enum logic [2:0] {
     STEP_IDLE,
@@ -115,62 +75,33 @@ module klv_regs
     STEP_RESPOND
   } step_e;
 
-  // Configuration state
-  logic                                                  adaptive_enable_q;
-  logic                                                  read_clears_q;
-  logic                                                  active_bank_q;
-  logic             [GROUP_FIELD_W-1:0]                  group_id_q;
-  logic             [              5:0]                  router_id_q;
-  logic             [              2:0]                  terminal_width_q;
-  logic             [              2:0]                  router_width_q;
-  logic             [              3:0]                  group_width_q;
-  logic             [    TIMEOUT_W-1:0]                  input_timeout_q;
-  logic             [ CONG_SHIFT_W-1:0]                  cong_filter_shift_q;
-  logic             [ CONG_SHIFT_W-1:0]                  cong_scale_q;
-  logic             [       BIAS_W-1:0]                  ugal_bias_q;
-  logic             [GROUP_COUNT_W-1:0]                  group_count_q;
-  logic             [ NUM_SCLASSES-1:0][   WEIGHT_W-1:0] class_weight_q;
-  logic             [        AGE_W-1:0]                  age_threshold_q;
-  logic             [VTIME_SCALE_W-1:0]                  vtime_scale_q;
-  logic             [   WATCHDOG_W-1:0]                  watchdog_q;
-  logic             [ RESET_TIME_W-1:0]                  reset_min_time_q;
-  logic             [    NUM_PORTS-1:0]                  port_valid_q;
-  logic             [    NUM_PORTS-1:0][            1:0] port_role_q;
-  allot_t           [    NUM_PORTS-1:0][    NUM_VCS-1:0] allotment_q;
-  allot_t           [    NUM_PORTS-1:0][    NUM_VCS-1:0] reservation_q;
-  allot_t           [    NUM_PORTS-1:0][    NUM_VCS-1:0] ds_allotment_q;
-  table_write_t                                          table_write_q;
-
   // Transfer state
-  step_e                                                 step_q;
-  logic             [   APB_ADDR_W-1:0]                  request_addr_q;
-  logic             [   APB_DATA_W-1:0]                  request_data_q;
-  logic                                                  request_write_q;
-  logic                                                  request_strobe_ok_q;
-  access_kind_e                                          kind_q;
-  logic             [       PORT_W-1:0]                  port_q;
-  vc_t                                                   vc_q;
-  logic             [              1:0]                  word_q;
-  logic             [   GT_INDEX_W-1:0]                  table_index_q;
-  logic                                                  decode_error_q;
-  logic                                                  value_ok_q;
-  counter_request_t                                      counter_request_q;
-  logic             [   APB_DATA_W-1:0]                  global_read_q;
-  allot_t           [      NUM_VCS-1:0]                  allotment_row_q;
-  allot_t           [      NUM_VCS-1:0]                  other_row_q;
-  allot_t                                                field_read_q;
-  logic             [    NUM_PAIRS-1:0][ALLOT_SUM_W-1:0] pair_sum_q;
-  logic             [  ALLOT_SUM_W-1:0]                  allotment_sum_q;
-  logic             [   APB_DATA_W-1:0]                  prdata_q;
-  logic                                                  pready_q;
-  logic                                                  pslverr_q;
+  step_e                             step_q;
+  logic             [APB_ADDR_W-1:0] request_addr_q;
+  logic             [APB_DATA_W-1:0] request_data_q;
+  logic                              request_write_q;
+  logic                              request_strobe_ok_q;
+  reg_kind_e                         kind_q;
+  logic             [    PORT_W-1:0] port_q;
+  vc_t                               vc_q;
+  logic             [           1:0] word_q;
+  logic             [GT_INDEX_W-1:0] table_index_q;
+  logic                              decode_error_q;
+  logic                              value_ok_q;
+  counter_request_t                  counter_request_q;
+  logic             [APB_DATA_W-1:0] global_read_q;
+  table_write_t                      table_write_q;
+  logic             [APB_DATA_W-1:0] prdata_q;
+  logic                              pready_q;
+  logic                              pslverr_q;
 
   // Sequence
-  logic                                                  start;
-  logic                                                  commit;
-  logic                                                  commit_write;
-  logic                                                  early_write;
-  logic                                                  refused;
+  logic                              start;
+  logic                              commit;
+  logic                              commit_write;
+  logic                              early_write;
+  logic                              refused;
+  logic                              read_clears;
 
   assign start = (step_q == STEP_IDLE) && apb_psel && apb_penable;
 
@@ -208,17 +139,17 @@ module klv_regs
   end
 
   // Decode
-  access_kind_e                    decode_kind;
-  logic         [PORT_FIELD_W-1:0] addr_port_field;
-  logic         [  VC_FIELD_W-1:0] addr_vc_field;
-  logic                            decode_exists;
-  logic                            decode_read_only;
-  logic                            decode_value_ok;
-  logic                            decode_error;
-  allot_t                          write_allot;
-  logic         [             2:0] write_terminal_width;
-  logic         [             2:0] write_router_width;
-  logic         [             3:0] write_group_width;
+  reg_kind_e                    decode_kind;
+  logic      [PORT_FIELD_W-1:0] addr_port_field;
+  logic      [  VC_FIELD_W-1:0] addr_vc_field;
+  logic                         decode_exists;
+  logic                         decode_read_only;
+  logic                         decode_value_ok;
+  logic                         decode_error;
+  allot_t                       write_allot;
+  logic      [             2:0] write_terminal_width;
+  logic      [             2:0] write_router_width;
+  logic      [             3:0] write_group_width;
 
   assign addr_vc_field   = request_addr_q[WORD_LSB+:VC_FIELD_W];
   assign addr_port_field = request_addr_q[WORD_LSB+VC_FIELD_W+:PORT_FIELD_W];
@@ -417,7 +348,7 @@ module klv_regs
       counter_request_q.valid <= start && capture_counter.hit && capture_counter.exists &&
           (!apb_pwrite || (apb_pstrb == {STROBE_W{1'b1}}));
       if (start && capture_counter.hit) begin
-        counter_request_q.clear <= apb_pwrite || read_clears_q;
+        counter_request_q.clear <= apb_pwrite || read_clears;
         counter_request_q.port  <= capture_counter.port;
         counter_request_q.index <= capture_counter.index;
       end
@@ -426,112 +357,62 @@ module klv_regs
 
   assign counter_request = counter_request_q;
 
-  // Fetch
-  logic [ROLE_WORDS*APB_DATA_W-1:0] port_role_padded;
-  logic [NUM_PORTS-1:0] port_bits;
-  logic [PORT_WORDS*APB_DATA_W-1:0] port_bits_padded;
-  logic [APB_DATA_W-1:0] global_read;
+  // Global registers and their read value
+  logic [    APB_DATA_W-1:0] global_read;
   logic [NUM_INT_CAUSES-1:0] int_status;
   logic [NUM_INT_CAUSES-1:0] int_enable;
-  logic [NUM_PORTS-1:0] port_reset;
-  logic [NUM_PORTS-1:0] link_dead;
-  logic [NUM_PORTS-1:0] drain_done;
-  logic [NUM_PORTS-1:0] reset_done;
+  logic [     NUM_PORTS-1:0] port_reset;
+  logic [     NUM_PORTS-1:0] link_dead;
+  logic [     NUM_PORTS-1:0] drain_done;
+  logic [     NUM_PORTS-1:0] reset_done;
 
-  assign port_role_padded = (ROLE_WORDS * APB_DATA_W)'(port_role_q);
-  assign port_bits_padded = (PORT_WORDS * APB_DATA_W)'(port_bits);
+  klv_regs_global u_global (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .kind       (kind_q),
+      .word       (word_q),
+      .write_valid(early_write),
+      .write_data (request_data_q),
+      .int_status (int_status),
+      .int_enable (int_enable),
+      .port_reset (port_reset),
+      .link_dead  (link_dead),
+      .drain_done (drain_done),
+      .reset_done (reset_done),
+      .read_data  (global_read),
+      .read_clears(read_clears),
+      .cfg_global (cfg_global),
+      .cfg_update (cfg_update)
+  );
 
-  always_comb begin
-    unique case (kind_q)
-      KIND_PORT_RESET: port_bits = port_reset;
-      KIND_LINK_DEAD:  port_bits = link_dead;
-      KIND_DRAIN_DONE: port_bits = drain_done;
-      KIND_RESET_DONE: port_bits = reset_done;
-      default:         port_bits = port_valid_q;
-    endcase
-  end
-
-  always_comb begin
-    global_read = '0;
-    unique case (kind_q)
-      KIND_ID: global_read = KLV_ID_VALUE;
-      KIND_PARAMS: global_read = {16'(IBUF_DEPTH), 8'(NUM_VCS), 8'(NUM_PORTS)};
-      KIND_CTRL: global_read = APB_DATA_W'({read_clears_q, adaptive_enable_q});
-      KIND_STATUS: global_read = APB_DATA_W'(active_bank_q);
-      KIND_ROUTER_ID: global_read = {10'd0, router_id_q, 6'd0, group_id_q};
-      KIND_FIELD_WIDTHS:
-      global_read = {12'd0, group_width_q, 5'd0, router_width_q, 5'd0, terminal_width_q};
-      KIND_INPUT_TIMEOUT: global_read = APB_DATA_W'(input_timeout_q);
-      KIND_CONG_CTRL: global_read = APB_DATA_W'({cong_scale_q, 4'd0, cong_filter_shift_q});
-      KIND_INT_STATUS: global_read = APB_DATA_W'(int_status);
-      KIND_INT_ENABLE: global_read = APB_DATA_W'(int_enable);
-      KIND_UGAL_BIAS: global_read = APB_DATA_W'(ugal_bias_q);
-      KIND_GROUP_COUNT: global_read = APB_DATA_W'(group_count_q);
-      KIND_CLASS_WEIGHT: global_read = APB_DATA_W'(class_weight_q);
-      KIND_AGE_THRESHOLD: global_read = APB_DATA_W'(age_threshold_q);
-      KIND_VTIME_SCALE: global_read = APB_DATA_W'(vtime_scale_q);
-      KIND_WATCHDOG: global_read = APB_DATA_W'(watchdog_q);
-      KIND_RESET_MIN_TIME: global_read = APB_DATA_W'(reset_min_time_q);
-      KIND_PORT_VALID, KIND_PORT_RESET, KIND_LINK_DEAD, KIND_DRAIN_DONE, KIND_RESET_DONE:
-      global_read = port_bits_padded[word_q[0]*APB_DATA_W+:APB_DATA_W];
-      KIND_PORT_ROLE: global_read = port_role_padded[word_q*APB_DATA_W+:APB_DATA_W];
-      default: global_read = '0;
-    endcase
-  end
-
+  // Fetch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      global_read_q   <= '0;
-      allotment_row_q <= '0;
-      other_row_q     <= '0;
+      global_read_q <= '0;
     end else if (step_q == STEP_FETCH) begin
       global_read_q <= global_read;
-      allotment_row_q <= allotment_q[port_q];
-      other_row_q <= (kind_q == KIND_RESERVATION) ? reservation_q[port_q] : ds_allotment_q[port_q];
     end
   end
 
-  // Select, with the written allotment in place of the old one
-  logic [NUM_PAIRS-1:0][ALLOT_SUM_W-1:0] pair_sum;
+  // Per-port VC registers, fetched, selected and summed in their own steps
+  allot_t field_read;
+  logic   allotment_over;
 
-  always_comb begin
-    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-      pair_sum[pair] = '0;
-      for (int lane = 2 * pair; lane < 2 * pair + 2 && lane < NUM_VCS; lane++) begin
-        pair_sum[pair] = pair_sum[pair] +
-            ALLOT_SUM_W'((lane == int'(vc_q)) ? write_allot : allotment_row_q[lane]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      field_read_q <= '0;
-      pair_sum_q   <= '0;
-    end else if (step_q == STEP_SELECT) begin
-      field_read_q <= (kind_q == KIND_ALLOTMENT) ? allotment_row_q[vc_q] : other_row_q[vc_q];
-      pair_sum_q   <= pair_sum;
-    end
-  end
-
-  // Sum as a balanced tree
-  function automatic logic [ALLOT_SUM_W-1:0] tree_sum(
-      input logic [NUM_PAIRS-1:0][ALLOT_SUM_W-1:0] terms);
-    for (int span = 1; span < NUM_PAIRS; span = span * 2) begin
-      for (int i = 0; i + span < NUM_PAIRS; i = i + 2 * span) begin
-        terms[i] = terms[i] + terms[i+span];
-      end
-    end
-    return terms[0];
-  endfunction
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      allotment_sum_q <= '0;
-    end else if (step_q == STEP_SUM) begin
-      allotment_sum_q <= tree_sum(pair_sum_q);
-    end
-  end
+  klv_regs_allotment u_allotment (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fetch         (step_q == STEP_FETCH),
+      .select        (step_q == STEP_SELECT),
+      .sum           (step_q == STEP_SUM),
+      .kind          (kind_q),
+      .port          (port_q),
+      .vc            (vc_q),
+      .write_allot   (write_allot),
+      .write_valid   (commit_write),
+      .read_data     (field_read),
+      .allotment_over(allotment_over),
+      .cfg_port      (cfg_port)
+  );
 
   // The router's row registers hold the reply of the requested column, so
   // commit only picks the row
@@ -545,8 +426,7 @@ module klv_regs
 
   // Commit
   assign commit = (step_q == STEP_COMMIT);
-  assign refused = !value_ok_q ||
-      ((kind_q == KIND_ALLOTMENT) && (int'(allotment_sum_q) > IBUF_DEPTH));
+  assign refused = !value_ok_q || allotment_over;
   assign commit_write = commit && request_write_q && !decode_error_q && !refused;
 
   // Writes whose checks are all made in decode take effect at sum, so that
@@ -567,7 +447,7 @@ module klv_regs
       end else if (kind_q == KIND_COUNTER) begin
         prdata_q <= counter_read;
       end else if (kind_q inside {KIND_ALLOTMENT, KIND_RESERVATION, KIND_DS_ALLOTMENT}) begin
-        prdata_q <= APB_DATA_W'(field_read_q);
+        prdata_q <= APB_DATA_W'(field_read);
       end else begin
         prdata_q <= global_read_q;
       end
@@ -580,120 +460,6 @@ module klv_regs
   assign apb_prdata  = prdata_q;
   assign apb_pready  = pready_q;
   assign apb_pslverr = pslverr_q;
-
-  // Global registers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      adaptive_enable_q <= 1'b0;
-      read_clears_q     <= 1'b0;
-      active_bank_q     <= 1'b0;
-    end else if (early_write && kind_q == KIND_CTRL) begin
-      adaptive_enable_q <= request_data_q[0];
-      read_clears_q     <= request_data_q[1];
-      active_bank_q     <= active_bank_q ^ request_data_q[8];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      group_id_q  <= '0;
-      router_id_q <= '0;
-    end else if (early_write && kind_q == KIND_ROUTER_ID) begin
-      group_id_q  <= request_data_q[GROUP_FIELD_W-1:0];
-      router_id_q <= request_data_q[21:16];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      terminal_width_q <= CFG_GLOBAL_RESET.terminal_width;
-      router_width_q   <= CFG_GLOBAL_RESET.router_width;
-      group_width_q    <= CFG_GLOBAL_RESET.group_width;
-    end else if (early_write && kind_q == KIND_FIELD_WIDTHS) begin
-      terminal_width_q <= write_terminal_width;
-      router_width_q   <= write_router_width;
-      group_width_q    <= write_group_width;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      input_timeout_q <= TIMEOUT_W'(INPUT_TIMEOUT_RESET);
-    end else if (early_write && kind_q == KIND_INPUT_TIMEOUT) begin
-      input_timeout_q <= request_data_q[TIMEOUT_W-1:0];
-    end
-  end
-
-  // Routing, arbitration and fault registers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cong_filter_shift_q <= CONG_SHIFT_W'(CONG_FILTER_SHIFT_RESET);
-      cong_scale_q        <= CONG_SHIFT_W'(CONG_SCALE_RESET);
-    end else if (early_write && kind_q == KIND_CONG_CTRL) begin
-      cong_filter_shift_q <= request_data_q[CONG_SHIFT_W-1:0];
-      cong_scale_q        <= request_data_q[8+:CONG_SHIFT_W];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ugal_bias_q <= BIAS_W'(UGAL_BIAS_RESET);
-    end else if (early_write && kind_q == KIND_UGAL_BIAS) begin
-      ugal_bias_q <= request_data_q[BIAS_W-1:0];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      group_count_q <= GROUP_COUNT_W'(GROUP_COUNT_RESET);
-    end else if (early_write && kind_q == KIND_GROUP_COUNT) begin
-      group_count_q <= request_data_q[GROUP_COUNT_W-1:0];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int class_index = 0; class_index < NUM_SCLASSES; class_index++) begin
-        class_weight_q[class_index] <= WEIGHT_W'(CLASS_WEIGHT_RESET[class_index]);
-      end
-    end else if (early_write && kind_q == KIND_CLASS_WEIGHT) begin
-      for (int class_index = 0; class_index < NUM_SCLASSES; class_index++) begin
-        class_weight_q[class_index] <= request_data_q[class_index*8+:WEIGHT_W];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      age_threshold_q <= AGE_W'(AGE_THRESHOLD_RESET);
-    end else if (early_write && kind_q == KIND_AGE_THRESHOLD) begin
-      age_threshold_q <= request_data_q[AGE_W-1:0];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      vtime_scale_q <= VTIME_SCALE_W'(VTIME_SCALE_RESET);
-    end else if (early_write && kind_q == KIND_VTIME_SCALE) begin
-      vtime_scale_q <= request_data_q[VTIME_SCALE_W-1:0];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      watchdog_q <= WATCHDOG_W'(WATCHDOG_RESET);
-    end else if (early_write && kind_q == KIND_WATCHDOG) begin
-      watchdog_q <= request_data_q[WATCHDOG_W-1:0];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_min_time_q <= RESET_TIME_W'(RESET_MIN_TIME_RESET);
-    end else if (early_write && kind_q == KIND_RESET_MIN_TIME) begin
-      reset_min_time_q <= request_data_q[RESET_TIME_W-1:0];
-    end
-  end
 
   // Interrupt, port control and port status
   klv_regs_status u_status (
@@ -718,61 +484,6 @@ module klv_regs
       .irq             (irq)
   );
 
-  // Port valid mask and roles
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_valid_q <= '1;
-    end else begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (early_write && kind_q == KIND_PORT_VALID &&
-            int'(word_q[0]) == port / PORT_WORD_BITS) begin
-          port_valid_q[port] <= request_data_q[port%PORT_WORD_BITS];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_role_q <= '0;
-    end else begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (early_write && kind_q == KIND_PORT_ROLE && int'(word_q) == port / ROLE_WORD_PORTS) begin
-          port_role_q[port] <= request_data_q[2*(port%ROLE_WORD_PORTS)+:2];
-        end
-      end
-    end
-  end
-
-  // Per-port, per-VC registers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        for (int vc = 0; vc < NUM_VCS; vc++) begin
-          allotment_q[port][vc]    <= ALLOT_W'(ALLOTMENT_RESET);
-          reservation_q[port][vc]  <= ALLOT_W'(RESERVATION_RESET);
-          ds_allotment_q[port][vc] <= ALLOT_W'(DS_ALLOTMENT_RESET);
-        end
-      end
-    end else if (commit_write) begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        for (int vc = 0; vc < NUM_VCS; vc++) begin
-          if (int'(port_q) == port && int'(vc_q) == vc) begin
-            if (kind_q == KIND_ALLOTMENT) begin
-              allotment_q[port][vc] <= write_allot;
-            end
-            if (kind_q == KIND_RESERVATION) begin
-              reservation_q[port][vc] <= write_allot;
-            end
-            if (kind_q == KIND_DS_ALLOTMENT) begin
-              ds_allotment_q[port][vc] <= write_allot;
-            end
-          end
-        end
-      end
-    end
-  end
-
   // Table writes, one cycle after they take effect
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -789,48 +500,5 @@ module klv_regs
   end
 
   assign table_write = table_write_q;
-
-  // Marks the cycle a global register changes, for the distribution registers
-  logic cfg_update_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_update_q <= 1'b0;
-    end else begin
-      cfg_update_q <= early_write && (kind_q inside {KIND_CTRL, KIND_ROUTER_ID, KIND_FIELD_WIDTHS,
-          KIND_INPUT_TIMEOUT, KIND_CONG_CTRL, KIND_UGAL_BIAS, KIND_GROUP_COUNT, KIND_CLASS_WEIGHT,
-          KIND_AGE_THRESHOLD, KIND_VTIME_SCALE, KIND_WATCHDOG, KIND_RESET_MIN_TIME, KIND_PORT_VALID, KIND_PORT_ROLE});
-    end
-  end
-
-  assign cfg_update = cfg_update_q;
-
-  // Configuration outputs
-  always_comb begin
-    cfg_global.group_id          = group_id_q;
-    cfg_global.router_id         = router_id_q;
-    cfg_global.terminal_width    = terminal_width_q;
-    cfg_global.router_width      = router_width_q;
-    cfg_global.group_width       = group_width_q;
-    cfg_global.adaptive_enable   = adaptive_enable_q;
-    cfg_global.active_bank       = active_bank_q;
-    cfg_global.input_timeout     = input_timeout_q;
-    cfg_global.port_role         = port_role_q;
-    cfg_global.port_valid        = port_valid_q;
-    cfg_global.cong_filter_shift = cong_filter_shift_q;
-    cfg_global.cong_scale        = cong_scale_q;
-    cfg_global.ugal_bias         = ugal_bias_q;
-    cfg_global.group_count       = group_count_q;
-    cfg_global.class_weight      = class_weight_q;
-    cfg_global.age_threshold     = age_threshold_q;
-    cfg_global.vtime_scale       = vtime_scale_q;
-    cfg_global.watchdog_interval = watchdog_q;
-    cfg_global.reset_min_time    = reset_min_time_q;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      cfg_port[port].allotment    = allotment_q[port];
-      cfg_port[port].reservation  = reservation_q[port];
-      cfg_port[port].ds_allotment = ds_allotment_q[port];
-    end
-  end
 
 endmodule

@@ -31,6 +31,8 @@ rtl/klv_congestion_est_checker.sv
 rtl/klv_tile_output.sv
 rtl/klv_tile_output_checker.sv
 rtl/klv_regs_status.sv
+rtl/klv_regs_global.sv
+rtl/klv_regs_allotment.sv
 rtl/klv_regs.sv
 rtl/klv_regs_checker.sv
 rtl/klv_config_stage.sv
