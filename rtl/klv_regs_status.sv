@@ -1,4 +1,9 @@
-// Interrupt status and enable, port reset and re-enable, and port status
+// Interrupt, port control and port status of the register block
+//
+// We register the port status at the block edge and raise an interrupt cause
+// for any drop reason counted on any port and for each rising status bit. A
+// new cause wins over a write-one clear in the same cycle. Port reset and the
+// clear of a dead bit are written at commit and leave as port_ctrl.
 module klv_regs_status
   import klv_pkg::*;
 (
