@@ -37,6 +37,11 @@ fi
 mv "$args.new" "$args"
 make -C "$mdir" -f "V${top}_hier.mk" Vklv_tile/klv_tile.sv
 
+# Verilator keeps the old time of a generated file whose text has not changed. In a
+# rebuild the top's make would then find the tile's makefile older than its arguments
+# file and verilate the tile again, over the wrapper and library rewritten below.
+touch "$tile/Vklv_tile.mk"
+
 # The generated wrapper evaluates the tile again on every change of any input. Tile
 # outputs feed other tiles' inputs through the top, so all 64 tiles are iterated to a
 # fixed point several times per clock edge. Every tile output but rx_credit comes from a
