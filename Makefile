@@ -80,41 +80,53 @@ elab-small:
 
 tb: $(TB_BIN)
 
+TB_SOURCES   := $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh)
+
 # Verilation runs first and alone: the generated hierarchical makefile names the
 # tile's outputs in one plain rule, so a parallel make would verilate the tile twice
 # into the same folder at once. scripts/verilate_tb.sh verilates the tile without the
 # testbench packages and has its wrapper evaluate it on clock and reset events only.
-# The tile library is then built with instrumentation, and the top links against it
-# with the profile runtime. After the training runs the library is compiled again
-# with their profile, and the top, whose objects are up to date, is linked once more.
-# Verilator's own dependency lists are removed first: with a BUILD given as an absolute
-# path, the generated makefiles would look for the sources they name in their own folder
-# once the first compile has left its dependency files. The binary takes the time the
-# sources were read, so that a source edited during the build makes it out of date.
-$(TB_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh) \
-    scripts/train_tile.sh
+# Verilator's own dependency lists are removed after it: with a BUILD given as an
+# absolute path, the generated makefiles would look for the sources they name in their
+# own folder once the first compile has left its dependency files. The binary takes the
+# time the sources were read, so that a source edited during the build makes it out of
+# date. Arguments: folder, extra Verilator flags.
+define tb_verilate
+	mkdir -p $(1)
+	touch $(1)/sources_read
+	VERILATOR=$(VERILATOR) scripts/verilate_tb.sh $(1) $(TB_TOP) $(TB_FLAGS) $(2) -f $(RTL_F) -f $(TB_F) \
+	  > $(1)/build.log 2>&1 || { tail -50 $(1)/build.log; exit 1; }
+	rm -f $(1)/*__ver.d $(1)/Vklv_tile/*__ver.d
+endef
+
+# The generated top makefile. Arguments: folder, extra make arguments.
+define tb_make_top
+	$(MAKE) -C $(1) -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) $(2) \
+	  >> $(1)/build.log 2>&1 || { tail -50 $(1)/build.log; exit 1; }
+endef
+
+# The tile library of the full testbench. Argument: the profile flag.
+define tb_make_tile
+	$(MAKE) -C $(BUILD)/tb/Vklv_tile -f Vklv_tile.mk -j $(JOBS) $(TB_OPT) CXX=$(TB_TILE_CXX) \
+	  OPT_FAST="$(TB_TILE_FAST) $(1)" OBJCACHE=$(TB_OBJCACHE) libklv_tile.a \
+	  >> $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
+endef
+
+# The tile library is built with instrumentation first, and the top links against it
+# with the profile runtime. After the training runs the library is compiled again with
+# their profile, and the top, whose objects are up to date, is linked once more.
+$(TB_BIN): $(TB_SOURCES) scripts/train_tile.sh
 	@for tool in $(TB_TILE_CXX) $(TB_PROFDATA); do \
 	  command -v $$tool > /dev/null || { echo "make tb: $$tool is missing (Debian packages $(TB_TILE_PACKAGES))"; exit 1; }; \
 	done
-	mkdir -p $(BUILD)/tb
-	touch $(BUILD)/tb/sources_read
-	VERILATOR=$(VERILATOR) scripts/verilate_tb.sh $(BUILD)/tb $(TB_TOP) $(TB_FLAGS) -f $(RTL_F) -f $(TB_F) \
-	  > $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
-	rm -f $(BUILD)/tb/*__ver.d $(BUILD)/tb/Vklv_tile/*__ver.d
-	$(MAKE) -C $(BUILD)/tb/Vklv_tile -f Vklv_tile.mk -j $(JOBS) $(TB_OPT) CXX=$(TB_TILE_CXX) \
-	  OPT_FAST="$(TB_TILE_FAST) -fprofile-generate" OBJCACHE=$(TB_OBJCACHE) libklv_tile.a \
-	  >> $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
-	$(MAKE) -C $(BUILD)/tb -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) \
-	  LINK=$(TB_TILE_CXX) USER_LDFLAGS=-fprofile-generate \
-	  >> $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
+	$(call tb_verilate,$(BUILD)/tb)
+	+$(call tb_make_tile,-fprofile-generate)
+	+$(call tb_make_top,$(BUILD)/tb,LINK=$(TB_TILE_CXX) USER_LDFLAGS=-fprofile-generate)
 	LLVM_PROFDATA=$(TB_PROFDATA) scripts/train_tile.sh $(BUILD)/tb/V$(TB_TOP) $(TB_PROFILE) $(JOBS) \
 	  >> $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
 	rm -f $(BUILD)/tb/Vklv_tile/*.o $(BUILD)/tb/Vklv_tile/*.gch $(BUILD)/tb/Vklv_tile/libklv_tile.a
-	$(MAKE) -C $(BUILD)/tb/Vklv_tile -f Vklv_tile.mk -j $(JOBS) $(TB_OPT) CXX=$(TB_TILE_CXX) \
-	  OPT_FAST="$(TB_TILE_FAST) -fprofile-use=$(TB_PROFILE)/tile.profdata" OBJCACHE=$(TB_OBJCACHE) libklv_tile.a \
-	  >> $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
-	$(MAKE) -C $(BUILD)/tb -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) \
-	  >> $(BUILD)/tb/build.log 2>&1 || { tail -50 $(BUILD)/tb/build.log; exit 1; }
+	+$(call tb_make_tile,-fprofile-use=$(TB_PROFILE)/tile.profdata)
+	+$(call tb_make_top,$(BUILD)/tb)
 	touch -r $(BUILD)/tb/sources_read $@
 
 # Reduced-build testbench (2 x 2 tiles) and its regression list, for quick turns on a fix.
@@ -123,15 +135,9 @@ TB_SMALL_BIN := $(BUILD)/tb_small/V$(TB_TOP)
 
 tb-small: $(TB_SMALL_BIN)
 
-# The binary takes the time the sources were read, so that a source edited during the
-# build makes it out of date
-$(TB_SMALL_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh)
-	mkdir -p $(BUILD)/tb_small
-	touch $(BUILD)/tb_small/sources_read
-	VERILATOR=$(VERILATOR) scripts/verilate_tb.sh $(BUILD)/tb_small $(TB_TOP) $(TB_FLAGS) +define+KLV_SMALL \
-	  -f $(RTL_F) -f $(TB_F) > $(BUILD)/tb_small/build.log 2>&1 || { tail -50 $(BUILD)/tb_small/build.log; exit 1; }
-	$(MAKE) -C $(BUILD)/tb_small -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) \
-	  >> $(BUILD)/tb_small/build.log 2>&1 || { tail -50 $(BUILD)/tb_small/build.log; exit 1; }
+$(TB_SMALL_BIN): $(TB_SOURCES)
+	$(call tb_verilate,$(BUILD)/tb_small,+define+KLV_SMALL)
+	+$(call tb_make_top,$(BUILD)/tb_small)
 	touch -r $(BUILD)/tb_small/sources_read $@
 
 test-small: tb-small
@@ -267,22 +273,18 @@ formal-sim:
 COV_BUILD    := $(BUILD)/coverage
 COV_BIN      := $(COV_BUILD)/tb/V$(TB_TOP)
 COV_FLAGS    := --coverage-line --coverage-user +define+KLV_COVERAGE dv/coverage/coverage.vlt
-COV_SOURCES  := $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+#]') $(wildcard dv/tests/*.svh) \
-                dv/coverage/coverage.vlt scripts/share_tile_coverage.sh
+COV_SOURCES  := $(TB_SOURCES) dv/coverage/coverage.vlt scripts/share_tile_coverage.sh
 
 # The tile library's final call deletes its model, but main() writes the coverage data
 # after the final blocks and reads every tile's counters then. The coverage build drops
 # the delete, so the tiles live to the end of the process. Arguments: folder, extra flags.
 define coverage_build
-	mkdir -p $(1)/tb
-	VERILATOR=$(VERILATOR) scripts/verilate_tb.sh $(1)/tb $(TB_TOP) $(TB_FLAGS) $(COV_FLAGS) $(2) \
-	  -f $(RTL_F) -f $(TB_F) > $(1)/tb/build.log 2>&1 || { tail -50 $(1)/tb/build.log; exit 1; }
+	$(call tb_verilate,$(1)/tb,$(COV_FLAGS) $(2))
 	[[ $$(grep -c '^ *delete handlep__V;$$' $(1)/tb/Vklv_tile/klv_tile.cpp) -eq 1 ]] || \
 	  { echo "coverage: the tile library's final call has changed form" >&2; exit 1; }
 	sed -i '/^ *delete handlep__V;$$/d' $(1)/tb/Vklv_tile/klv_tile.cpp
 	scripts/share_tile_coverage.sh $(1)/tb/Vklv_tile
-	$(MAKE) -C $(1)/tb -f V$(TB_TOP).mk -j $(JOBS) $(TB_OPT) OBJCACHE=$(TB_OBJCACHE) \
-	  >> $(1)/tb/build.log 2>&1 || { tail -50 $(1)/tb/build.log; exit 1; }
+	$(call tb_make_top,$(1)/tb)
 endef
 
 coverage-tb: $(COV_BIN)
