@@ -115,7 +115,7 @@ endef
 # The tile library is built with instrumentation first, and the top links against it
 # with the profile runtime. After the training runs the library is compiled again with
 # their profile, and the top, whose objects are up to date, is linked once more.
-$(TB_BIN): $(TB_SOURCES) scripts/train_tile.sh
+$(TB_BIN): $(TB_SOURCES) scripts/train_tile.sh scripts/run_tests.sh
 	@for tool in $(TB_TILE_CXX) $(TB_PROFDATA); do \
 	  command -v $$tool > /dev/null || { echo "make tb: $$tool is missing (Debian packages $(TB_TILE_PACKAGES))"; exit 1; }; \
 	done

@@ -306,7 +306,8 @@ the whole router.
 profile, while the top stays with gcc 12. The library is first compiled with
 ``-fprofile-generate`` and linked into the testbench with clang's profile
 runtime. ``scripts/train_tile.sh`` then runs four short lines on that
-binary, ``JOBS`` at a time:
+binary, ``JOBS`` at a time, through ``scripts/run_tests.sh``, so a training
+run starts the simulation with the same arguments as a regression line:
 
 .. list-table::
    :header-rows: 1
