@@ -36,9 +36,12 @@ TB_PROFILE   := $(abspath $(BUILD))/tb/profile
 TB_OBJCACHE  ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
+# Debian packages that the build and its scripts use, installed by .ci/run
+DEBIAN_PACKAGES := make g++ $(TB_TILE_PACKAGES) gawk findutils coreutils ccache perl
+
 .PHONY: all lint lint-full lint-small lint-layout elab elab-full elab-small test tb unit mutants mutants-top \
         regress regress-extra probe age-probe synth pnr gate gate-x gate-rtl formal formal-prove formal-deep formal-sim \
-        coverage coverage-tb coverage-small coverage-small-tb tb-small test-small clean
+        coverage coverage-tb coverage-small coverage-small-tb tb-small test-small debian-packages clean
 
 all: lint elab test
 
@@ -318,6 +321,9 @@ AGE_TRACE    ?= 2100
 
 age-probe: tb
 	scripts/run_age_probe.sh $(TB_BIN) $(BUILD)/age_probe $(AGE_TRACE)
+
+debian-packages:
+	@echo $(DEBIAN_PACKAGES)
 
 clean:
 	rm -rf $(BUILD)

@@ -6,8 +6,10 @@ Continuous integration
 
 CI runs ``bash .ci/run`` in a fresh clone, as root with an empty ``HOME``.
 It installs its Debian packages (one ``apt-get update``, then ``apt-get
-install``), checks that Verilator, slang, Yosys and SymbiYosys are on the
-path, and runs the steps of ``make lint elab test formal``. A
+install`` of ``make`` and of the list that ``make debian-packages`` prints
+from the Makefile), checks that Verilator, slang, Yosys and SymbiYosys are
+on the path, and runs the steps of ``make lint elab test formal``. The
+compiler of the tile library is checked by ``make tb`` itself. A
 run must pass within 100 minutes on two cores (``taskset -c 0,1`` with
 ``CI_JOBS=2``) and within 120 minutes on an 8-core machine of this kind.
 ``CI_JOBS`` sets the parallel jobs of every step and defaults to ``nproc``.
