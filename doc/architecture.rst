@@ -41,8 +41,11 @@ Units and files
      - wrapper of the input front, route unit, input buffer and row-bus
        arbiter
    * - ``klv_input_front``
-     - link register, framing and length checks, credit grants, input
-       timeout, counter events, route result joined to the head
+     - link register, framing and length checks, input timeout, counter
+       events, route result joined to the head
+   * - ``klv_input_front_credit``
+     - credit grants from the committed count per VC, allotment and
+       reservation
    * - ``klv_route_unit``
      - double-banked group and in-group tables, routing function, level rule,
        least loaded parallel link, pre-drawn intermediate group
@@ -66,7 +69,13 @@ Units and files
    * - ``klv_congestion_relay``
      - the tile's two registers of the estimate broadcast
    * - ``klv_regs``
-     - APB4 completer, configuration, table writes, counter accesses
+     - APB4 completer, address decode, table writes, counter accesses
+   * - ``klv_regs_global``
+     - global configuration registers, port valid mask and roles, and their
+       read values
+   * - ``klv_regs_allotment``
+     - allotment, reservation and downstream allotment of every port and VC,
+       and the allotment sum check
    * - ``klv_regs_status``
      - interrupt status and enable, port reset and re-enable, port status
    * - ``klv_regs_fanout``
@@ -360,7 +369,12 @@ at the top, ``irq``, ``cfg_global`` (``cfg_global_t``), ``cfg_update``
 
 Every transfer takes the same eight cycles: capture, decode, fetch, select,
 sum, gather, commit and respond, with ``apb_pready`` high in respond. Nothing
-in the sequence waits on a tile, so every latency is fixed.
+in the sequence waits on a tile, so every latency is fixed. ``klv_regs``
+holds the sequence, the address decode and the response. The global
+registers and their read values are in ``klv_regs_global``, and the
+allotment, reservation and downstream allotment of every port and VC, with
+the allotment sum, are in ``klv_regs_allotment``. Both take the decoded kind
+of the transfer (``reg_kind_e`` in the package).
 
 The global configuration and the table writes would otherwise be single
 nets from the block to all 64 tiles. ``klv_regs_fanout`` in the top
@@ -531,10 +545,14 @@ The input front registers the link, checks framing per VC, and asks the
 route unit for a route for every head that passed its own checks. Each flit
 then waits two cycles in a delay line to meet its head's route, and is
 written to the buffer, or discarded when the packet is dropped whole. The
-front also grants credits. It keeps ``committed`` per VC and running totals
-of ``committed`` and of the shared slots in use, updated incrementally, so
-no stage adds more than one small term. Reservation, allotment and credit
-grants stay per arrival VC.
+credit grant sits in a module of its own inside the front
+(``klv_input_front_credit``). It keeps ``committed`` per VC and running
+totals of ``committed`` and of the shared slots in use, updated
+incrementally, so no stage adds more than one small term. The front hands
+it the flits taken per VC and the slots freed by drops and buffer releases,
+and gets back which VCs still have credit outstanding, for the framing
+checks and the input timeout. Reservation, allotment and credit grants stay
+per arrival VC.
 
 Column queues
 ~~~~~~~~~~~~~

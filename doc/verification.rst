@@ -6,8 +6,10 @@ Continuous integration
 
 CI runs ``bash .ci/run`` in a fresh clone, as root with an empty ``HOME``.
 It installs its Debian packages (one ``apt-get update``, then ``apt-get
-install``), checks that Verilator, slang, Yosys and SymbiYosys are on the
-path, and runs the steps of ``make lint elab test formal``. A
+install`` of ``make`` and of the list that ``make debian-packages`` prints
+from the Makefile), checks that Verilator, slang, Yosys and SymbiYosys are
+on the path, and runs the steps of ``make lint elab test formal``. The
+compiler of the tile library is checked by ``make tb`` itself. A
 run must pass within 100 minutes on two cores (``taskset -c 0,1`` with
 ``CI_JOBS=2``) and within 120 minutes on an 8-core machine of this kind.
 ``CI_JOBS`` sets the parallel jobs of every step and defaults to ``nproc``.
@@ -316,7 +318,8 @@ the whole router.
 profile, while the top stays with gcc 12. The library is first compiled with
 ``-fprofile-generate`` and linked into the testbench with clang's profile
 runtime. ``scripts/train_tile.sh`` then runs four short lines on that
-binary, ``JOBS`` at a time:
+binary, ``JOBS`` at a time, through ``scripts/run_tests.sh``, so a training
+run starts the simulation with the same arguments as a regression line:
 
 .. list-table::
    :header-rows: 1
@@ -695,7 +698,11 @@ leaves the table only when its line is gone or the mutant does not build.
 The numbers were last brought up to date on this tree. M10 and M13 had
 moved 206 and 209 lines, and M27 had followed its text, a loop header that
 the subswitch allocator has six times, to another loop. It is back on the
-column-VC ownership loop it was drawn on. A row is killed only by a failing check of its testbench or by the
+column-VC ownership loop it was drawn on. The splits of the input front
+and the register block moved rows with their lines, whose text did not
+change: M21, M24, M25 and M29 now name ``rtl/klv_input_front_credit.sv``,
+M09 and M16 ``rtl/klv_regs_allotment.sv``, M34 ``rtl/klv_regs_global.sv``
+and M37 a new line of ``rtl/klv_regs.sv``. A row is killed only by a failing check of its testbench or by the
 testbench's cycle watchdog, whose limit is three times the longest clean
 run of the catching testbenches. A build error or a wall-clock time-out is
 no kill.
@@ -754,6 +761,15 @@ counted the stopped eqy runs, gave the same verdict on every row.
      - M02, M03, M12, M14, M15, M17 (the input buffer was rewritten for
        the column queues), M28 (the macro choice moved into ``klv_pkg``),
        and M20 (top-level) and M45 before this run
+
+After the splits of the input front and the register block, the unit rows
+on the split files ran again (``MUTANT_ROWS`` set to M04, M05, M07, M21,
+M24, M25, M29, M34 and M37, ``JOBS=2``). M04, M05, M07, M25, M29 and M37
+were killed, and M21 and M24 gave the clean netlist by the gold script of
+``dv/mutants/klv_input_front_credit.eqy``. M34 gave the clean netlist by
+the gold script of ``dv/mutants/klv_regs_global.eqy``, which reads the
+global registers alone, so its waiver was dropped and one of the two
+allowed waivers is free.
 
 The run closed with ``32 killed or proved equivalent, 11 left the table or
 waived, 3 known failures, 0 failed``. The table has 50 rows, of which 40 are

@@ -6,6 +6,8 @@ rtl/klv_ugal_decide.sv
 rtl/klv_ugal_decide_checker.sv
 rtl/klv_adaptive_unit.sv
 rtl/klv_adaptive_unit_checker.sv
+rtl/klv_input_front_credit.sv
+rtl/klv_input_front_credit_checker.sv
 rtl/klv_input_front.sv
 rtl/klv_input_front_checker.sv
 rtl/klv_input_buffer.sv
@@ -29,6 +31,8 @@ rtl/klv_congestion_est_checker.sv
 rtl/klv_tile_output.sv
 rtl/klv_tile_output_checker.sv
 rtl/klv_regs_status.sv
+rtl/klv_regs_global.sv
+rtl/klv_regs_allotment.sv
 rtl/klv_regs.sv
 rtl/klv_regs_checker.sv
 rtl/klv_config_stage.sv
