@@ -433,8 +433,7 @@ like an event, so a flush in the sample cycle of an access is counted once,
 by the next access.
 
 ``klv_input_busy`` keeps ``held(v)``, the flits of VC ``v`` from their buffer
-write to their RAM read, or for a ready pick to the row bus register, and
-the complete packets, whose tail is held without poison. A flit popped in the flush cycle is still read and sent, so the count
+write to their RAM read, and the complete packets, whose tail is held without poison. A flit popped in the flush cycle is still read and sent, so the count
 is taken four cycles after the flush, when every pop before it has been read,
 and the two counts restart from zero. A packet that has lost its head to a
 row buffer is in the count too, since the flush cuts it there.
@@ -597,14 +596,6 @@ pair.
      - the read address registers hold the front slot of list
        ``buffer_arbiter_early_list``, so a pop of it this cycle is an early
        pick
-   * - ``buffer_arbiter_ready_valid``
-     - out, registered
-     - the front flit of list ``buffer_arbiter_early_list`` is ready, on
-       ``buffer_arbiter_read_flit`` or held in the row bus register, so a pop
-       of it this cycle is a ready pick
-   * - ``buffer_arbiter_ready_hold``
-     - out, registered
-     - the ready front is held in the row bus register, which must not load
    * - ``arbiter_buffer_pop``
      - in
      - read the front flit of list ``arbiter_buffer_pop_list``
@@ -660,50 +651,25 @@ The read address registers are not left idle while an open packet waits.
 In a cycle without a pick, an open packet with a flit queued is waiting for
 row-buffer credit. When its list is the only non-empty list of the input,
 the arbiter names it as the early list. The input buffer loads that list's
-front slot into the read address registers and reads it on the next edge. If the arbiter
-then picks that list, the read already under way is the pick's read, so the
-flit lands in the row bus register two edges after the pick. The list's
-next front follows into the registers while the list stays non-empty, so
-the rest of that stream also takes two edges. Any other pick takes the
-registers for its own slot, and no list is early in the cycle after it, so
-an early read never lands on the edge of an earlier pick's read and a flit
-never lands later than through the three-edge path. An unused early read
-is discarded. Error tails always take the three-edge path. A three-edge
-pick right behind early ones leaves the row bus idle for a cycle, which is
-why no list is named while other lists hold flits. New flits of another
-list can still arrive during an early stream and cause that idle cycle,
-but no flit lands later than it would have without the early read.
+front slot into the read address registers and reads it on the next edge.
+If the arbiter then picks that list, the read already under way is the
+pick's read, so the flit lands in the row bus register two edges after the
+pick. The list's next front follows into the registers while the list stays
+non-empty, so the rest of that stream also takes two edges. Any other pick
+takes the registers for its own slot, and no list is early in the cycle
+after it, so an early read never lands on the edge of an earlier pick's
+read and a flit never lands later than through the three-edge path. An
+unused early read is discarded, and error tails always take the three-edge
+path.
 
-A list that is still named in the next cycle without a pick becomes ready.
-The read already under way puts its front on the read data, and the input
-buffer moves the address registers on to the slot behind the front. If that
-cycle passes without a pick too, the arbiter loads the front into the row
-bus register with its valid bit low and holds it there. A pick of a ready
-list sets the valid bit only, so the flit lands one edge after the pick,
-and on that same edge the RAM reads the slot behind it. The address
-registers then move on by one slot per pick, which makes a run of ready
-picks stream at one flit per edge. For example, a follower whose blocked
-bit lands in cycle 198 is picked in cycle 198 and its first waiting flit is
-on the row bus in cycle 199, its second in cycle 200. A cycle without a
-pick while streaming loads the front into the row bus register again.
-
-The RAM enable comes from a register, so the slot behind the front is read
-whether or not the front is picked. A list therefore becomes ready only
-through idle cycles, and stops being ready when another list is picked,
-when another list receives a flit, when its own front is a tail that
-leaves, or when a truncation touches it. It then goes back to the early or
-three-edge path. A ready pick can never land on the edge of an earlier
-pick, because no pick of another list is in flight while a list is ready.
-While a list is ready the row bus register belongs to it, so the bypass
-waits. A new packet that arrives for another column in that time is
-written to its list and read through the three-edge path, two cycles later
-than through the bypass. A three-edge pick right behind a run of ready
-picks leaves the row bus idle for two cycles. Both can cost rate where one
-list waits for credit while other traffic of the input comes and goes, as
-in ``dr15_vc_past_stalled``. That known failure measured 0.331 flits per
-cycle on the full-size build with ready picks and 0.392 on the tree before
-the input-side pipelining. We have not measured how much of the difference
-the ready picks cause.
+A three-edge pick right behind early ones leaves the row bus idle for a
+cycle, which is why no list is named while other lists hold flits. New
+flits of another list can still arrive during an early stream and cause
+that idle cycle, but no flit lands later than it would have without the
+early read. The early naming is formed from the list and lock flops and
+from the pair arbiter's grant, and it only steers the read address
+registers, so the row bus register has one source per edge and no flit is
+held back for a later pick.
 
 A flit written to an empty list can instead go straight to the row bus
 register, one edge after its write, when its pair takes it at once: a head
@@ -721,27 +687,26 @@ credit as returned in the same cycle, so the landing costs the credit loop
 nothing. A blocked bit acts one cycle later than it would without the flop,
 which lets a VC that has just been blocked take one more shared slot. The
 read address register lengthens the loop by one cycle for flits picked from
-the RAM, but not for flits that take the bypass, an early read or a ready
-pick.
+the RAM, but not for flits that take the bypass or an early read.
 
-Ready picks matter most where a packet restarts after its blocked bit
-falls, as a DR-2 follower does behind an owner of the same input. The
-follower holds little more than its reserved slot in the row buffer, and
-the owner's flits left in the column buffer must cover the time from the
-blocked bit falling to the follower's next flit reaching the column
-channel. The landed blocked bit and the read address register each add a
-cycle to that time. The follower waits as the input's only queued list, so
-its front is held in the row bus register when the bit lands, and the ready
-picks take both cycles back.
+Early reads matter where a packet restarts after its blocked bit falls, as
+a DR-2 follower does behind an owner of the same input. The follower holds
+little more than its reserved slot in the row buffer, and the owner's flits
+left in the column buffer must cover the time from the blocked bit falling
+to the follower's next flit reaching the column channel. The landed blocked
+bit and the read address register each add a cycle to that time. The
+follower waits as the input's only queued list, so its front is already in
+the read address registers when the bit lands, and the early read takes one
+of the two cycles back. The follower loses the other, which the interface
+specification allows. Without early reads ``tb_ibuf_tile_stream`` measured
+35 cycles for the 33 flits of a follower written after its owner, one
+cycle over that limit, so the early reads stay.
 
 The arbiter keeps no flit data of its own. A flit is read only after its
 pick has taken its row-buffer credit, so a stalled pair holds nothing that
 another pair needs. This is what keeps the levels apart at an input: a
 level-1 packet never waits behind a level-0 packet of the same input that
-has no credit, because their pairs are served independently. The row bus
-register is the one place where a flit waits, either picked or as the
-held front of a ready list. A held front gives the register up as soon as
-any other list holds a flit, so it never stands in another pair's way.
+has no credit, because their pairs are served independently.
 
 Every list has a ``klv_wait_counter`` that counts while a head is at its
 front and not yet picked. A head reaches the age threshold there, makes its

@@ -849,7 +849,11 @@ a latency of ``n`` cycles.
      - at most ``AGE_THRESHOLD + 64`` cycles
 
 Every stage moves one flit per cycle per input and per output, and a head
-can follow a tail on the next cycle on one output VC.
+can follow a tail on the next cycle on one output VC. The one exception is
+a packet that waits for its output VC behind a packet of the same input
+(the DR-2 case). The owner streams at one flit per cycle, and the waiting
+packet may lose one cycle when it starts, so a 33-flit follower takes at
+most 34 cycles from its head to its tail on the link.
 
 Management interface
 --------------------

@@ -914,28 +914,28 @@ every list empty and every slot released.
    * - ``steady``
      - 90% load on all eight columns, 30% of packets 33 flits, row buffers
        draining at half rate, reset age threshold
-     - passed; 2,016 packets, 92 error tails, 25 marked tails, 161 early
-       picks, 29 ready picks (4 from the row bus register)
+     - passed; 1,998 packets, 83 error tails, 28 marked tails, 187 early
+       picks
    * - ``crowded``
      - full load on three columns, half the packets 33 flits, column 0
        draining at 3% and column 1 at 20%, VC 0 allowed the whole buffer
      - passed; the buffer reached all 256 slots and the row buffers all
-       eight shared slots, no early or ready pick
+       eight shared slots, no early pick
    * - ``escalating``
      - 95% load, uneven drain rates, an age threshold of 64 cycles
-     - passed; 2,525 packets, 68 error tails, 39 marked tails, 43 early
-       picks, 5 ready picks
+     - passed; 2,596 packets, 73 error tails, 39 marked tails, 41 early
+       picks
    * - ``lone``
      - 30% load on one column, 60% of packets 33 flits, row buffers draining
        at a quarter rate, truncations five times as often as ``steady``
-     - passed; 936 packets, 593 error tails, 17 marked tails, 207 early
-       picks, 365 ready picks (222 from the row bus register)
+     - passed; 936 packets, 593 error tails, 17 marked tails, 695 early
+       picks
 
-The testbench also counts the RAM picks that were read early and those
-that were ready (see "Row-bus arbiter" in the microarchitecture document).
-In ``crowded`` some other list always holds flits, so that seed reaches
-neither. The ``lone`` seed keeps one list queued at a time, so most of the
-ready picks and held fronts come from it. The four seeds take
+The testbench also counts the RAM picks that were read early (see
+"Row-bus arbiter" in the microarchitecture document). In ``crowded`` some
+other list always holds flits, so that seed makes none. The ``lone`` seed
+keeps one list queued at a time, so most of the early picks come from it.
+The four seeds take
 about 30 s of CPU to build and 20 s to run. The flush
 input (``fault_input_flush``) is held low, so a flush is covered only by the
 top-level port reset tests. The row-bus stamp is not checked here.
@@ -948,20 +948,19 @@ from a model. Two 33-flit packets of one input, on VCs 0 and 1, go to link
 VC 3 of one output. The testbench plays the input front against the reset
 allotment with a 10-cycle link credit return, gives no link credit until
 everything has piled up, and then gives one link credit per cycle. Each case
-requires the owner and the follower to take 33 cycles for their 33 flits,
-and the follower to start right after the owner's tail. The four cases
+requires the owner to take 33 cycles for its 33 flits and the follower at
+most 34, and the follower to start right after the owner's tail. The four
+cases
 write the two packets interleaved flit by flit or one after the other, each
 with one class for both packets or with two different classes. The
 ``+trace`` plusarg prints the pick, the row bus, the credits and blocked
 bits of the two VCs, the column channel and the link for every cycle with
 link credit.
 
-In its last run all four cases passed, with 33 cycles for the owner and
-the follower each and no cycle between them. Before the ready picks the
-follower took 34 cycles in both cases with one packet after the other, and
-before the early read 34 cycles (interleaved) and 35 cycles (one after the
-other). With the input buffer and the row-bus arbiter of the tree before
-the input-side pipelining, every case passes.
+In its last run all four cases passed with 33 cycles for the owner and no
+cycle between the packets. The follower took 33 cycles in the interleaved
+cases and 34 with one packet after the other. Without the early reads the
+follower took 35 cycles with one packet after the other, which fails.
 
 Column queues and escalation scope at the top level
 ---------------------------------------------------

@@ -1,16 +1,11 @@
 // Input buffer: IBUF_DEPTH flit slots shared by one linked list per column, VC and class
 //
-// Flit data sits in a 1R1W RAM and every flit is linked into its list at its
-// write, since it arrives with its final route. Heads, tails, non-empty bits
-// and the tail bit of every list front are flops, so the row-bus arbiter sees
-// all 256 lists without a RAM read. Free slots come from a fill counter after
-// reset and then from a stack threaded through the link flops. A pick is read
-// from the RAM a cycle later, through an address register per macro group.
-// When the arbiter names the list it expects to pick next, the register holds
-// that list's front already, and a pick of it is read on the next edge. If
-// the list stays named, its front moves on to the read data and then into the
-// row-bus register, with the next slot in the address register behind it, so
-// that its picks reach the row bus one edge later and back to back.
+// Flits sit in a 1R1W RAM, and the list heads, tails, links and front tail
+// bits sit in flops, so the row-bus arbiter sees every list without a RAM
+// read. Free slots come from a fill counter after reset and then from a stack
+// threaded through the link flops. A pick is read through an address register
+// per macro group, which in idle cycles holds the front of the arbiter's early
+// list so that a pick of that list is read one edge sooner.
 module klv_input_buffer
   import klv_pkg::*;
 (
@@ -35,8 +30,6 @@ module klv_input_buffer
     output int_flit_t                              buffer_arbiter_read_flit,
     output logic                                   buffer_arbiter_early_valid,
     output logic      [   LIST_W-1:0]              buffer_arbiter_early_list,
-    output logic                                   buffer_arbiter_ready_valid,
-    output logic                                   buffer_arbiter_ready_hold,
 
     // Picks from the row-bus arbiter
     input logic              arbiter_buffer_pop,
@@ -101,10 +94,6 @@ module klv_input_buffer
   logic                        address_early_q;
   logic                        early_valid_q;
   list_t                       early_list_q;
-  logic                        ready_valid_q;
-  logic                        ready_hold_q;
-  logic                        ahead_valid_q;
-  slot_t                       ahead_slot_q;
   logic       [   NUM_VCS-1:0] release_q;
 
   // Write and pick decode
@@ -346,68 +335,18 @@ module klv_input_buffer
   // there while the list stays non-empty. Any other pick takes the registers
   // for its own slot, and no list is early in the cycle after it, so an early
   // read never lands on the same edge as the read of an earlier pick.
-  //
-  // A list that stays named for one more cycle becomes ready: its front is in
-  // the read data and then held in the arbiter's row-bus register, and the
-  // address registers hold the slot behind it. A pick of a ready list lands
-  // on the next edge, and the slot behind it is read on that same edge, so
-  // a run of picks streams at one flit per edge. A cycle without a pick while
-  // streaming moves the front into the row-bus register again. The RAM enable
-  // comes from a register, so a ready list is only ever reached through idle
-  // cycles, never right behind a pick of another list.
-  list_t early_list;
-  slot_t early_head;
   logic  pop_early;
-  logic  pop_ready;
-  logic  pop_other;
-  logic  stay_ready;
-  logic  stream_on;
-  logic  ready_next;
   logic  early_next;
   slot_t early_slot;
-  slot_t second_slot;
-  logic  second_valid;
-  logic  ahead_next;
   slot_t read_slot;
   logic  read_next;
-  logic  early_marked;
 
-  assign early_list = early_list_q;
-  assign early_head = list_head_q[early_list];
-  assign early_marked = front_buffer_trunc_valid && (mark_list == early_list);
-
-  assign pop_early = arbiter_buffer_pop && early_valid_q && (arbiter_buffer_pop_list == early_list);
-  assign pop_ready = arbiter_buffer_pop && ready_valid_q && (arbiter_buffer_pop_list == early_list);
-  assign pop_other = arbiter_buffer_pop && !pop_early && !pop_ready;
-
-  assign stay_ready = !arbiter_buffer_pop && (early_valid_q || ready_valid_q)
-      && arbiter_buffer_early_valid && (arbiter_buffer_early_list == early_list) && !early_marked;
-  assign stream_on = pop_ready && ahead_valid_q && !front_tail_q[early_list] && !early_marked;
-  assign ready_next = stream_on || stay_ready;
-
-  assign early_next = arbiter_buffer_pop ? ((pop_early || (pop_ready && !stream_on)) && !pop_single)
-      : (arbiter_buffer_early_valid && !stay_ready);
+  assign pop_early = arbiter_buffer_pop && early_valid_q
+      && (arbiter_buffer_pop_list == early_list_q);
+  assign early_next = arbiter_buffer_pop ? (pop_early && !pop_single) : arbiter_buffer_early_valid;
   assign early_slot = arbiter_buffer_pop ? pop_link : list_head_q[arbiter_buffer_early_list];
-
-  // Slot behind the front of the next cycle
-  assign second_slot = stream_on ? link_q[ahead_slot_q] : link_q[early_head];
-  assign second_valid = stream_on ? (ahead_slot_q != list_tail_q[early_list])
-      : (early_head != list_tail_q[early_list]);
-  assign ahead_next = ready_next && second_valid;
-
-  always_comb begin
-    if (pop_other) begin
-      read_slot = pop_slot;
-    end else if (ahead_next) begin
-      read_slot = second_slot;
-    end else if (stay_ready) begin
-      read_slot = early_head;
-    end else begin
-      read_slot = early_slot;
-    end
-  end
-
-  assign read_next = pop_other || early_next || ahead_next || stay_ready;
+  assign read_slot = (arbiter_buffer_pop && !pop_early) ? pop_slot : early_slot;
+  assign read_next = (arbiter_buffer_pop && !pop_early) || early_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -423,26 +362,6 @@ module klv_input_buffer
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_valid_q <= 1'b0;
-      ready_hold_q  <= 1'b0;
-      ahead_valid_q <= 1'b0;
-      ahead_slot_q  <= '0;
-    end else if (fault_input_flush) begin
-      ready_valid_q <= 1'b0;
-      ready_hold_q  <= 1'b0;
-      ahead_valid_q <= 1'b0;
-    end else begin
-      ready_valid_q <= ready_next;
-      ready_hold_q  <= stay_ready && ready_valid_q;
-      ahead_valid_q <= ahead_next;
-      if (ahead_next) begin
-        ahead_slot_q <= second_slot;
-      end
-    end
-  end
-
   // Read address stage. The slot leaves the free-list count here and comes
   // back through the freed register once it has been read.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -453,7 +372,7 @@ module klv_input_buffer
       address_early_q <= 1'b0;
     end else begin
       address_valid_q <= arbiter_buffer_pop;
-      address_early_q <= pop_early || pop_ready;
+      address_early_q <= pop_early;
       if (arbiter_buffer_pop) begin
         address_slot_q <= pop_slot;
         address_mark_q <= pop_info.mark;
@@ -518,8 +437,6 @@ module klv_input_buffer
         read_mark_q <= pop_info.mark;
       end else if (read_late) begin
         read_mark_q <= address_mark_q;
-      end else if (ready_next) begin
-        read_mark_q <= info_q[stream_on ? ahead_slot_q : early_head].mark;
       end
     end
   end
@@ -556,7 +473,5 @@ module klv_input_buffer
   assign buffer_front_release        = release_q;
   assign buffer_arbiter_early_valid  = early_valid_q;
   assign buffer_arbiter_early_list   = early_list_q;
-  assign buffer_arbiter_ready_valid  = ready_valid_q;
-  assign buffer_arbiter_ready_hold   = ready_hold_q;
 
 endmodule

@@ -18,7 +18,6 @@ module klv_input_busy
     input  logic                         front_buffer_valid,
     input  logic                         buffer_read_valid,
     input  logic                         arbiter_bypass,
-    input  logic                         arbiter_busy_ready_sent,
     /* verilator lint_off UNUSEDSIGNAL */  // framing, VC and route only
     input  int_flit_t                    front_buffer_flit,
     input  int_flit_t                    buffer_read_flit,
@@ -118,17 +117,11 @@ module klv_input_busy
   end
 
   // Buffer contents for the flush count. A flit is held from its buffer
-  // write until its RAM read, or for a ready pick until it is in the row bus
-  // register, the two never in one cycle. A packet is complete in the buffer
-  // while its tail is held with poison clear; a truncated or poisoned packet
-  // was counted under its own reason already. By the flush the link has been
-  // down for 16 cycles, so every packet held has its tail or its error-tail
-  // mark.
+  // write until its RAM read. A packet is complete in the buffer while its
+  // tail is held with poison clear; a truncated or poisoned packet was
+  // counted under its own reason already. By the flush the link has been down
+  // for 16 cycles, so every packet held has its tail or its error-tail mark.
   logic                                          store;
-  logic                                          leave_valid;
-  /* verilator lint_off UNUSEDSIGNAL */  // framing and VC only
-  int_flit_t                                     leave_flit;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                          complete_up;
   logic                                          complete_down;
   logic         [   NUM_VCS-1:0]                 held_up;
@@ -141,9 +134,7 @@ module klv_input_busy
 
   assign store = front_buffer_valid && !arbiter_bypass;
   assign complete_up = store && front_buffer_flit.tail && !front_buffer_flit.poison;
-  assign leave_valid = buffer_read_valid || arbiter_busy_ready_sent;
-  assign leave_flit = buffer_read_valid ? buffer_read_flit : input_rowbus_flit;
-  assign complete_down = leave_valid && leave_flit.tail && !leave_flit.poison;
+  assign complete_down = buffer_read_valid && buffer_read_flit.tail && !buffer_read_flit.poison;
 
   // Reads of flits popped up to the flush cycle still arrive after it, so
   // the count is taken a few cycles later
@@ -161,7 +152,7 @@ module klv_input_busy
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_held
     assign held_up[v]   = store && (front_buffer_flit.vc == vc_t'(v));
-    assign held_down[v] = leave_valid && (leave_flit.vc == vc_t'(v));
+    assign held_down[v] = buffer_read_valid && (buffer_read_flit.vc == vc_t'(v));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

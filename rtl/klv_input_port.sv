@@ -76,9 +76,6 @@ module klv_input_port
   logic                                     arbiter_buffer_bypass;
   logic                                     buffer_arbiter_early_valid;
   logic        [   LIST_W-1:0]              buffer_arbiter_early_list;
-  logic                                     arbiter_busy_ready_sent;
-  logic                                     buffer_arbiter_ready_valid;
-  logic                                     buffer_arbiter_ready_hold;
   logic                                     arbiter_buffer_early_valid;
   logic        [   LIST_W-1:0]              arbiter_buffer_early_list;
 
@@ -167,8 +164,6 @@ module klv_input_port
       .arbiter_buffer_bypass      (arbiter_buffer_bypass),
       .buffer_arbiter_early_valid (buffer_arbiter_early_valid),
       .buffer_arbiter_early_list  (buffer_arbiter_early_list),
-      .buffer_arbiter_ready_valid (buffer_arbiter_ready_valid),
-      .buffer_arbiter_ready_hold  (buffer_arbiter_ready_hold),
       .arbiter_buffer_early_valid (arbiter_buffer_early_valid),
       .arbiter_buffer_early_list  (arbiter_buffer_early_list)
   );
@@ -189,11 +184,8 @@ module klv_input_port
       .arbiter_buffer_bypass      (arbiter_buffer_bypass),
       .buffer_arbiter_early_valid (buffer_arbiter_early_valid),
       .buffer_arbiter_early_list  (buffer_arbiter_early_list),
-      .buffer_arbiter_ready_valid (buffer_arbiter_ready_valid),
-      .buffer_arbiter_ready_hold  (buffer_arbiter_ready_hold),
       .arbiter_buffer_early_valid (arbiter_buffer_early_valid),
       .arbiter_buffer_early_list  (arbiter_buffer_early_list),
-      .arbiter_busy_ready_sent    (arbiter_busy_ready_sent),
       .cfg_class_weight           (cfg_global.class_weight),
       .cfg_age_threshold          (cfg_global.age_threshold),
       .age_clock                  (age_clock),
@@ -206,20 +198,19 @@ module klv_input_port
   );
 
   klv_input_busy u_input_busy (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .fault_input_flush      (fault_input_flush),
-      .front_buffer_valid     (front_buffer_valid),
-      .buffer_read_valid      (buffer_arbiter_read_valid),
-      .arbiter_bypass         (arbiter_buffer_bypass),
-      .arbiter_busy_ready_sent(arbiter_busy_ready_sent),
-      .front_buffer_flit      (adaptive_buffer_flit),
-      .buffer_read_flit       (buffer_arbiter_read_flit),
-      .input_rowbus_flit      (input_rowbus_flit),
-      .input_rowbus_valid     (input_rowbus_valid),
-      .input_busy             (input_busy),
-      .input_quiet            (input_quiet),
-      .input_flush            (input_flush)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fault_input_flush (fault_input_flush),
+      .front_buffer_valid(front_buffer_valid),
+      .buffer_read_valid (buffer_arbiter_read_valid),
+      .arbiter_bypass    (arbiter_buffer_bypass),
+      .front_buffer_flit (adaptive_buffer_flit),
+      .buffer_read_flit  (buffer_arbiter_read_flit),
+      .input_rowbus_flit (input_rowbus_flit),
+      .input_rowbus_valid(input_rowbus_valid),
+      .input_busy        (input_busy),
+      .input_quiet       (input_quiet),
+      .input_flush       (input_flush)
   );
 
 endmodule

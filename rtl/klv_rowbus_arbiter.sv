@@ -1,16 +1,12 @@
-// Row-bus arbiter: one flit per cycle from the 256 input lists to the row
+// Row-bus arbiter: one flit per cycle from the input lists to the row
 //
 // Each (column, VC) pair has at most one open packet, locked from head to
-// tail. A pair without one picks its next head among its four class lists,
-// and one pick over the 64 pairs chooses the flit of the cycle among those
-// that the row-buffer credit rule allows: escalated heads and the packets they
-// wait behind first, then classes with deficit left, round robin among equals.
-// A pick from the RAM, or a synthesized error tail, lands on the row bus three
-// edges later, or two when the input buffer has the front of that list in its
-// read address registers already, or one when that front is ready in the read
-// data or held in the row-bus register. A flit written into an empty list can
-// instead go straight to the row bus one edge later, in a cycle with no queue
-// front to serve and no pick in flight.
+// tail, and a pair without one picks its next head among its four class
+// lists. One pick over the pairs then takes the flit of the cycle among those
+// that the row-buffer credit rule allows, escalated heads and the packets they
+// wait behind first, then classes with deficit left. Picked flits are read
+// from the input buffer RAM, and a flit written into an empty list can go
+// straight to the row bus instead.
 module klv_rowbus_arbiter
   import klv_pkg::*;
 (
@@ -28,16 +24,11 @@ module klv_rowbus_arbiter
     input  int_flit_t                              buffer_arbiter_read_flit,
     input  logic                                   buffer_arbiter_early_valid,
     input  logic      [   LIST_W-1:0]              buffer_arbiter_early_list,
-    input  logic                                   buffer_arbiter_ready_valid,
-    input  logic                                   buffer_arbiter_ready_hold,
     output logic                                   arbiter_buffer_pop,
     output logic      [   LIST_W-1:0]              arbiter_buffer_pop_list,
     output logic                                   arbiter_buffer_bypass,
     output logic                                   arbiter_buffer_early_valid,
     output logic      [   LIST_W-1:0]              arbiter_buffer_early_list,
-
-    // Drain and flush counts
-    output logic arbiter_busy_ready_sent,
 
     // Arbitration configuration
     input logic   [NUM_SCLASSES-1:0][WEIGHT_W-1:0] cfg_class_weight,
@@ -90,7 +81,6 @@ module klv_rowbus_arbiter
   stamp_t                                       read_stage_stamp_q;
 
   logic                                         rowbus_valid_q;
-  logic                                         ready_sent_q;
   int_flit_t                                    rowbus_flit_q;
   stamp_t                                       rowbus_stamp_q;
 
@@ -174,10 +164,9 @@ module klv_rowbus_arbiter
     column_t'(buffer_arbiter_bypass_flit.out_port), buffer_arbiter_bypass_flit.vc
   });
   // The bypass takes the row bus only when no queue front asks for it and no
-  // pick is in flight, so it never waits on the pick over the pairs. A ready
-  // list owns the row-bus register, so the bypass waits for it too.
+  // pick is in flight, so it never waits on the pick over the pairs
   assign bypass_allowed = buffer_arbiter_bypass_valid && !staged_valid_q && !read_stage_valid_q
-      && !buffer_arbiter_ready_valid && !(|queue_request) && !fault_input_flush;
+      && !(|queue_request) && !fault_input_flush;
 
   logic    [NUM_INPUT_PAIRS-1:0] ram_request;
   logic    [NUM_INPUT_PAIRS-1:0] bypass_request;
@@ -359,19 +348,15 @@ module klv_rowbus_arbiter
 
   // Early list. In a cycle without a pick an open packet with a flit queued
   // is waiting for row-buffer credit. When its list is the only non-empty
-  // one we name it, so that its restart is read on the edge after its pick,
-  // and once named for two cycles it is ready and lands on that edge. This
-  // is what keeps a follower that waited behind an owner of the same input
-  // on time. With other lists queued, a three-edge pick right behind the
-  // early ones would leave the row bus idle, so we name none.
+  // one we name it, so that its restart is read on the edge after its pick.
+  // This is what keeps a follower that waited behind an owner of the same
+  // input on time. With other lists queued, a three-edge pick right behind
+  // the early ones would leave the row bus idle for a cycle, so we name none.
   logic  pick_early;
-  logic  pick_ready;
   logic  early_found;
   list_t early_list;
 
   assign pick_early = pick_ram && buffer_arbiter_early_valid
-      && (arbiter_buffer_pop_list == buffer_arbiter_early_list);
-  assign pick_ready = pick_ram && buffer_arbiter_ready_valid
       && (arbiter_buffer_pop_list == buffer_arbiter_early_list);
 
   always_comb begin
@@ -518,7 +503,7 @@ module klv_rowbus_arbiter
       staged_pair_q  <= '0;
       staged_list_q  <= '0;
     end else begin
-      staged_valid_q <= (pick_ram && !pick_ready) || pick_error_tail;
+      staged_valid_q <= pick_ram || pick_error_tail;
       staged_early_q <= pick_early;
       if (pick_ram || pick_error_tail) begin
         staged_pair_q <= grant_index;
@@ -556,21 +541,17 @@ module klv_rowbus_arbiter
   end
 
   // Row bus register. The data select uses registered state only, so the
-  // pick drives the valid flop and not the wide data flops. A ready front is
-  // loaded whether or not it is picked, and is then held until its pick.
-  logic      ready_stream;
+  // pick drives the valid flop and not the wide data flops.
   logic      rowbus_valid_next;
   logic      rowbus_load;
   int_flit_t rowbus_next;
   stamp_t    rowbus_stamp_next;
 
-  assign ready_stream = buffer_arbiter_ready_valid && !buffer_arbiter_ready_hold;
-  assign rowbus_valid_next = pick_bypass || read_stage_valid_q || early_read || pick_ready;
-  assign rowbus_load = !buffer_arbiter_ready_hold
-      && (buffer_arbiter_bypass_valid || read_stage_valid_q || early_read || ready_stream);
+  assign rowbus_valid_next = pick_bypass || read_stage_valid_q || early_read;
+  assign rowbus_load = buffer_arbiter_bypass_valid || read_stage_valid_q || early_read;
 
   always_comb begin
-    if (buffer_arbiter_read_valid || ready_stream) begin
+    if (buffer_arbiter_read_valid) begin
       rowbus_next = buffer_arbiter_read_flit;
     end else if (read_stage_valid_q) begin
       rowbus_next = error_tail_flit;
@@ -582,10 +563,8 @@ module klv_rowbus_arbiter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rowbus_valid_q <= 1'b0;
-      ready_sent_q   <= 1'b0;
     end else begin
       rowbus_valid_q <= rowbus_valid_next;
-      ready_sent_q   <= pick_ready;
     end
   end
 
@@ -627,10 +606,9 @@ module klv_rowbus_arbiter
     end
   end
 
-  assign rowbus_lift             = lift_q;
-  assign input_rowbus_valid      = rowbus_valid_q;
-  assign input_rowbus_flit       = rowbus_flit_q;
-  assign input_rowbus_stamp      = rowbus_stamp_q;
-  assign arbiter_busy_ready_sent = ready_sent_q;
+  assign rowbus_lift        = lift_q;
+  assign input_rowbus_valid = rowbus_valid_q;
+  assign input_rowbus_flit  = rowbus_flit_q;
+  assign input_rowbus_stamp = rowbus_stamp_q;
 
 endmodule

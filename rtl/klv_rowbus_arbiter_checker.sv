@@ -31,8 +31,6 @@ module klv_rowbus_arbiter_checker
     input logic                                                            staged_valid,
     input logic                                                            staged_early,
     input logic                                                            pick_early,
-    input logic                                                            pick_ready,
-    input logic                                                            ready_hold,
     input logic                                                            read_stage_valid,
     input logic                                                            read_valid,
     input logic                                                            rowbus_valid,
@@ -184,28 +182,8 @@ module klv_rowbus_arbiter_checker
 
   read_follows_pick :
   assert property (@(posedge clk) disable iff (in_reset) ##2 read_valid
-      == ($past(pick_ram && !pick_early && !pick_ready, 2) || $past(pick_early)))
+      == ($past(pick_ram && !pick_early, 2) || $past(pick_early)))
   else $error("input buffer read data %b without a RAM pick", read_valid);
-
-  // A ready front lands on the next edge, so nothing else may be on its way
-  ready_pick_alone :
-  assert property (@(posedge clk) disable iff (in_reset)
-      pick_ready |-> !read_valid && !read_stage_valid && !(staged_valid && staged_early))
-  else $error("ready row-bus pick collides with a pick in flight");
-
-  ready_pick_lands_next :
-  assert property (@(posedge clk) disable iff (in_reset) pick_ready |=> rowbus_valid && !rowbus_flit.head)
-  else $error("ready row-bus pick did not land as a body flit on the next edge");
-
-  held_front_keeps_bus :
-  assert property (@(posedge clk) disable iff (in_reset) ready_hold |-> !pick_bypass)
-  else $error("row-bus bypass while a ready front holds the row-bus register");
-
-  ready_pick_after_hold :
-  cover property (@(posedge clk) disable iff (in_reset) pick_ready && ready_hold);
-
-  ready_picks_stream :
-  cover property (@(posedge clk) disable iff (in_reset) pick_ready ##1 pick_ready ##1 pick_ready);
 
   staged_covers_read :
   assert property (@(posedge clk) disable iff (in_reset)
@@ -293,8 +271,6 @@ bind klv_rowbus_arbiter klv_rowbus_arbiter_checker u_rowbus_arbiter_checker (
     .staged_valid      (staged_valid_q),
     .staged_early      (staged_early_q),
     .pick_early        (pick_early),
-    .pick_ready        (pick_ready),
-    .ready_hold        (buffer_arbiter_ready_hold),
     .read_stage_valid  (read_stage_valid_q),
     .read_valid        (buffer_arbiter_read_valid),
     .rowbus_valid      (rowbus_valid_q),

@@ -1,5 +1,5 @@
 // Two 33-flit packets of one input on different arrival VCs meet on one output VC;
-// whichever owns it must stream at one flit per cycle
+// whichever owns it must stream at one flit per cycle, and the follower may lose one cycle
 `include "link_fault_helpers.svh"
 
 localparam int Dr2OutVc = 3;
@@ -98,11 +98,12 @@ task automatic test_dr2_owner_streams();
   tb_figure("dr2_owner_cycles_per_flit", real'(span + 1) / real'(MAX_PKT_LEN), "<=", 1.0);
   tb_figure("dr2_follower_cycles_per_flit",
             real'(dr2_last_cycle[follower] - dr2_first_cycle[follower] + 1) / real'(MAX_PKT_LEN),
-            "<=", 1.0);
+            "<=", real'(MAX_PKT_LEN + 1) / real'(MAX_PKT_LEN));
   if (span != MAX_PKT_LEN - 1) begin
     tb_fail($sformatf("owner took %0d cycles for %0d flits", span + 1, MAX_PKT_LEN));
   end
-  if (dr2_last_cycle[follower] - dr2_first_cycle[follower] != MAX_PKT_LEN - 1) begin
+  // The RAM address register may cost the follower one cycle when it unblocks
+  if (dr2_last_cycle[follower] - dr2_first_cycle[follower] > MAX_PKT_LEN) begin
     tb_fail($sformatf("follower took %0d cycles for %0d flits",
                       dr2_last_cycle[follower] - dr2_first_cycle[follower] + 1, MAX_PKT_LEN));
   end

@@ -51,8 +51,6 @@ module tb_ibuf_rowbus;
   logic arbiter_buffer_bypass;
   logic buffer_arbiter_early_valid;
   logic [LIST_W-1:0] buffer_arbiter_early_list;
-  logic buffer_arbiter_ready_valid;
-  logic buffer_arbiter_ready_hold;
   logic arbiter_buffer_early_valid;
   logic [LIST_W-1:0] arbiter_buffer_early_list;
 
@@ -87,8 +85,6 @@ module tb_ibuf_rowbus;
       .arbiter_buffer_bypass      (arbiter_buffer_bypass),
       .buffer_arbiter_early_valid (buffer_arbiter_early_valid),
       .buffer_arbiter_early_list  (buffer_arbiter_early_list),
-      .buffer_arbiter_ready_valid (buffer_arbiter_ready_valid),
-      .buffer_arbiter_ready_hold  (buffer_arbiter_ready_hold),
       .arbiter_buffer_early_valid (arbiter_buffer_early_valid),
       .arbiter_buffer_early_list  (arbiter_buffer_early_list)
   );
@@ -109,8 +105,6 @@ module tb_ibuf_rowbus;
       .arbiter_buffer_bypass      (arbiter_buffer_bypass),
       .buffer_arbiter_early_valid (buffer_arbiter_early_valid),
       .buffer_arbiter_early_list  (buffer_arbiter_early_list),
-      .buffer_arbiter_ready_valid (buffer_arbiter_ready_valid),
-      .buffer_arbiter_ready_hold  (buffer_arbiter_ready_hold),
       .arbiter_buffer_early_valid (arbiter_buffer_early_valid),
       .arbiter_buffer_early_list  (arbiter_buffer_early_list),
       .cfg_class_weight           (cfg_class_weight),
@@ -152,8 +146,6 @@ module tb_ibuf_rowbus;
   longint total_error_tails;
   longint total_marked;
   longint total_early;
-  longint total_ready;
-  longint total_held;
   longint shared_arrivals;
   longint late_blocked_arrivals;
   int most_shared;
@@ -340,17 +332,11 @@ module tb_ibuf_rowbus;
     end
   endfunction
 
-  // RAM picks whose slot the input buffer had in its read address registers already, and
-  // those whose flit was ready in the read data or the row-bus register
+  // RAM picks whose slot the input buffer had in its read address registers already
   always @(negedge clk) begin
     if (rst_n && arbiter_buffer_pop && buffer_arbiter_early_valid
         && arbiter_buffer_pop_list == buffer_arbiter_early_list) begin
       total_early++;
-    end
-    if (rst_n && arbiter_buffer_pop && buffer_arbiter_ready_valid
-        && arbiter_buffer_pop_list == buffer_arbiter_early_list) begin
-      total_ready++;
-      if (buffer_arbiter_ready_hold) total_held++;
     end
   end
 
@@ -476,8 +462,6 @@ module tb_ibuf_rowbus;
     total_error_tails = 0;
     total_marked = 0;
     total_early = 0;
-    total_ready = 0;
-    total_held = 0;
     shared_arrivals = 0;
     late_blocked_arrivals = 0;
     most_shared = 0;
@@ -547,8 +531,7 @@ module tb_ibuf_rowbus;
     if (buffer_arbiter_list_valid != '0) fail("a list is still valid after the drain");
     $display("seed %s: %0d packets, %0d row-bus flits, %0d error tails, %0d marked tails",
              seed.name, next_packet, total_rowbus, total_error_tails, total_marked);
-    $display("seed %s: %0d RAM picks read early, %0d ready (%0d of them held on the row bus)",
-             seed.name, total_early, total_ready, total_held);
+    $display("seed %s: %0d RAM picks read early", seed.name, total_early);
     $display("%s", $sformatf({"seed %s: %0d flits took a shared row-buffer slot, %0d of them ",
                               "within %0d cycles of a blocked bit rising; at most %0d shared ",
                               "slots in use and %0d input slots held"}, seed.name,

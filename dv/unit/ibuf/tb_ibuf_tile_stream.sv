@@ -39,8 +39,6 @@ module tb_ibuf_tile_stream;
   logic arbiter_buffer_bypass;
   logic buffer_arbiter_early_valid;
   logic [LIST_W-1:0] buffer_arbiter_early_list;
-  logic buffer_arbiter_ready_valid;
-  logic buffer_arbiter_ready_hold;
   logic arbiter_buffer_early_valid;
   logic [LIST_W-1:0] arbiter_buffer_early_list;
 
@@ -105,8 +103,6 @@ module tb_ibuf_tile_stream;
       .arbiter_buffer_bypass      (arbiter_buffer_bypass),
       .buffer_arbiter_early_valid (buffer_arbiter_early_valid),
       .buffer_arbiter_early_list  (buffer_arbiter_early_list),
-      .buffer_arbiter_ready_valid (buffer_arbiter_ready_valid),
-      .buffer_arbiter_ready_hold  (buffer_arbiter_ready_hold),
       .arbiter_buffer_early_valid (arbiter_buffer_early_valid),
       .arbiter_buffer_early_list  (arbiter_buffer_early_list)
   );
@@ -127,8 +123,6 @@ module tb_ibuf_tile_stream;
       .arbiter_buffer_bypass      (arbiter_buffer_bypass),
       .buffer_arbiter_early_valid (buffer_arbiter_early_valid),
       .buffer_arbiter_early_list  (buffer_arbiter_early_list),
-      .buffer_arbiter_ready_valid (buffer_arbiter_ready_valid),
-      .buffer_arbiter_ready_hold  (buffer_arbiter_ready_hold),
       .arbiter_buffer_early_valid (arbiter_buffer_early_valid),
       .arbiter_buffer_early_list  (arbiter_buffer_early_list),
       .cfg_class_weight           (cfg_global.class_weight),
@@ -386,7 +380,10 @@ module tb_ibuf_tile_stream;
       $display("case %s: owner vc %0d %0d flits in %0d cycles, follower %0d cycles later, %0d flits in %0d cycles",
                name, owner, MAX_PKT_LEN, owner_span, gap, MAX_PKT_LEN, follower_span);
       if (owner_span != MAX_PKT_LEN) fail($sformatf("owner took %0d cycles", owner_span));
-      if (follower_span != MAX_PKT_LEN) fail($sformatf("follower took %0d cycles", follower_span));
+      // The follower may lose one cycle when it unblocks, to the RAM address register
+      if (follower_span > MAX_PKT_LEN + 1) begin
+        fail($sformatf("follower took %0d cycles", follower_span));
+      end
       if (gap != 0) fail($sformatf("follower started %0d cycles after the owner", gap));
     end
     $display("TEST ibuf_tile_stream CASE %s %s", name, (errors == failed_before) ? "PASS" : "FAIL");

@@ -46,8 +46,6 @@ module tb_input_buffer;
   logic                                    arbiter_buffer_bypass;
   logic buffer_arbiter_early_valid;
   logic [LIST_W-1:0] buffer_arbiter_early_list;
-  logic buffer_arbiter_ready_valid;
-  logic buffer_arbiter_ready_hold;
   logic arbiter_buffer_early_valid;
   logic [LIST_W-1:0] arbiter_buffer_early_list;
 
@@ -72,8 +70,6 @@ module tb_input_buffer;
       .arbiter_buffer_bypass      (arbiter_buffer_bypass),
       .buffer_arbiter_early_valid (buffer_arbiter_early_valid),
       .buffer_arbiter_early_list  (buffer_arbiter_early_list),
-      .buffer_arbiter_ready_valid (buffer_arbiter_ready_valid),
-      .buffer_arbiter_ready_hold  (buffer_arbiter_ready_hold),
       .arbiter_buffer_early_valid (arbiter_buffer_early_valid),
       .arbiter_buffer_early_list  (arbiter_buffer_early_list)
   );
@@ -102,8 +98,6 @@ module tb_input_buffer;
       .arbiter_buffer_bypass      (arbiter_buffer_bypass),
       .buffer_arbiter_early_valid (buffer_arbiter_early_valid),
       .buffer_arbiter_early_list  (buffer_arbiter_early_list),
-      .buffer_arbiter_ready_valid (buffer_arbiter_ready_valid),
-      .buffer_arbiter_ready_hold  (buffer_arbiter_ready_hold),
       .arbiter_buffer_early_valid (arbiter_buffer_early_valid),
       .arbiter_buffer_early_list  (arbiter_buffer_early_list),
       .cfg_class_weight           (class_weight),

@@ -49,9 +49,6 @@ module tb_input_busy;
   logic                                    arbiter_buffer_bypass;
   logic buffer_arbiter_early_valid;
   logic [LIST_W-1:0] buffer_arbiter_early_list;
-  logic arbiter_busy_ready_sent;
-  logic buffer_arbiter_ready_valid;
-  logic buffer_arbiter_ready_hold;
   logic arbiter_buffer_early_valid;
   logic [LIST_W-1:0] arbiter_buffer_early_list;
 
@@ -80,8 +77,6 @@ module tb_input_busy;
       .arbiter_buffer_bypass      (arbiter_buffer_bypass),
       .buffer_arbiter_early_valid (buffer_arbiter_early_valid),
       .buffer_arbiter_early_list  (buffer_arbiter_early_list),
-      .buffer_arbiter_ready_valid (buffer_arbiter_ready_valid),
-      .buffer_arbiter_ready_hold  (buffer_arbiter_ready_hold),
       .arbiter_buffer_early_valid (arbiter_buffer_early_valid),
       .arbiter_buffer_early_list  (arbiter_buffer_early_list)
   );
@@ -110,11 +105,8 @@ module tb_input_busy;
       .arbiter_buffer_bypass      (arbiter_buffer_bypass),
       .buffer_arbiter_early_valid (buffer_arbiter_early_valid),
       .buffer_arbiter_early_list  (buffer_arbiter_early_list),
-      .buffer_arbiter_ready_valid (buffer_arbiter_ready_valid),
-      .buffer_arbiter_ready_hold  (buffer_arbiter_ready_hold),
       .arbiter_buffer_early_valid (arbiter_buffer_early_valid),
       .arbiter_buffer_early_list  (arbiter_buffer_early_list),
-      .arbiter_busy_ready_sent    (arbiter_busy_ready_sent),
       .cfg_class_weight           (class_weight),
       .cfg_age_threshold          (age_threshold),
       .age_clock                  ('0),
@@ -132,7 +124,6 @@ module tb_input_busy;
       .front_buffer_valid(front_buffer_valid),
       .buffer_read_valid (buffer_arbiter_read_valid),
       .arbiter_bypass    (arbiter_buffer_bypass),
-      .arbiter_busy_ready_sent(arbiter_busy_ready_sent),
       .front_buffer_flit (front_buffer_flit),
       .buffer_read_flit  (buffer_arbiter_read_flit),
       .input_rowbus_flit (input_rowbus_flit),
