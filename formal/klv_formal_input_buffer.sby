@@ -1,4 +1,4 @@
-# Input buffer: per-list order, no loss or duplication, truncation marks or error tails, slot returns (bounded, depth 8)
+# Input buffer under every pick (pop, bypass, early read): per-list order, no loss or duplication, one owner per slot, truncation marks or error tails, slot returns (bounded, depth 8)
 
 [tasks]
 bmc

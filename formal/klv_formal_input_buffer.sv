@@ -2,11 +2,11 @@
 //
 // The harness plays the input front and the row-bus arbiter. It writes only
 // while a slot is free, keeps packets framed per arrival VC with the route of
-// their head, truncates only an open packet, and pops or bypasses only what
-// the arbiter may. It makes no early picks, so every pop goes through the
-// read address register. Two tracked flits of one list must come out of the
-// read stage intact and in order, and every truncation either marks the last
-// flit of its VC or asks for an error tail.
+// their head, truncates only an open packet, and makes every pick the arbiter
+// can: a pop of any non-empty list, the bypass of a write into an empty list,
+// and the early naming of any non-empty list in a cycle without a pop. Two
+// tracked flits of one list must come out of the read stage intact and in
+// order, and a slot is never handed out while its flit waits.
 module klv_formal_input_buffer
   import klv_pkg::*;
 #(
@@ -26,6 +26,8 @@ module klv_formal_input_buffer
     input logic                   bypass_request,
     input logic                   pop_request,
     input logic      [LIST_W-1:0] pop_list,
+    input logic                   early_request,
+    input logic      [LIST_W-1:0] early_list,
     input logic                   trunc_request,
     input vc_t                    trunc_vc,
     input logic                   track_first,
@@ -53,8 +55,11 @@ module klv_formal_input_buffer
     logic               last;
     logic               marked;
     logic               check;
+    logic               early;
     int_flit_t          flit;
   } tracked_flit_t;
+
+  typedef logic [IBUF_ADDR_W-1:0] slot_t;
 
   typedef logic [LIST_W-1:0] list_t;
 
@@ -89,6 +94,9 @@ module klv_formal_input_buffer
   logic                                       pop;
   logic                                       bypass;
   logic                                       store;
+  logic                                       early;
+  logic                                       early_valid;
+  list_t                                      early_named;
 
   // Front side
   logic                                       head_ok;
@@ -125,6 +133,7 @@ module klv_formal_input_buffer
   assign bypass = bypass_request && front_valid && (model_count_q[write_list] == '0);
   assign pop = pop_request && !bypass && (model_count_q[pop_list] != '0);
   assign store = front_valid && !bypass;
+  assign early = early_request && !pop && (model_count_q[early_list] != '0);
 
   klv_input_buffer u_buffer (
       .clk                        (clk),
@@ -145,10 +154,10 @@ module klv_formal_input_buffer
       .arbiter_buffer_pop         (pop),
       .arbiter_buffer_pop_list    (pop_list),
       .arbiter_buffer_bypass      (bypass),
-      .buffer_arbiter_early_valid (),
-      .buffer_arbiter_early_list  (),
-      .arbiter_buffer_early_valid (1'b0),
-      .arbiter_buffer_early_list  ('0)
+      .buffer_arbiter_early_valid (early_valid),
+      .buffer_arbiter_early_list  (early_named),
+      .arbiter_buffer_early_valid (early),
+      .arbiter_buffer_early_list  (early_list)
   );
 
   // Shadow counts. A popped slot stays taken while its address waits in the
@@ -181,6 +190,37 @@ module klv_formal_input_buffer
       end else if (store_here != pop_here) begin
         model_count_q[l] <= store_here ? model_count_q[l] + ONE : model_count_q[l] - ONE;
       end
+    end
+  end
+
+  // Early list. A named list stays early through its own pops while it
+  // holds a flit behind the one popped, and any other pop ends it.
+  logic  model_early_q;
+  list_t model_early_list_q;
+  logic  pop_early;
+  logic  model_early_next;
+  logic  early_pop_q;
+  logic  late_pop_q;
+  logic  late_pop_qq;
+
+  assign pop_early = pop && model_early_q && (pop_list == model_early_list_q);
+  assign model_early_next = pop ? (pop_early && (model_count_q[pop_list] > ONE)) : early;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_early_q      <= 1'b0;
+      model_early_list_q <= '0;
+      early_pop_q        <= 1'b0;
+      late_pop_q         <= 1'b0;
+      late_pop_qq        <= 1'b0;
+    end else begin
+      model_early_q <= model_early_next;
+      if (!pop) begin
+        model_early_list_q <= early_list;
+      end
+      early_pop_q <= pop_early;
+      late_pop_q  <= pop && !pop_early;
+      late_pop_qq <= late_pop_q;
     end
   end
 
@@ -252,6 +292,7 @@ module klv_formal_input_buffer
   tracked_flit_t first_next;
   tracked_flit_t second_next;
   list_t         tracked_list_q;
+  slot_t         first_slot_q;
   logic          pick_first;
   logic          pick_second;
   logic          tracked_pop;
@@ -268,6 +309,15 @@ module klv_formal_input_buffer
       tracked_list_q <= '0;
     end else if (pick_first) begin
       tracked_list_q <= write_list;
+    end
+  end
+
+  // The slot the buffer gave the first tracked flit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_slot_q <= '0;
+    end else if (pick_first) begin
+      first_slot_q <= u_buffer.alloc_slot;
     end
   end
 
@@ -298,6 +348,7 @@ module klv_formal_input_buffer
         if (flit.ahead == '0) begin
           next.state = TRACK_LEFT;
           next.check = 1'b1;
+          next.early = pop_early;
         end else begin
           next.ahead = flit.ahead - ONE;
         end
@@ -342,7 +393,7 @@ module klv_formal_input_buffer
     end
   end
 
-  // The read data come out two cycles after the pop
+  // The read data come out one cycle after an early pop and two after any other
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_read_q  <= '0;
@@ -365,21 +416,44 @@ module klv_formal_input_buffer
            && (seen.data[DATA_W-1:0] == tracked.flit.data[DATA_W-1:0]);
   endfunction
 
+  function automatic logic read_due(input tracked_flit_t tracked, input tracked_flit_t delayed);
+    return (tracked.check && tracked.early) || (delayed.check && !delayed.early);
+  endfunction
+
+  function automatic tracked_flit_t read_of(input tracked_flit_t tracked,
+                                            input tracked_flit_t delayed);
+    return (tracked.check && tracked.early) ? tracked : delayed;
+  endfunction
+
   logic first_intact;
   logic second_intact;
   logic second_behind;
   logic counts_match;
   logic first_front_ok;
+  logic reads_match;
+  logic early_matches;
+  logic slots_match;
+  logic first_slot_owned;
 
-  assign first_intact = !first_read_q.check
-      || (read_valid && read_matches(first_read_q, read_flit));
-  assign second_intact = !second_read_q.check
-      || (read_valid && read_matches(second_read_q, read_flit));
+  assign first_intact = !read_due(first_q, first_read_q)
+      || (read_valid && read_matches(read_of(first_q, first_read_q), read_flit));
+  assign second_intact = !read_due(second_q, second_read_q)
+      || (read_valid && read_matches(read_of(second_q, second_read_q), read_flit));
+  assign reads_match = (read_valid == (early_pop_q || late_pop_qq));
+  assign early_matches = (early_valid == model_early_q)
+      && (!model_early_q || (early_named == model_early_list_q));
   assign second_behind = (second_q.state != TRACK_WAITING) || (first_q.state == TRACK_LEFT)
                          || (second_q.ahead > first_q.ahead);
   assign counts_match = (list_valid == model_valid());
   assign first_front_ok = !((first_q.state == TRACK_WAITING) && (first_q.ahead == '0))
                           || (list_tail[tracked_list_q] == (first_q.flit.tail || first_q.marked));
+
+  // Every slot is held by a list, by the read address stage, or is free in
+  // exactly one of the freed register, the free stack and the unfilled range
+  assign slots_match = (int'(model_held_q) + int'(u_buffer.free_count_q)
+      + int'(u_buffer.freed_valid_q) + IBUF_DEPTH - int'(u_buffer.fill_q)) == IBUF_DEPTH;
+  assign first_slot_owned = !((first_q.state == TRACK_WAITING) || first_q.check)
+      || !(store && (u_buffer.alloc_slot == first_slot_q));
 
   function automatic logic [NUM_LISTS-1:0] model_valid();
     for (int l = 0; l < NUM_LISTS; l++) begin
@@ -404,6 +478,10 @@ module klv_formal_input_buffer
       first_front_tail : assert (first_front_ok);
       truncation_outcome : assert (error_tail == (TILE_COLS * NUM_VCS)'(expected_error_tail));
       release_matches : assert (release_credit == expected_release_q);
+      read_timing : assert (reads_match);
+      early_state : assert (early_matches);
+      slot_count : assert (slots_match);
+      first_slot_kept : assert (first_slot_owned);
     end
   end
 
@@ -414,6 +492,9 @@ module klv_formal_input_buffer
       cover (trunc_valid && !trunc_unread);
       cover (model_held_q == COUNT_W'(IBUF_DEPTH) && pop);
       cover (u_buffer.take_stack && pick_first);
+      cover (first_q.check && first_q.early);
+      cover (second_q.check && second_q.early && first_read_q.check);
+      cover (early_pop_q && pop && !pop_early);
     end
   end
 `endif

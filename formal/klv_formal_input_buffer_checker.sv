@@ -14,7 +14,11 @@ module klv_formal_input_buffer_checker
     input logic [TILE_COLS-1:0][NUM_VCS-1:0] error_tail,
     input logic [  NUM_INPUT_PAIRS-1:0]      error_tail_expected,
     input logic [  NUM_VCS-1:0]              release_credit,
-    input logic [  NUM_VCS-1:0]              release_expected
+    input logic [  NUM_VCS-1:0]              release_expected,
+    input logic                              reads_match,
+    input logic                              early_matches,
+    input logic                              slots_match,
+    input logic                              first_slot_owned
 );
 
   first_leaves_intact :
@@ -49,6 +53,22 @@ module klv_formal_input_buffer_checker
   assert property (@(posedge clk) disable iff (!rst_n) release_credit == release_expected)
   else $error("input buffer: slot returns %b, expected %b", release_credit, release_expected);
 
+  read_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_match)
+  else $error("input buffer: read data not one cycle after an early pop or two after another");
+
+  early_state :
+  assert property (@(posedge clk) disable iff (!rst_n) early_matches)
+  else $error("input buffer: early list differs from the naming and pops before it");
+
+  slot_count :
+  assert property (@(posedge clk) disable iff (!rst_n) slots_match)
+  else $error("input buffer: held and free slots do not add up to the buffer");
+
+  first_slot_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) first_slot_owned)
+  else $error("input buffer: slot of the first tracked flit handed out while it waits");
+
 endmodule
 
 bind klv_formal_input_buffer klv_formal_input_buffer_checker u_formal_input_buffer_checker (
@@ -64,5 +84,9 @@ bind klv_formal_input_buffer klv_formal_input_buffer_checker u_formal_input_buff
     .error_tail         (error_tail),
     .error_tail_expected(expected_error_tail),
     .release_credit     (release_credit),
-    .release_expected   (expected_release_q)
+    .release_expected   (expected_release_q),
+    .reads_match        (reads_match),
+    .early_matches      (early_matches),
+    .slots_match        (slots_match),
+    .first_slot_owned   (first_slot_owned)
 );

@@ -28,6 +28,8 @@ module klv_formal_sim;
   logic ibuf_bypass_request;
   logic ibuf_pop_request;
   logic [klv_pkg::LIST_W-1:0] ibuf_pop_list;
+  logic ibuf_early_request;
+  logic [klv_pkg::LIST_W-1:0] ibuf_early_list;
   logic ibuf_trunc_request;
   klv_pkg::vc_t ibuf_trunc_vc;
   logic ibuf_track_first;
@@ -133,7 +135,9 @@ module klv_formal_sim;
     ibuf_write_data <= 2'($urandom);
     ibuf_bypass_request <= 1'($urandom);
     ibuf_pop_request <= ($urandom % 3) != 0;
-    ibuf_pop_list <= $bits(ibuf_pop_list)'($urandom);
+    ibuf_pop_list <= (($urandom % 2) != 0) ? ibuf_early_list : $bits(ibuf_pop_list)'($urandom);
+    ibuf_early_request <= ($urandom % 2) != 0;
+    ibuf_early_list <= $bits(ibuf_early_list)'($urandom);
     ibuf_trunc_request <= ($urandom % 10) == 0;
     ibuf_trunc_vc <= $bits(ibuf_trunc_vc)'($urandom);
     ibuf_track_first <= ($urandom % 8) == 0;
@@ -248,6 +252,8 @@ module klv_formal_sim;
       .bypass_request(ibuf_bypass_request),
       .pop_request   (ibuf_pop_request),
       .pop_list      (ibuf_pop_list),
+      .early_request (ibuf_early_request),
+      .early_list    (ibuf_early_list),
       .trunc_request (ibuf_trunc_request),
       .trunc_vc      (ibuf_trunc_vc),
       .track_first   (ibuf_track_first),
