@@ -1599,18 +1599,26 @@ leaving or a VC waiting on an empty credit counter.
    * - ``klv_formal_input_buffer``
      - ``klv_input_buffer``, 4 slots, 16 lists (2 columns x 2 VCs x 4
        classes), 2 data bits; the harness writes only into a free slot,
-       counting a popped slot as taken until its read is done two cycles
-       later, keeps packets framed per arrival VC, truncates only an open
-       packet, and pops, or bypasses into an empty list, as the row-bus
-       arbiter may; no flush; bounded
-     - Two tracked flits of one list leave the read stage exactly once, two
-       cycles after their pop, in order, with their data, head bit, route
-       and class, and with the tail and poison bits set exactly when a
-       truncation marked them. The front tail bit of the list is right while
-       the first waits at its front. The list valid bits match shadow
-       counts, the bypass is offered with every write, every truncation
-       gives an error tail exactly when the last flit of its VC has left,
-       and every pop or bypass returns one slot on its VC one cycle later.
+       counting a popped slot as taken until it reaches the freed register,
+       keeps packets framed per arrival VC, and truncates only an open
+       packet. As the row-bus arbiter it makes every pick the buffer takes:
+       a pop of any non-empty list, the bypass of a write into an empty
+       list, and the early naming of any non-empty list in a cycle without
+       a pop, which is more than the arbiter does (it names only the
+       input's one non-empty list); no flush; bounded
+     - Two tracked flits of one list leave the read stage exactly once, one
+       cycle after an early pop and two after any other, in order, with
+       their data, head bit, route and class, and with the tail and poison
+       bits set exactly when a truncation marked them. The read data are
+       valid exactly on those cycles, and the early list output follows
+       the naming and the pops before it. The slot of the first tracked
+       flit is not handed to another write while it waits, and the held
+       slots, the freed register, the free stack and the unfilled range add
+       up to the buffer. The front tail bit of the list is right while the
+       first waits at its front. The list valid bits match shadow counts,
+       the bypass is offered with every write, every truncation gives an
+       error tail exactly when the last flit of its VC has left, and every
+       pop or bypass returns one slot on its VC one cycle later.
    * - ``klv_formal_input_front``
      - ``klv_input_front`` with a link partner that sends any flit on a held
        credit (header length 0 to 3, free classes), a route stand-in that
