@@ -1923,7 +1923,9 @@ The proofs leave out the following:
 * The input port is proved in two parts, the input buffer and the input
   front, and the route unit, the adaptive unit and the row-bus arbiter
   have no proof of their own. The buffer check is bounded at depth 8 and
-  leaves out the flush. Within that depth the buffer fills, a truncation
+  leaves out the flush. With the early picks a ninth step took 318 s, so
+  CI keeps depth 8, and the unbounded attempts with ``abc pdr`` and plain
+  k-induction were undecided (see "Formal runs outside CI"). Within that depth the buffer fills, a truncation
   marks a tracked flit, and a tracked flit is written into a slot taken
   from the free stack (its cover task reaches each by step 5), but longer
   runs of the free stack are not checked. Its bounded model check slows

@@ -158,8 +158,7 @@ Results
 
 The last ``make synth`` that ran to its end, top included, was on the tree
 just before this one (commit 7d350f9, 22 December 2026). This tree differs
-from it in the input port (the input-side pipelining and the ready picks
-described below) and in the switch slice (the lift of a row-buffer front by
+from it in the input port (the input-side pipelining described below) and in the switch slice (the lift of a row-buffer front by
 an escalated head behind it), and neither has been through ``make synth``
 in this form. The run took just under two hours beside six engineers' work
 on the machine.
@@ -327,14 +326,56 @@ Input-side pipelining
 The input port of this tree lands the row-buffer credits and blocked bits
 in flops, reads the input buffer through an address register per group of
 six macros, takes the row-bus class weights from a register and the
-row-bus escalation from ``klv_escalation_check``. The address register
-alone would cost ``dr2_owner_streams`` a cycle (the follower took 34 cycles
-for 33 flits), so a waiting open packet whose list is the input's only
-queued list is held ready, with its front in the read data or the row-bus
-register, and its picks stream one per edge. The ready picks have not been
-through ``make synth``. A ``make synth`` of 21 December 2026 on the
-pipelining without them (the switch and output slices as in commit
-7d350f9) gave:
+row-bus escalation from ``klv_escalation_check``. The address register and
+the landed blocked bit each cost a restarting DR-2 follower a cycle, and the
+early read of a waiting open packet's front takes one of them back, so the
+follower takes at most the 34 cycles that the interface specification
+allows. An earlier version also held that front ready in the read data or
+the row-bus register to take the second cycle back. It is gone, because it
+did not make the input port time and added about 19,000 cells.
+
+We synthesized ``klv_input_port`` alone to compare the two, each with
+``yosys -c syn/synth.tcl`` (``KLV_SYN_TOP=klv_input_port``, stage
+``whole``, the platform ABC script) and then ``sta syn/sta.tcl``. The
+input port is flattened in this run, so the figures are for the whole
+port:
+
+.. list-table::
+   :header-rows: 1
+
+   * - input port
+     - cells
+     - area (um2)
+     - worst slack (ps)
+     - failing endpoints
+   * - with the ready picks (commit 6ba30e8)
+     - 204,627
+     - 32,719.2
+     - -865.4
+     - 5,618
+   * - without them, early reads kept (this tree)
+     - 185,745
+     - 31,095.4
+     - -915.1
+     - 5,619
+
+In both the worst path is the row-bus pick. It starts at the list valid
+bits or the pair locks, runs through the credit rule and the priority
+arbiter over the 64 pairs into the pick's list, and ends in the input
+buffer's list heads, front tail bits, links and read mark, about 3,000 ps
+against the 2,222 ps clock. The difference between the two runs is within
+what ABC varies from run to run. The early reads do not time either. The
+early list search from the lock and list flops misses by 199.8 ps into
+``early_list_q``, and the early valid bit, which waits for the pair
+arbiter's grant, by 769.4 ps. Fixing the pick path needs the pick and grant
+split over two cycles by the architecture's rule, with the list state of
+the cycle's grant masked in the next pick and a second front tail bit per
+list so that one pair still streams at one flit per cycle. That is not in
+this tree.
+
+A ``make synth`` of the whole tile on 21 December 2026, on the pipelining
+without the ready picks (the switch and output slices as in commit
+7d350f9), gave:
 
 .. list-table::
    :header-rows: 1

@@ -1064,6 +1064,16 @@ balances.
      - undecided, stopped by a limit of 590 s wall time
      -
      - 590
+   * - ``klv_formal_input_buffer`` with early picks, ``prove`` (``abc pdr``),
+       run by hand
+     - undecided at frame 7, stopped by hand after 19 minutes of wall time
+     -
+     - 1,140
+   * - ``klv_formal_input_buffer`` with early picks, k-induction to depth 12
+       (``smtbmc yices``), run by hand
+     - the induction step fails without lemmas, so it is no proof
+     -
+     - 10
 
 With all four partners sending, the cover task reached the tracked packet's
 tail at the pins at step 14 as well, and we stopped it by hand in step 14
