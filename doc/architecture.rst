@@ -1330,6 +1330,13 @@ ports, each leaf valid when the port is live and inside the entry's window.
 The tree works on port numbers rather than offsets from ``base``, so ties go
 to the lowest port number and no rotation sits in front of the tree.
 
+The tree and the checks behind it fill most of stage 3, so the unit takes
+the dead mask and the 64 estimates into registers with the head at the end
+of stage 2 (448 flops per input). Stage 3 then runs from flops and the table
+read data, and the unit's input pins carry no logic. The pick uses the
+estimates of cycle ``T - 4``, one cycle older than those of the UGAL compare,
+and a link death reaches it one cycle after the down bit reaches the unit.
+
 Each input also holds two pre-drawn intermediate groups, each with its table
 entry and one link of it. A 24-bit LFSR runs every cycle. The group is
 ``(r1 * GROUP_COUNT) >> 16``, registered, and in any cycle in which the
@@ -1409,6 +1416,8 @@ the filter value of cycle ``T - 3``, against the limit of 8.
      - 115
    * - candidates in route stages 3 and 4
      - 54
+   * - estimates and dead mask in route stage 3
+     - 448
 
 The broadcast itself is 438 flops per tile, 28,032 in the router.
 
@@ -1449,7 +1458,9 @@ flush the buffer in a port reset).
 Inputs from the array are registered on entry, so ``port_down`` reaches the
 route units three edges after the dead bit sets, and the busy reduction
 (tile register, row OR, column OR, tile register) is four edges deep. The
-route unit takes the down bits as its ``port_dead`` input.
+route unit takes the down bits as its ``port_dead`` input and registers them
+with each head, so its picks follow a death four edges after the dead bit
+sets. The drain's settle time of 32 cycles covers both lags.
 
 Watchdog
 ~~~~~~~~

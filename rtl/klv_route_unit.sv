@@ -385,6 +385,12 @@ module klv_route_unit
   end
 
   // Stage 2 to 3 register
+  //
+  // The dead mask and the estimates are sampled here with the head. The
+  // least-loaded pick over 64 ports fills most of stage 3 and must start
+  // from flops, not from the unit's input budget. Its estimates are then one
+  // cycle older than those of the UGAL compare, well inside the staleness
+  // bound, and a link death reaches the pick one cycle later.
   logic                                           valid_s3;
   hop_kind_e                                      hop_kind_s3;
   logic                                           bank_s3;
@@ -403,6 +409,8 @@ module klv_route_unit
   logic       [              1:0]                 held_valid_s3;
   logic       [              1:0][GT_INDEX_W-1:0] held_group_s3;
   port_t      [              1:0]                 held_port_s3;
+  logic       [    NUM_PORTS-1:0]                 port_dead_s3;
+  logic       [    NUM_PORTS-1:0][    CONG_W-1:0] cong_estimate_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -431,6 +439,8 @@ module klv_route_unit
       held_valid_s3 <= '0;
       held_group_s3 <= '0;
       held_port_s3 <= '0;
+      port_dead_s3 <= '0;
+      cong_estimate_s3 <= '0;
     end else if (front_route_valid_s2) begin
       hop_kind_s3 <= hop_kind;
       bank_s3 <= cfg_global.active_bank;
@@ -449,6 +459,8 @@ module klv_route_unit
       held_valid_s3 <= held_usable;
       held_group_s3 <= held_group_q;
       held_port_s3 <= held_port_q;
+      port_dead_s3 <= port_dead;
+      cong_estimate_s3 <= cong_estimate;
     end
   end
 
@@ -501,7 +513,7 @@ module klv_route_unit
   logic                  pick_local;
   logic                  pick_global;
 
-  assign port_live = route_cfg_q.port_valid & ~port_dead;
+  assign port_live = route_cfg_q.port_valid & ~port_dead_s3;
   assign window = (int'(entry_count) >= NUM_PORTS) ? '1 : ~({NUM_PORTS{1'b1}} << entry_count);
   assign at_or_above_start = {NUM_PORTS{1'b1}} << start_offset;
   assign live = rotate_down(port_live, entry_base) & window;
@@ -509,7 +521,7 @@ module klv_route_unit
   assign pick = (|live_from_start) ? lowest_one(live_from_start) : lowest_one(live);
   assign any_live = |live;
   assign hashed_dead = (int'(start_offset) < NUM_PORTS) && rotate_down(
-      port_dead, entry_base
+      port_dead_s3, entry_base
   ) [start_offset[PORT_W-1:0]];
   assign pick_offset = one_hot_index(pick);
   assign hash_port = entry_base + pick_offset;
@@ -531,7 +543,7 @@ module klv_route_unit
             && (
             (int'(entry_count) >= NUM_PORTS) || (COUNT_W'(distance) < entry_count)
             ),
-            load: cong_estimate[port],
+            load: cong_estimate_s3[port],
             index: port_t'(port),
             local_role: port_is_local[port],
             global_role: port_is_global[port]
