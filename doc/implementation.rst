@@ -117,6 +117,43 @@ unit with units inside it (the input port, the switch and output slices) is
 flattened whole when it is the top, so its figures differ from those of its
 place in the tile.
 
+We ran the three adaptive-routing units this way on this tree. The adaptive
+unit and the congestion estimator are not tile units, so ``make synth``
+times them only inside the input port and the output slice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - worst slack (ps)
+     - flop-to-flop slack (ps)
+   * - ``klv_route_unit``, dead mask and estimates used from the pins
+     - 16,764
+     - -150.1
+     - 36.1
+   * - ``klv_route_unit``, dead mask and estimates registered with the head
+     - 18,332
+     - 141.2
+     - 141.2
+   * - ``klv_adaptive_unit``
+     - 2,915
+     - 84.8
+     - 1,892.2
+   * - ``klv_congestion_est``
+     - 3,309
+     - 783.9
+     - 1,259.1
+
+The route unit missed on its ``cong_estimate`` and ``port_dead`` pins,
+which get the unit budget of 555 ps and then run through the least-loaded
+tree over 64 ports and the role, level and drop checks behind it. The unit
+now registers both with the head, which costs no cycle on the head path.
+Its worst path then starts at the group table macro and ends in the result
+register. The adaptive unit's worst path runs from ``cfg_global`` through
+the UGAL compare into ``write_take_q``, and the estimator's from
+``filter_shift`` into the filter register, so neither needs a change.
+
 ABC script trial
 ~~~~~~~~~~~~~~~~
 
@@ -667,15 +704,23 @@ carry no delays.
      - RTL, layout build
      - pass, 26 of 26 packets in 324 cycles
    * - ``make gate``
-     - flow netlist of the reduced router, 213,106 cells
-     - pass, 26 of 26 packets in 325 cycles
+     - flow netlist of the reduced router, 226,898 cells (38,039 flops,
+       12 macros)
+     - pass, 26 of 26 packets in 324 cycles
    * - ``make gate-x``
      - the same netlist, from X
      - pass, every control output known from the second cycle of reset to 400
        cycles after ``ready``
 
-The netlist takes one cycle more than the RTL for the whole test. The RTL
-gives 324 cycles with every initial value zero, every value one and two
-random seeds, so the extra cycle does not come from the RTL's initial state.
-We have not found where the two runs part. The same one-cycle difference
-was seen on the tree with the input-side pipelining.
+The netlist used to take one cycle more than the RTL (325 cycles). With
+``+trace`` the testbench prints the cycle of every APB access and of every
+packet's first flit in and tail out, and the two runs agreed up to the last
+APB access and then differed by exactly one cycle on every packet. The
+cause was the testbench. The link partners are processes on the falling
+edge, and the test also set ``traffic_on`` on a falling edge, so whether the
+first flits went out on that edge or one cycle later depended on the order
+in which the simulator ran the processes. Verilator ran the test first and
+Icarus ran the partners first. The test now starts the traffic and polls
+for its end on the rising edge, and both runs give the same trace. The RTL
+gives 324 cycles with every initial value zero, every value one and random
+initial values.

@@ -93,6 +93,7 @@ module klv_gate_tb;
   int cycle = 0;
   bit x_check_on = 1'b0;
   bit links_on = 1'b0;
+  bit trace_on = 1'b0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -229,6 +230,8 @@ module klv_gate_tb;
           rx_tail[port] = (input_flit[port] == packet_length[id] - 1);
           rx_vc[port] = 1'(packet_mclass[id]);
           rx_data[port*FLIT_W+:FLIT_W] = flit_data(id, input_flit[port]);
+          if (trace_on && input_flit[port] == 0)
+            $display("trace: cycle %0d packet %0d entered input %0d", cycle, id, port);
           if (input_flit[port] == packet_length[id] - 1) begin
             input_flit[port]   = 0;
             input_packet[port] = id + 1;
@@ -294,6 +297,7 @@ module klv_gate_tb;
             error($sformatf("packet %0d tail on flit %0d", id, index));
           if (tx_poison[port] !== 1'b0) error($sformatf("packet %0d poisoned", id));
           if (tx_tail[port]) begin
+            if (trace_on) $display("trace: cycle %0d packet %0d left output %0d", cycle, id, port);
             open_packet[port][vc] = -1;
             received_packets++;
           end else begin
@@ -335,6 +339,7 @@ module klv_gate_tb;
     if (apb_pready !== 1'b1) error($sformatf("no PREADY for 0x%04h", addr));
     if (apb_pslverr !== 1'b0) error($sformatf("PSLVERR for 0x%04h", addr));
     read_data = apb_prdata;
+    if (trace_on) $display("trace: cycle %0d APB 0x%04h done after %0d waits", cycle, addr, waited);
     @(posedge clk);
     @(negedge clk);
     apb_psel = 1'b0;
@@ -360,6 +365,7 @@ module klv_gate_tb;
     bit x_only;
 
     x_only = $test$plusargs("x_only");
+    trace_on = $test$plusargs("trace");
 
     // Reset with every data input unknown
     rst_n = 1'b0;
@@ -404,6 +410,7 @@ module klv_gate_tb;
       waited++;
     end
     if (ready !== '1) error("ready not raised after reset");
+    if (trace_on) $display("trace: cycle %0d ready", cycle);
 
     if (x_only) begin
       repeat (X_CHECK_CYCLES) @(negedge clk);
@@ -441,11 +448,16 @@ module klv_gate_tb;
     end
     add_packet(0, address(0, 0, 1), 33, 0, 3);
     add_packet(3, address(0, 0, 0), 33, 1, 2);
+
+    // The partners run on the falling edge, so the traffic starts and the
+    // count is read on the rising edge. At the falling edge the order of the
+    // processes decides, and Icarus and Verilator took it differently.
+    @(posedge clk);
     traffic_on = 1'b1;
 
     waited = 0;
     while (received_packets < packet_count && waited < TIMEOUT_CYCLES) begin
-      @(negedge clk);
+      @(posedge clk);
       waited++;
     end
     repeat (50) @(negedge clk);
