@@ -98,6 +98,43 @@ is one module and took about 35 of the 46 minutes of ABC in the last
 complete run, so a tile run still takes at least its prepare stage plus the
 allocator's ABC run.
 
+Where the time goes
+~~~~~~~~~~~~~~~~~~~
+
+A complete ``make synth`` of commit db459a6 (the RTL of commit 6ba30e8
+without the ``VTIME_SCALE`` register) took 81 minutes on a machine with a
+load of about 15 on eight cores. The times below come from the files that
+each stage wrote.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - wall time
+   * - ``prepare`` of the three blocks, side by side
+     - 6 min
+   * - ``map`` of the subswitch allocator (one ABC run)
+     - 62 min
+   * - ``map`` of the input buffer, beside it
+     - 32 min
+   * - ``map`` of every other part, beside them
+     - within the allocator's run
+   * - ``finish`` of the three blocks
+     - 1 min
+   * - timing of the tile's places and the register block
+     - 7 min
+   * - timing of the top against the block models
+     - 5 min
+
+The allocator's ABC run is three quarters of the whole. We tried timing
+each tile place in an OpenSTA process of its own, three at a time, on the
+netlists of that run and at the same time as its own timing stage. It took
+7 min 50 s against 7 min 2 s for the single process. The tile's own place,
+with the timing model written from it, takes most of that stage by itself,
+and the change was not kept. A
+shorter run needs a faster map of the allocator, which changes the netlist
+unless it comes from a smaller allocator.
+
 A unit alone
 ~~~~~~~~~~~~
 
@@ -149,6 +186,9 @@ The route unit missed on its ``cong_estimate`` and ``port_dead`` pins,
 which get the unit budget of 555 ps and then run through the least-loaded
 tree over 64 ports and the role, level and drop checks behind it. The unit
 now registers both with the head, which costs no cycle on the head path.
+With it the full-size testbench (``make tb``, single lines through
+``scripts/run_tests.sh``) passed ``latency`` and ``adaptive_latency`` at 13
+cycles, ``adaptive_staleness`` at 8 cycles and ``routing``.
 Its worst path then starts at the group table macro and ends in the result
 register. The adaptive unit's worst path runs from ``cfg_global`` through
 the UGAL compare into ``write_take_q``, and the estimator's from
