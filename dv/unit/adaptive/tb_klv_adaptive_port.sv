@@ -230,6 +230,9 @@ module tb_klv_adaptive_port;
   int id;
   int minimal_port;
 
+  // Estimates of global ports 8 to 11 in the least-loaded cases
+  int least_load[2][4] = '{'{30, 20, 5, 25}, '{30, 3, 9, 4}};
+
   initial begin
     void'($urandom(SEED));
     rx_valid = 1'b0;
@@ -367,6 +370,42 @@ module tb_klv_adaptive_port;
     expect_most_nonminimal(4);
     expect_route(id + 4, 1'b0, minimal_port, 1, 2);
     id += 5;
+
+    // Least loaded of four parallel links, with the bias holding every packet
+    // minimal. The entry goes to the inactive bank, which then becomes active.
+    cfg_global.port_role[ARRIVAL_PORT] = 2'(ROLE_TERMINAL);
+    cfg_global.ugal_bias = BIAS_W'(200);
+    for (int g = 0; g < GROUPS; g++) begin
+      if (g == TARGET_GROUP) table_entry(g, 1'b0, {1'b1, 3'b0, 6'd4, 6'(FIRST_GLOBAL)});
+      else table_entry(g, 1'b0, {1'(g != OWN_GROUP), 3'b0, 6'd1, 6'(FIRST_GLOBAL + g % 8)});
+    end
+    @(negedge clk);
+    cfg_global.active_bank = 1'b0;
+    cong_estimate = '0;
+    for (int link = 0; link < 4; link++) begin
+      cong_estimate[FIRST_GLOBAL+link] = CONG_W'(least_load[0][link]);
+    end
+    repeat (40) @(negedge clk);
+    for (int n = 0; n < 3; n++) send_packet(id + n, address(TARGET_GROUP, 1, 0), 0, 2, 1'b0);
+    wait_quiet(30);
+    for (int n = 0; n < 3; n++) expect_route(id + n, 1'b0, FIRST_GLOBAL + 2, 1, 2);
+    id += 3;
+
+    // The estimates and the dead mask change between heads
+    for (int link = 0; link < 4; link++) begin
+      cong_estimate[FIRST_GLOBAL+link] = CONG_W'(least_load[1][link]);
+    end
+    repeat (4) @(negedge clk);
+    send_packet(id, address(TARGET_GROUP, 1, 0), 0, 1, 1'b0);
+    repeat (10) @(negedge clk);
+    port_dead[FIRST_GLOBAL+1] = 1'b1;
+    repeat (4) @(negedge clk);
+    send_packet(id + 1, address(TARGET_GROUP, 1, 0), 0, 1, 1'b0);
+    wait_quiet(30);
+    expect_route(id, 1'b0, FIRST_GLOBAL + 1, 1, 1);
+    expect_route(id + 1, 1'b0, FIRST_GLOBAL + 3, 1, 1);
+    port_dead = '0;
+    id += 2;
 
     $display("adaptive port: %0d packets, %0d non-minimal events", id - 1, nonminimal_events);
     if (nonminimal_events == 0) begin
