@@ -190,7 +190,15 @@ With it the full-size testbench (``make tb``, single lines through
 ``scripts/run_tests.sh``) passed ``latency`` and ``adaptive_latency`` at 13
 cycles, ``adaptive_staleness`` at 8 cycles and ``routing``.
 Its worst path then starts at the group table macro and ends in the result
-register. The adaptive unit's worst path runs from ``cfg_global`` through
+register. That flop-to-flop margin is not robust. Two rewrites of stage 3
+that a random comparison against this version (one million cycles, no
+difference) showed to be equivalent gave +16.7 ps (the role, level and drop
+checks worked out per role of the pick) and -8.0 ps (the leaf window as a
+rotated mask), and in the ``make synth`` run of commit db459a6 the route
+unit's place in the tile gave -53.3 ps flop to flop. Neither rewrite was
+kept. A safe margin needs the least-loaded pick split over two stages, as
+the architecture asks for selections over 64 sources, and that costs the
+route result a cycle, which the input front must then wait for. The adaptive unit's worst path runs from ``cfg_global`` through
 the UGAL compare into ``write_take_q``, and the estimator's from
 ``filter_shift`` into the filter register, so neither needs a change.
 
