@@ -188,7 +188,12 @@ tree over 64 ports and the role, level and drop checks behind it. The unit
 now registers both with the head, which costs no cycle on the head path.
 With it the full-size testbench (``make tb``, single lines through
 ``scripts/run_tests.sh``) passed ``latency`` and ``adaptive_latency`` at 13
-cycles, ``adaptive_staleness`` at 8 cycles and ``routing``.
+cycles, ``adaptive_staleness`` at 8 cycles and ``routing``, and the lines
+that depend on the dead mask or the estimates passed as well
+(``dr6_flows_stay``, ``link_cut_ordered``, ``link_death_counts``,
+``adaptive_target`` at a ratio of 36.0, ``adaptive_progressive``,
+``dr5_estimate_rises``, ``dr6_adaptive``, ``adaptive_random``,
+``drain_adaptive`` and ``dr14_dead_in_column``).
 Its worst path then starts at the group table macro and ends in the result
 register. That flop-to-flop margin is not robust. Two rewrites of stage 3
 that a random comparison against this version (one million cycles, no
