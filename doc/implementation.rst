@@ -193,7 +193,10 @@ that depend on the dead mask or the estimates passed as well
 (``dr6_flows_stay``, ``link_cut_ordered``, ``link_death_counts``,
 ``adaptive_target`` at a ratio of 36.0, ``adaptive_progressive``,
 ``dr5_estimate_rises``, ``dr6_adaptive``, ``adaptive_random``,
-``drain_adaptive`` and ``dr14_dead_in_column``).
+``drain_adaptive`` and ``dr14_dead_in_column``). The whole full-size list
+(``dv/tests/cases/regression.list`` through ``scripts/run_tests.sh``, as
+``make regress`` runs it) then gave 63 passes and no failure, with the two
+lines of ``known_failures.list`` failing as listed.
 Its worst path then starts at the group table macro and ends in the result
 register. That flop-to-flop margin is not robust. Two rewrites of stage 3
 that a random comparison against this version (one million cycles, no
