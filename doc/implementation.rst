@@ -98,6 +98,43 @@ is one module and took about 35 of the 46 minutes of ABC in the last
 complete run, so a tile run still takes at least its prepare stage plus the
 allocator's ABC run.
 
+Where the time goes
+~~~~~~~~~~~~~~~~~~~
+
+A complete ``make synth`` of commit db459a6 (the RTL of commit 6ba30e8
+without the ``VTIME_SCALE`` register) took 81 minutes on a machine with a
+load of about 15 on eight cores. The times below come from the files that
+each stage wrote.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - wall time
+   * - ``prepare`` of the three blocks, side by side
+     - 6 min
+   * - ``map`` of the subswitch allocator (one ABC run)
+     - 62 min
+   * - ``map`` of the input buffer, beside it
+     - 32 min
+   * - ``map`` of every other part, beside them
+     - within the allocator's run
+   * - ``finish`` of the three blocks
+     - 1 min
+   * - timing of the tile's places and the register block
+     - 7 min
+   * - timing of the top against the block models
+     - 5 min
+
+The allocator's ABC run is three quarters of the whole. We tried timing
+each tile place in an OpenSTA process of its own, three at a time, on the
+netlists of that run and at the same time as its own timing stage. It took
+7 min 50 s against 7 min 2 s for the single process. The tile's own place,
+with the timing model written from it, takes most of that stage by itself,
+and the change was not kept. A
+shorter run needs a faster map of the allocator, which changes the netlist
+unless it comes from a smaller allocator.
+
 A unit alone
 ~~~~~~~~~~~~
 
@@ -116,6 +153,62 @@ Most units take a few minutes, and the subswitch allocator much longer. A
 unit with units inside it (the input port, the switch and output slices) is
 flattened whole when it is the top, so its figures differ from those of its
 place in the tile.
+
+We ran the three adaptive-routing units this way on this tree. The adaptive
+unit and the congestion estimator are not tile units, so ``make synth``
+times them only inside the input port and the output slice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - worst slack (ps)
+     - flop-to-flop slack (ps)
+   * - ``klv_route_unit``, dead mask and estimates used from the pins
+     - 16,764
+     - -150.1
+     - 36.1
+   * - ``klv_route_unit``, dead mask and estimates registered with the head
+     - 18,332
+     - 141.2
+     - 141.2
+   * - ``klv_adaptive_unit``
+     - 2,915
+     - 84.8
+     - 1,892.2
+   * - ``klv_congestion_est``
+     - 3,309
+     - 783.9
+     - 1,259.1
+
+The route unit missed on its ``cong_estimate`` and ``port_dead`` pins,
+which get the unit budget of 555 ps and then run through the least-loaded
+tree over 64 ports and the role, level and drop checks behind it. The unit
+now registers both with the head, which costs no cycle on the head path.
+With it the full-size testbench (``make tb``, single lines through
+``scripts/run_tests.sh``) passed ``latency`` and ``adaptive_latency`` at 13
+cycles, ``adaptive_staleness`` at 8 cycles and ``routing``, and the lines
+that depend on the dead mask or the estimates passed as well
+(``dr6_flows_stay``, ``link_cut_ordered``, ``link_death_counts``,
+``adaptive_target`` at a ratio of 36.0, ``adaptive_progressive``,
+``dr5_estimate_rises``, ``dr6_adaptive``, ``adaptive_random``,
+``drain_adaptive`` and ``dr14_dead_in_column``). The whole full-size list
+(``dv/tests/cases/regression.list`` through ``scripts/run_tests.sh``, as
+``make regress`` runs it) then gave 63 passes and no failure, with the two
+lines of ``known_failures.list`` failing as listed.
+Its worst path then starts at the group table macro and ends in the result
+register. That flop-to-flop margin is not robust. Two rewrites of stage 3
+that a random comparison against this version (one million cycles, no
+difference) showed to be equivalent gave +16.7 ps (the role, level and drop
+checks worked out per role of the pick) and -8.0 ps (the leaf window as a
+rotated mask), and in the ``make synth`` run of commit db459a6 the route
+unit's place in the tile gave -53.3 ps flop to flop. Neither rewrite was
+kept. A safe margin needs the least-loaded pick split over two stages, as
+the architecture asks for selections over 64 sources, and that costs the
+route result a cycle, which the input front must then wait for. The adaptive unit's worst path runs from ``cfg_global`` through
+the UGAL compare into ``write_take_q``, and the estimator's from
+``filter_shift`` into the filter register, so neither needs a change.
 
 ABC script trial
 ~~~~~~~~~~~~~~~~
@@ -708,15 +801,23 @@ carry no delays.
      - RTL, layout build
      - pass, 26 of 26 packets in 324 cycles
    * - ``make gate``
-     - flow netlist of the reduced router, 213,106 cells
-     - pass, 26 of 26 packets in 325 cycles
+     - flow netlist of the reduced router, 226,898 cells (38,039 flops,
+       12 macros)
+     - pass, 26 of 26 packets in 324 cycles
    * - ``make gate-x``
      - the same netlist, from X
      - pass, every control output known from the second cycle of reset to 400
        cycles after ``ready``
 
-The netlist takes one cycle more than the RTL for the whole test. The RTL
-gives 324 cycles with every initial value zero, every value one and two
-random seeds, so the extra cycle does not come from the RTL's initial state.
-We have not found where the two runs part. The same one-cycle difference
-was seen on the tree with the input-side pipelining.
+The netlist used to take one cycle more than the RTL (325 cycles). With
+``+trace`` the testbench prints the cycle of every APB access and of every
+packet's first flit in and tail out, and the two runs agreed up to the last
+APB access and then differed by exactly one cycle on every packet. The
+cause was the testbench. The link partners are processes on the falling
+edge, and the test also set ``traffic_on`` on a falling edge, so whether the
+first flits went out on that edge or one cycle later depended on the order
+in which the simulator ran the processes. Verilator ran the test first and
+Icarus ran the partners first. The test now starts the traffic and polls
+for its end on the rising edge, and both runs give the same trace. The RTL
+gives 324 cycles with every initial value zero, every value one and random
+initial values.
