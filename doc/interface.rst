@@ -965,7 +965,9 @@ writes.
      - 63
      - ``[6:0]`` virtual-time scale, the amount by which an input's virtual
        stamp for an output advances per flit it sends there, 1 to 127; a
-       write of 0 is refused (see "Sharing an output")
+       write of 0 is refused. The arbiters of this release do not rank by
+       virtual time yet, so the value is stored and read back and has no
+       other effect
    * - ``0x0040 + 4k``
      - ``PORT_ROLE``
      - RW
