@@ -12,6 +12,12 @@ the fix now in the architecture and the test or run that covers it. A test
 named here is in ``dv/tests`` and runs in ``make test`` unless the row says
 otherwise.
 
+The fixes of DR-4, DR-15 and DR-19 to DR-22 are in the architecture but not
+yet in the RTL, so their tests run as known failures (listed in
+``dv/tests/cases/known_failures.list``), except ``hotspot_long_row`` and
+``hotspot_one_flit``, which pass on the present arbiters. DR-23's sticky
+escalation is not built either, and ``dr23_stamp_wrap`` passes without it.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 40 8 30 16
