@@ -107,6 +107,21 @@ Units and files
        ``klv_wait_counter``, ``klv_fifo``, ``klv_ram_1r1w``,
        ``klv_ram_1rw``, ``klv_reset_sync``, ``klv_lfsr``, ``klv_popcount``
 
+Four of the primitives behave in ways a user must know:
+
+* ``klv_fifo`` is first-word fall-through (``pop_data`` shows the oldest
+  entry while the FIFO is not empty) and ignores a push when full and a pop
+  when empty.
+* ``klv_wait_counter`` counts while ``waiting`` is high. A clear wins, the
+  count saturates at its top, and ``escalated`` is high while waiting with
+  the count at or above the threshold.
+* ``klv_wrr_arbiter`` loads tokens from the weights (a weight of 0 loads
+  one), serves token holders first in round robin, and holds its grant
+  while ``advance`` is low.
+* ``klv_dwrr_arbiter`` serves urgent requests first, then those of a class
+  with a positive deficit, then the rest, with one round-robin pointer. Among
+  urgent requests a class with a positive deficit therefore goes first.
+
 Tiles take their position as input signals, not parameters, so that all 64
 instances share one elaborated module.
 
@@ -726,8 +741,9 @@ another pair needs. This is what keeps the levels apart at an input: a
 level-1 packet never waits behind a level-0 packet of the same input that
 has no credit, because their pairs are served independently.
 
-Every list has a ``klv_wait_counter`` that counts while a head is at its
-front and not yet picked. A head reaches the age threshold there, makes its
+The row-bus arbiter keeps the wait count of every list in a
+``klv_escalation_check`` (without a stamp compare), which counts while a head
+is at the list's front and not yet picked. A head reaches the age threshold there, makes its
 pair urgent, and with it the open packet the head waits behind. The row bus
 stamp of a head read from the RAM is the stamp clock less that count.
 
@@ -2026,6 +2042,10 @@ type whose tiling, including a 2 um placement halo on every side, has the
 least area. Two-port arrays use the register-file macros (one read and one
 write port), single-port arrays the ``fakeram7`` macros. The unused columns
 of the last macro are tied off, and the unused rows are never addressed.
+The ``fakeram7`` models leave ``rd_out`` unchanged in a write cycle and while
+``ce_in`` is low. The ``fakeregfile`` models return the old word for a read
+of the address written on the same edge and hold ``rdata_out`` while
+``ren_in`` is low.
 
 .. list-table::
    :header-rows: 1

@@ -155,7 +155,9 @@ so that two routers, or a router and an endpoint, see each other's resets.
 
 While the link is down the port sends no flit and no credit, ignores every
 flit and credit on its inputs, and holds its link state at zero: credits held
-by the output, credits granted by the input and output VC ownership. When the
+by the output, credits granted by the input, the input's packet state and
+output VC ownership. A discard in progress therefore ends at any link-down,
+and a body flit that arrives after the link comes back is an orphan. When the
 link comes up both ends start with zero credits.
 
 We added ``partner_ready`` to the ports that the architecture lists. With
@@ -295,8 +297,9 @@ Port roles
 Each port has a role in ``PORT_ROLE``: disabled (0), terminal (1), local (2)
 or global (3). An arrival level is legal for the arrival port's role as
 follows, after clamping: terminal ports take level 0 only, global ports take
-levels 1 and 2, local ports take every level. A packet arriving on a
-disabled port is dropped as unroutable.
+levels 1 and 2, local ports take every level. A disabled port takes every
+level, so its heads pass the bad-VC check and, after the class check, are
+dropped as unroutable.
 
 Routing function
 ----------------
@@ -610,7 +613,7 @@ that VC, which is then taken as a new packet.
    * - 1
      - orphan flit
      - body or tail flit with no open packet and no discard in progress
-     - flit dropped
+     - flit dropped; each such flit is one event and starts no discard
    * - 3
      - bad length
      - head with length 0 or above 33
@@ -695,7 +698,10 @@ a link-down.
 Outputs send what the inputs forward. An output never drops a flit while its
 link is up and it is not in drain mode. When its link goes down with a packet
 open on an output VC, the output discards that packet's remaining flits as
-they arrive, counted in ``OUT_COUNTER`` select 2, and frees the VC. Drain
+they arrive, counted in ``OUT_COUNTER`` select 2, and frees the VC. A packet
+is open on an output VC from the pick of its head. Up to 3 picked flits have
+not yet reached ``tx``, so a packet whose head was picked but not sent when
+the link goes down is discarded whole. Drain
 mode, entered at a link death or a port reset, is described under Link faults
 and port reset.
 
@@ -1024,20 +1030,23 @@ writes.
      - RW
      - ``IBUF_DEPTH / NUM_VCS``
      - ``[8:0]`` credits granted at most on input ``p`` VC ``v``, 2 to
-       ``IBUF_DEPTH``. A write that leaves the port's sum above
-       ``IBUF_DEPTH`` is refused.
+       ``IBUF_DEPTH``. A write outside that range is refused (below 2 or
+       above ``IBUF_DEPTH``), and so is a write that leaves the port's sum
+       above ``IBUF_DEPTH``.
    * - ``0x1800 + 4(8p + v)``
      - ``RESERVATION``
      - RW
      - 2
      - ``[8:0]`` buffer slots reserved for input ``p`` VC ``v``, at most
-       ``IBUF_DEPTH``
+       ``IBUF_DEPTH``. A write outside that range is refused (above
+       ``IBUF_DEPTH``)
    * - ``0x2000 + 4(8p + v)``
      - ``DS_ALLOTMENT``
      - RW
      - ``IBUF_DEPTH / NUM_VCS``
      - ``[8:0]`` downstream allotment of output ``p`` VC ``v``, 0 to 256,
-       for the congestion estimate
+       for the congestion estimate. A write outside that range is refused
+       (above 256)
    * - ``0x4000 + 4i``
      - ``GROUP_TABLE``
      - WO
@@ -1096,7 +1105,9 @@ often.
    * - ``s``
      - counts
    * - 0 to 15
-     - events of reason ``s``, see Input checks and drops
+     - events of reason ``s``, see Input checks and drops. Select 13 stays
+       0, because drain discards are counted only at the output
+       (``OUT_COUNTER`` select 3, ``VC_COUNTER`` kind 4)
    * - 16
      - flits received while the link is up, including flits without credit
    * - 17
@@ -1273,7 +1284,8 @@ clears it. ``irq`` is high while ``INT_STATUS & INT_ENABLE`` is not zero.
      - set when
    * - 0 to 15
      - reason ``r``
-     - any input counts an event of reason ``r``
+     - any input counts an event of reason ``r``. Bit 13 is never set,
+       because drain discards are counted only at the output
    * - 16
      - ``INT_LINK_DEAD``
      - the ``LINK_DEAD`` bit of any port rises
