@@ -67,6 +67,8 @@ module klv_output_port
   logic               drain_q;
   logic [NUM_VCS-1:0] pick_open_q;
   logic [NUM_VCS-1:0] cut_open_q;
+  logic [NUM_VCS-1:0] cut_open_next;
+  logic               drain_pick_s11_q;
   logic [NUM_VCS-1:0] wire_open_q;
   logic               flit_drain_s12_q;
   logic               grant_cut_s11;
@@ -92,8 +94,10 @@ module klv_output_port
                       && !grant_cut_s11 && (alloc_port_grant_vc_s11 == vc_t'(w));
     assign take = spend[w] || error_tail_spend[w];
 
-    // In drain mode every VC may go, since nothing it picks is sent
-    assign port_alloc_credit_ok[w] = drain_q || cut_open_q[w] || (credit_q[w] > ONE_CREDIT)
+    // A VC may go without a credit only when stage 11 will cut what it picks.
+    // We look at cut_open_next because a cut ends with the tail in stage 11,
+    // and the head picked behind that tail needs a real credit.
+    assign port_alloc_credit_ok[w] = drain_q || cut_open_next[w] || (credit_q[w] > ONE_CREDIT)
                                      || ((credit_q[w] == ONE_CREDIT) && !spend[w]);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -122,7 +126,19 @@ module klv_output_port
   // Packets open at the pick, and the ones being discarded. A packet picked
   // in drain mode, or open at the pick while drain mode runs, is discarded up
   // to its tail even if drain mode ends first.
-  assign grant_cut_s11 = drain_q || cut_open_q[alloc_port_grant_vc_s11];
+  //
+  // The grant reaches stage 11 a cycle after its pick, so we keep drain mode
+  // of the pick cycle with it. A pick made in the last cycle of drain mode had
+  // no credit check and must still be cut, whatever ends drain mode.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_pick_s11_q <= 1'b0;
+    end else begin
+      drain_pick_s11_q <= drain_q;
+    end
+  end
+
+  assign grant_cut_s11 = drain_q || drain_pick_s11_q || cut_open_q[alloc_port_grant_vc_s11];
 
   for (genvar w = 0; w < NUM_VCS; w++) begin : g_cut
     logic pick_here;
@@ -130,16 +146,22 @@ module klv_output_port
 
     assign pick_here = alloc_port_grant_valid_s11 && (alloc_port_grant_vc_s11 == vc_t'(w));
     assign pick_tail = alloc_port_grant_tail_s11;
+    assign cut_open_next[w] = pick_here ? (!pick_tail && grant_cut_s11)
+                                        : (cut_open_q[w] || (drain_q && pick_open_q[w]));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pick_open_q[w] <= 1'b0;
-        cut_open_q[w]  <= 1'b0;
       end else if (pick_here) begin
         pick_open_q[w] <= !pick_tail;
-        cut_open_q[w]  <= !pick_tail && grant_cut_s11;
-      end else if (drain_q && pick_open_q[w]) begin
-        cut_open_q[w] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cut_open_q[w] <= 1'b0;
+      end else begin
+        cut_open_q[w] <= cut_open_next[w];
       end
     end
   end

@@ -65,6 +65,10 @@ module klv_output_port_checker
     else $error("output spends a credit of VC %0d at zero", w);
   end
 
+  no_spend_on_drain_pick :
+  assert property (@(posedge clk) disable iff (in_reset) drain || $past(drain) |-> spend == '0)
+  else $error("output spends a credit on a flit picked in drain mode");
+
   send_only_while_up :
   assert property (@(posedge clk) disable iff (in_reset) tx_valid |-> $past(link_up))
   else $error("output sent a flit while the link was down");
