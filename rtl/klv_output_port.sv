@@ -75,6 +75,7 @@ module klv_output_port
   logic               error_tail;
   vc_t                error_tail_vc;
   logic [NUM_VCS-1:0] error_tail_spend;
+  logic               tx_error_tail_q;
   logic [NUM_VCS-1:0] drain_discard_q;
 
   // Credit pulses from the pins
@@ -98,7 +99,7 @@ module klv_output_port
     // We look at cut_open_next because a cut ends with the tail in stage 11,
     // and the head picked behind that tail needs a real credit.
     assign port_alloc_credit_ok[w] = drain_q || cut_open_next[w] || (credit_q[w] > ONE_CREDIT)
-                                     || ((credit_q[w] == ONE_CREDIT) && !spend[w]);
+                                     || ((credit_q[w] == ONE_CREDIT) && !take);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -203,6 +204,9 @@ module klv_output_port
   // Error tails for the packets open on the wire, lowest VC first, in
   // cycles with nothing else to send. One goes out without a credit if the
   // VC has none, because the downstream ends its packet on that as well.
+  // The credit is taken while the error tail is on the wire and counts the
+  // pulse still in credit_in_q, because the partner sees a credit it granted
+  // in the cycle before the flit as held.
   assign error_tail = drain_q && link_up && (|wire_open_q) && !send;
 
   always_comb begin
@@ -215,7 +219,8 @@ module klv_output_port
   end
 
   for (genvar w = 0; w < NUM_VCS; w++) begin : g_wire
-    assign error_tail_spend[w] = error_tail && (error_tail_vc == vc_t'(w)) && (credit_q[w] != '0);
+    assign error_tail_spend[w] = tx_error_tail_q && (tx_vc == vc_t'(w))
+                                 && ((credit_q[w] != '0) || credit_in_q[w]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -307,8 +312,6 @@ module klv_output_port
   // The flits on the wire are counted at the pins, error tails included,
   // because the link can fall in the cycle a flit sits in the link register.
   // Such a flit never reaches the partner, so it is a link-down discard.
-  logic tx_error_tail_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_error_tail_q <= 1'b0;
