@@ -63,32 +63,43 @@ module tb_klv_fault_ctrl;
     repeat (cycles) @(negedge clk);
   endtask
 
-  // Watchdog reference: starved cycles since the last credit or sent flit
+  // Watchdog reference: starved cycles since the last credit or sent flit.
+  // A LINK_DEAD write reaches the controller the cycle after its apb_pready,
+  // so the write that meets a firing arrives in the cycle after the count
+  // reaches the interval. It wins, and the port dies only without it.
   int  model_count;
   bit  model_dead;
   bit  model_in_reset;
   bit  model_check;
   int  model_fires;
   bit  model_fired;
+  bit  model_pending;
+  int  model_restarts;
 
   always @(posedge clk) begin
-    model_fired <= 1'b0;
+    model_fired   <= 1'b0;
+    model_pending <= 1'b0;
     if (!rst_n) begin
       model_count <= 0;
       model_dead  <= 1'b0;
-    end else if (port_ctrl.dead_clear) begin
-      model_count <= 0;
-      model_dead  <= 1'b0;
-    end else if (model_dead || model_in_reset || watchdog_interval == 0 || activity) begin
-      model_count <= 0;
-    end else if (starved) begin
-      if (model_count + 1 == int'(watchdog_interval)) begin
-        model_count <= 0;
+    end else begin
+      if (port_ctrl.dead_clear) begin
+        model_dead <= 1'b0;
+        if (model_pending) model_restarts <= model_restarts + 1;
+      end else if (model_pending && !model_in_reset && watchdog_interval != 0) begin
         model_dead  <= 1'b1;
         model_fired <= 1'b1;
         model_fires <= model_fires + 1;
-      end else begin
-        model_count <= model_count + 1;
+      end
+      if (model_dead || model_in_reset || watchdog_interval == 0 || activity || model_pending) begin
+        model_count <= 0;
+      end else if (starved) begin
+        if (model_count + 1 == int'(watchdog_interval)) begin
+          model_count   <= 0;
+          model_pending <= 1'b1;
+        end else begin
+          model_count <= model_count + 1;
+        end
       end
     end
   end
@@ -173,7 +184,7 @@ module tb_klv_fault_ctrl;
     expect_value(drain, 1'b0, "drain after reset");
   endtask
 
-  // Random starvation and activity against the reference
+  // Random starvation, activity and LINK_DEAD writes against the reference
   task automatic check_watchdog_random(input int interval, input int cycles, input int starve_pct,
                                        input int activity_pct);
     watchdog_interval = WATCHDOG_W'(interval);
@@ -181,7 +192,8 @@ module tb_klv_fault_ctrl;
     for (int c = 0; c < cycles; c++) begin
       starved  = ($urandom_range(0, 99) < starve_pct);
       activity = ($urandom_range(0, 99) < activity_pct);
-      port_ctrl.dead_clear = model_dead && ($urandom_range(0, 99) < 5);
+      port_ctrl.dead_clear = (model_dead && ($urandom_range(0, 99) < 5))
+                             || ($urandom_range(0, 99) < 2);
       step();
     end
     idle_inputs();
@@ -190,7 +202,9 @@ module tb_klv_fault_ctrl;
     step();
   endtask
 
-  // Exact interval with nothing but starvation
+  // Exact interval with nothing but starvation. The count reaches the
+  // interval after that many starved cycles and the dead bit follows a cycle
+  // later, where a LINK_DEAD write could still meet the firing.
   task automatic check_watchdog_exact(input int interval);
     int cycles;
     watchdog_interval = WATCHDOG_W'(interval);
@@ -200,8 +214,10 @@ module tb_klv_fault_ctrl;
       step();
       cycles++;
     end
-    if (cycles != interval) fail($sformatf("dead after %0d starved cycles, not %0d", cycles,
-                                           interval));
+    if (cycles != interval + 1) begin
+      fail($sformatf("dead %0d cycles after %0d starved cycles began, not %0d", cycles, interval,
+                     interval + 1));
+    end
     expect_value(drain, 1'b1, "drain on a dead link");
     expect_value(down, 1'b1, "down on a dead link");
     starved = 1'b0;
@@ -212,16 +228,52 @@ module tb_klv_fault_ctrl;
     step();
   endtask
 
-  // Clear in the cycle the watchdog would fire
+  // A write that meets the firing wins and the count restarts from it
   task automatic check_clear_wins();
+    int cycles;
     watchdog_interval = WATCHDOG_W'(4);
     starved = 1'b1;
-    step(3);
+    step(4);
     port_ctrl.dead_clear = 1'b1;
     step();
     port_ctrl.dead_clear = 1'b0;
+    expect_value(status.link_dead, 1'b0, "dead after a write that met the firing");
+    expect_value(input_end, 1'b0, "input end after a write that met the firing");
+    cycles = 0;
+    while (!status.link_dead && cycles < 20) begin
+      step();
+      cycles++;
+    end
+    if (cycles != 5) fail($sformatf("dead %0d cycles after the write that won, not 5", cycles));
     starved = 1'b0;
-    expect_value(status.link_dead, 1'b0, "dead after a clear in the firing cycle");
+    step(2);
+    clear_dead();
+    step(2);
+  endtask
+
+  // A write to a live port, at every cycle of a starving count, changes
+  // nothing unless it meets the firing. The death must come WATCHDOG to
+  // WATCHDOG + 4 cycles after the count began, here exactly WATCHDOG + 1.
+  task automatic check_live_write(input int interval, input int write_at);
+    int cycles;
+    int expected;
+    watchdog_interval = WATCHDOG_W'(interval);
+    starved = 1'b1;
+    cycles = 0;
+    expected = (write_at == interval + 1) ? 2 * interval + 2 : interval + 1;
+    while (!status.link_dead && cycles < 2 * interval + 10) begin
+      port_ctrl.dead_clear = (cycles + 1 == write_at);
+      step();
+      cycles++;
+    end
+    port_ctrl.dead_clear = 1'b0;
+    if (cycles != expected) begin
+      fail($sformatf("WATCHDOG %0d, write in cycle %0d of the count: dead after %0d cycles, not %0d",
+                     interval, write_at, cycles, expected));
+    end
+    starved = 1'b0;
+    step(2);
+    clear_dead();
     step(2);
   endtask
 
@@ -231,7 +283,7 @@ module tb_klv_fault_ctrl;
     watchdog_interval = WATCHDOG_W'(3);
     starved = 1'b1;
     busy = 1'b1;
-    step(3);
+    step(4);
     starved = 1'b0;
     expect_value(status.link_dead, 1'b1, "dead for the drain test");
     step(busy_cycles);
@@ -311,7 +363,7 @@ module tb_klv_fault_ctrl;
   task automatic check_reset_of_dead_port();
     watchdog_interval = WATCHDOG_W'(3);
     starved = 1'b1;
-    step(3);
+    step(4);
     starved = 1'b0;
     expect_value(status.link_dead, 1'b1, "dead before the reset");
     reset_min_time = RESET_TIME_W'(40);
@@ -334,6 +386,7 @@ module tb_klv_fault_ctrl;
     model_check = 1'b0;
     model_in_reset = 1'b0;
     model_fires = 0;
+    model_restarts = 0;
     watchdog_interval = '0;
     reset_min_time = RESET_TIME_W'(RESET_MIN_TIME_RESET);
     ready_low_cycles = 0;
@@ -353,10 +406,15 @@ module tb_klv_fault_ctrl;
     check_watchdog_exact(17);
     check_watchdog_exact(1000);
     check_clear_wins();
+    for (int write_at = 1; write_at <= 9; write_at++) check_live_write(7, write_at);
+    check_live_write(66, 33);
+    check_live_write(40, 20);
+    check_live_write(70, 35);
     check_watchdog_random(6, 4000, 70, 10);
     check_watchdog_random(25, 6000, 95, 3);
     check_watchdog_random(2, 2000, 50, 30);
     if (model_fires < 10) fail($sformatf("only %0d deaths in the random runs", model_fires));
+    if (model_restarts < 1) fail("no LINK_DEAD write met a firing in the random runs");
 
     check_drain_done(5);
     check_drain_done(100);
@@ -379,7 +437,8 @@ module tb_klv_fault_ctrl;
     step(3);
 
     if (errors == 0) begin
-      $display("PASS tb_klv_fault_ctrl (%0d deaths in the random runs)", model_fires);
+      $display("PASS tb_klv_fault_ctrl (%0d deaths and %0d writes that met a firing in the random runs)",
+               model_fires, model_restarts);
     end else begin
       $display("FAIL tb_klv_fault_ctrl: %0d errors", errors);
     end
