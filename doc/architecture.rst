@@ -1456,21 +1456,36 @@ the count would reach ``WATCHDOG``. That is one 20-bit add and one compare
 in a stage. The count is held at zero while the port is dead, in reset, or
 the watchdog is off.
 
+A ``LINK_DEAD`` write reaches the controller through ``port_ctrl`` in the
+cycle after its ``apb_pready``. We therefore hold a firing for one cycle
+(``watchdog_fired_q``) and declare the death only if no write arrives in that
+cycle. The write that does arrive then is the one that met the firing at the
+pins, so it wins and the count restarts. A write to a live port in any other
+cycle changes nothing, and the count goes on.
+
 Drain mode at the output
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 We did not touch the output allocator. In drain mode the output reports
 every VC as having credit and forces the allocator's ``link_up`` high, so the
 allocator keeps handing VCs to rows and picking flits as usual. The output
-then discards each pick at edge 13 instead of spending a credit on it. Two
-bits per VC keep packets whole on the wire:
+then discards each pick at edge 13 instead of spending a credit on it. A pick
+reaches stage 11 a cycle after it is made, so it carries drain mode of its
+own cycle there (``drain_pick_s11_q``). A pick made in the last cycle of drain
+mode is discarded like the others, however drain mode ends. Two bits per VC
+keep packets whole on the wire:
 
 * ``pick_open`` follows the picks (head without tail sets it, tail clears
   it). A packet open at the pick while drain mode runs becomes ``cut_open``,
-  and its flits are discarded up to the tail even after drain mode ends.
+  and its flits are discarded up to the tail even after drain mode ends. Its
+  VC may go without a credit only until the tail is in stage 11, so the head
+  picked right behind that tail needs a real credit.
 * ``wire_open`` follows what was sent. In drain mode the output sends one
   error tail per set bit, lowest VC first, in cycles with nothing else to
-  send, and drain mode lasts until these are out.
+  send, and drain mode lasts until these are out. An error tail takes a
+  credit in the cycle it is on the wire if the counter or ``credit_in_q``
+  holds one, because the partner counts a credit it granted the cycle before
+  as held.
 
 Example: VC 2 has sent the head and 11 body flits of a 33-flit packet when
 the watchdog fires. The flit already at edge 13 goes out, then an error tail

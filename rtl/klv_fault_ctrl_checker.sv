@@ -122,23 +122,23 @@ module klv_fault_ctrl_checker
 endmodule
 
 bind klv_fault_ctrl klv_fault_ctrl_checker u_fault_ctrl_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .reset_min_time(reset_min_time),
-    .reset_timer   (reset_timer_q),
-    .in_reset      (in_reset),
-    .reset_done    (port_status.reset_done),
-    .ready         (ready_q),
-    .dead          (dead_q),
-    .drain         (drain),
-    .drain_done    (port_status.drain_done),
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .reset_min_time   (reset_min_time),
+    .reset_timer      (reset_timer_q),
+    .in_reset         (in_reset),
+    .reset_done       (port_status.reset_done),
+    .ready            (ready_q),
+    .dead             (dead_q),
+    .drain            (drain),
+    .drain_done       (port_status.drain_done),
     .watchdog_run     (watchdog_run),
     .watchdog_fire    (watchdog_fire),
     .watchdog_fired   (watchdog_fired_q),
     .watchdog_activity(output_fault_activity),
     .watchdog_counting(watchdog_q != '0),
     .declare          (declare),
-    .dead_clear    (port_ctrl.dead_clear),
-    .input_end     (input_end_q),
-    .flush         (flush_q)
+    .dead_clear       (port_ctrl.dead_clear),
+    .input_end        (input_end_q),
+    .flush            (flush_q)
 );
