@@ -113,12 +113,13 @@ module klv_output_port
   end
 
   // Drain mode lasts until the error tails of the packets open on the wire
-  // have gone out
+  // have gone out. A flit sent now without its tail counts as open, because
+  // drain mode cuts the rest of its packet.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_q <= 1'b0;
     end else begin
-      drain_q <= fault_drain || (drain_q && link_up && (|wire_open_q));
+      drain_q <= fault_drain || (drain_q && link_up && ((|wire_open_q) || (send && !flit_tail_s13)));
     end
   end
 
