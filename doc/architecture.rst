@@ -1482,7 +1482,9 @@ keep packets whole on the wire:
   picked right behind that tail needs a real credit.
 * ``wire_open`` follows what was sent. In drain mode the output sends one
   error tail per set bit, lowest VC first, in cycles with nothing else to
-  send, and drain mode lasts until these are out. An error tail takes a
+  send, and drain mode lasts until these are out. A flit without its tail
+  that goes out in a cycle of drain mode counts as open for this, because
+  the rest of its packet is cut. An error tail takes a
   credit in the cycle it is on the wire if the counter or ``credit_in_q``
   holds one, because the partner counts a credit it granted the cycle before
   as held.

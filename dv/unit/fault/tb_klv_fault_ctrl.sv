@@ -268,7 +268,7 @@ module tb_klv_fault_ctrl;
     end
     port_ctrl.dead_clear = 1'b0;
     if (cycles != expected) begin
-      fail($sformatf("WATCHDOG %0d, write in cycle %0d of the count: dead after %0d cycles, not %0d",
+      fail($sformatf("WATCHDOG %0d, write in cycle %0d of the count: dead after %0d, not %0d",
                      interval, write_at, cycles, expected));
     end
     starved = 1'b0;
@@ -437,7 +437,7 @@ module tb_klv_fault_ctrl;
     step(3);
 
     if (errors == 0) begin
-      $display("PASS tb_klv_fault_ctrl (%0d deaths and %0d writes that met a firing in the random runs)",
+      $display("PASS tb_klv_fault_ctrl (%0d deaths, %0d writes that met a firing, random runs)",
                model_fires, model_restarts);
     end else begin
       $display("FAIL tb_klv_fault_ctrl: %0d errors", errors);

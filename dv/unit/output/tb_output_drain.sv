@@ -435,6 +435,20 @@ module tb_output_drain;
     end
   endtask
 
+  // One-cycle drains, as a LINK_DEAD write right after a death gives, against short packets
+  // streaming on every VC, so that heads are in every stage when drain mode ends
+  task automatic sweep_single(string name);
+    for (int round = 0; round < 24; round++) begin
+      set_partner(4, 16, 4);
+      add_traffic(R * 8, 3);
+      for (int offset = 0; offset < 8; offset++) begin
+        run_cycles(6 + offset);
+        pulse_drain(1);
+      end
+      settle(name);
+    end
+  endtask
+
   // Port reset: the link falls with drain mode and comes back a few cycles before or after it ends
   task automatic sweep_link_return(string name);
     for (int skew = -3; skew <= 3; skew++) begin
@@ -564,6 +578,8 @@ module tb_output_drain;
     report("starved");
     sweep_flowing("flowing");
     report("flowing");
+    sweep_single("one cycle");
+    report("one cycle");
     sweep_link_return("link return");
     report("link return");
     random_phase("random", 60);
