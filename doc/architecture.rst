@@ -1484,10 +1484,9 @@ keep packets whole on the wire:
   error tail per set bit, lowest VC first, in cycles with nothing else to
   send, and drain mode lasts until these are out. A flit without its tail
   that goes out in a cycle of drain mode counts as open for this, because
-  the rest of its packet is cut. An error tail takes a
-  credit in the cycle it is on the wire if the counter or ``credit_in_q``
-  holds one, because the partner counts a credit it granted the cycle before
-  as held.
+  the rest of its packet is cut. An error tail takes a credit in the cycle
+  it is on the wire if the counter or ``credit_in_q`` holds one, because the
+  partner counts a credit it granted the cycle before as held.
 
 Example: VC 2 has sent the head and 11 body flits of a 33-flit packet when
 the watchdog fires. The flit already at edge 13 goes out, then an error tail
