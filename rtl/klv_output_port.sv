@@ -67,12 +67,15 @@ module klv_output_port
   logic               drain_q;
   logic [NUM_VCS-1:0] pick_open_q;
   logic [NUM_VCS-1:0] cut_open_q;
+  logic [NUM_VCS-1:0] cut_open_next;
+  logic               drain_pick_s11_q;
   logic [NUM_VCS-1:0] wire_open_q;
   logic               flit_drain_s12_q;
   logic               grant_cut_s11;
   logic               error_tail;
   vc_t                error_tail_vc;
   logic [NUM_VCS-1:0] error_tail_spend;
+  logic               tx_error_tail_q;
   logic [NUM_VCS-1:0] drain_discard_q;
 
   // Credit pulses from the pins
@@ -92,9 +95,11 @@ module klv_output_port
                       && !grant_cut_s11 && (alloc_port_grant_vc_s11 == vc_t'(w));
     assign take = spend[w] || error_tail_spend[w];
 
-    // In drain mode every VC may go, since nothing it picks is sent
-    assign port_alloc_credit_ok[w] = drain_q || cut_open_q[w] || (credit_q[w] > ONE_CREDIT)
-                                     || ((credit_q[w] == ONE_CREDIT) && !spend[w]);
+    // A VC may go without a credit only when stage 11 will cut what it picks.
+    // We look at cut_open_next because a cut ends with the tail in stage 11,
+    // and the head picked behind that tail needs a real credit.
+    assign port_alloc_credit_ok[w] = drain_q || cut_open_next[w] || (credit_q[w] > ONE_CREDIT)
+                                     || ((credit_q[w] == ONE_CREDIT) && !take);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -108,12 +113,13 @@ module klv_output_port
   end
 
   // Drain mode lasts until the error tails of the packets open on the wire
-  // have gone out
+  // have gone out. A flit sent now without its tail counts as open, because
+  // drain mode cuts the rest of its packet.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_q <= 1'b0;
     end else begin
-      drain_q <= fault_drain || (drain_q && link_up && (|wire_open_q));
+      drain_q <= fault_drain || (drain_q && link_up && ((|wire_open_q) || (send && !flit_tail_s13)));
     end
   end
 
@@ -122,7 +128,19 @@ module klv_output_port
   // Packets open at the pick, and the ones being discarded. A packet picked
   // in drain mode, or open at the pick while drain mode runs, is discarded up
   // to its tail even if drain mode ends first.
-  assign grant_cut_s11 = drain_q || cut_open_q[alloc_port_grant_vc_s11];
+  //
+  // The grant reaches stage 11 a cycle after its pick, so we keep drain mode
+  // of the pick cycle with it. A pick made in the last cycle of drain mode had
+  // no credit check and must still be cut, whatever ends drain mode.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_pick_s11_q <= 1'b0;
+    end else begin
+      drain_pick_s11_q <= drain_q;
+    end
+  end
+
+  assign grant_cut_s11 = drain_q || drain_pick_s11_q || cut_open_q[alloc_port_grant_vc_s11];
 
   for (genvar w = 0; w < NUM_VCS; w++) begin : g_cut
     logic pick_here;
@@ -130,16 +148,22 @@ module klv_output_port
 
     assign pick_here = alloc_port_grant_valid_s11 && (alloc_port_grant_vc_s11 == vc_t'(w));
     assign pick_tail = alloc_port_grant_tail_s11;
+    assign cut_open_next[w] = pick_here ? (!pick_tail && grant_cut_s11)
+                                        : (cut_open_q[w] || (drain_q && pick_open_q[w]));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pick_open_q[w] <= 1'b0;
-        cut_open_q[w]  <= 1'b0;
       end else if (pick_here) begin
         pick_open_q[w] <= !pick_tail;
-        cut_open_q[w]  <= !pick_tail && grant_cut_s11;
-      end else if (drain_q && pick_open_q[w]) begin
-        cut_open_q[w] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cut_open_q[w] <= 1'b0;
+      end else begin
+        cut_open_q[w] <= cut_open_next[w];
       end
     end
   end
@@ -181,6 +205,9 @@ module klv_output_port
   // Error tails for the packets open on the wire, lowest VC first, in
   // cycles with nothing else to send. One goes out without a credit if the
   // VC has none, because the downstream ends its packet on that as well.
+  // The credit is taken while the error tail is on the wire and counts the
+  // pulse still in credit_in_q, because the partner sees a credit it granted
+  // in the cycle before the flit as held.
   assign error_tail = drain_q && link_up && (|wire_open_q) && !send;
 
   always_comb begin
@@ -193,7 +220,8 @@ module klv_output_port
   end
 
   for (genvar w = 0; w < NUM_VCS; w++) begin : g_wire
-    assign error_tail_spend[w] = error_tail && (error_tail_vc == vc_t'(w)) && (credit_q[w] != '0);
+    assign error_tail_spend[w] = tx_error_tail_q && (tx_vc == vc_t'(w))
+                                 && ((credit_q[w] != '0) || credit_in_q[w]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -285,8 +313,6 @@ module klv_output_port
   // The flits on the wire are counted at the pins, error tails included,
   // because the link can fall in the cycle a flit sits in the link register.
   // Such a flit never reaches the partner, so it is a link-down discard.
-  logic tx_error_tail_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_error_tail_q <= 1'b0;
