@@ -1,12 +1,12 @@
-// Head wait split by the point where it was spent, enabled by +AGE_TRACE=N
+// Head wait from the input-queue front to tx, split by the point where it was spent
 //
-// The probe watches the row buses, the column channels and the pins and follows
-// every head through its input queue, its row-buffer queue and its column-buffer
-// queue. A queue front is reached when the head has arrived there and the tail of
-// the packet before it in the same queue has left. Every head whose whole wait,
-// from its input queue front to tx, passes N cycles is printed as an AGE_TRACE
-// line with the cycles it spent at each point and the heads served ahead of it
-// there. The maxima of every point are printed each 10,000 cycles as AGE_MAX.
+// The probe runs while a test has age_wait_on set or +AGE_TRACE=N is given. It watches
+// the row buses, the column channels and the pins and follows every head through its
+// input queue, its row-buffer queue and its column-buffer queue, and hands each head's
+// whole wait to age_wait_record. With +AGE_TRACE=N every head that waited more than N
+// cycles is printed as an AGE_TRACE line with the cycles it spent at each point and the
+// heads served ahead of it there, and the maxima of every point each 10,000 cycles as
+// AGE_MAX.
 
 module klv_tb_age_probe
   import klv_pkg::*;
@@ -28,15 +28,23 @@ module klv_tb_age_probe
 );
   localparam int Stages = 7;
 
+  // A flit picked from the input buffer reaches the row bus at most this many cycles later
+  localparam int PickToRowBus = 3;
+
   // Event cycles per packet: 0 rx head, 1 row bus head, 2 row-buffer front,
   // 3 column channel head, 4 column-buffer front, 5 tx head, 6 input queue front
   int limit = 0;
-  bit enabled = 1'b0;
+  bit trace = 1'b0;
   int cycle = 0;
   int at[int][Stages];
 
-  // Last tail to leave each queue, and heads served per point so far
-  int input_tail[NUM_PORTS][NUM_VCS][NUM_SCLASSES];
+  // Last tail of each input queue and output on the row bus, with its head's arrival on rx
+  // (-1 for a packet that arrived before the probe ran)
+  int input_tail[NUM_PORTS][NUM_VCS][NUM_SCLASSES][NUM_PORTS][NUM_VCS];
+  int input_tail_arrival[NUM_PORTS][NUM_VCS][NUM_SCLASSES][NUM_PORTS][NUM_VCS];
+  int input_open_arrival[NUM_PORTS][NUM_VCS][NUM_SCLASSES][NUM_PORTS][NUM_VCS];
+
+  // Last tail to leave the other queues, and heads served per point so far
   int rowbuf_tail[NUM_PORTS][NUM_VCS];
   int colbuf_tail[NUM_PORTS][TILE_ROWS][NUM_VCS];
   int pins_tail[NUM_PORTS][NUM_VCS][NUM_SCLASSES];
@@ -52,8 +60,12 @@ module klv_tb_age_probe
   int maxima[Stages];
 
   initial begin
-    enabled = $value$plusargs("AGE_TRACE=%d", limit);
-    foreach (input_tail[p, v, c]) input_tail[p][v][c] = 0;
+    trace = $value$plusargs("AGE_TRACE=%d", limit);
+    foreach (input_tail[p, v, c, q, w]) begin
+      input_tail[p][v][c][q][w] = -1;
+      input_tail_arrival[p][v][c][q][w] = -1;
+      input_open_arrival[p][v][c][q][w] = -1;
+    end
     foreach (rowbuf_tail[p, v]) rowbuf_tail[p][v] = 0;
     foreach (colbuf_tail[p, k, v]) colbuf_tail[p][k][v] = 0;
     foreach (pins_tail[p, v, c]) pins_tail[p][v][c] = 0;
@@ -83,8 +95,11 @@ module klv_tb_age_probe
     int column;
     int row;
     int front;
-    if (enabled) begin
-      cycle <= cycle + 1;
+    int output_port;
+    int output_vc;
+    int vc;
+    cycle <= cycle + 1;
+    if (trace || age_wait_on) begin
 
       // Heads arriving
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -103,16 +118,36 @@ module klv_tb_age_probe
           if (!input_rowbus_valid[r][c]) continue;
           id = flit_id(input_rowbus_flit[r][c].data);
           source = r * TILE_COLS + c;
+          vc = int'(input_rowbus_flit[r][c].vc);
           sclass = int'(input_rowbus_flit[r][c].sclass);
+          output_port = int'(input_rowbus_flit[r][c].out_port);
+          output_vc = int'(input_rowbus_flit[r][c].out_vc);
+          if (input_rowbus_flit[r][c].head) begin
+            input_open_arrival[source][vc][sclass][output_port][output_vc] =
+                known(id) ? at[id][0] : -1;
+          end
+
+          // The packet before this head in its input queue and to its output and VC stays ahead
+          // of it, and the head cannot reach the front before the cycle after that packet's tail
+          // was picked, at most PickToRowBus cycles before the tail shows here. So this start,
+          // or the head's own arrival on rx, is never later than its true front.
           if (input_rowbus_flit[r][c].head && known(id)) begin
-            at[id][6] = later(at[id][0], input_tail[source][input_rowbus_flit[r][c].vc][sclass]);
+            front = at[id][0];
+            if (input_tail[source][vc][sclass][output_port][output_vc] >= 0
+                && input_tail_arrival[source][vc][sclass][output_port][output_vc] <= at[id][0]) begin
+              front = later(front, input_tail[source][vc][sclass][output_port][output_vc]
+                                   - PickToRowBus + 1);
+            end
+            at[id][6] = front;
             at[id][1] = cycle;
-            column = int'(input_rowbus_flit[r][c].out_port) % TILE_COLS;
-            row = int'(input_rowbus_flit[r][c].out_port) / TILE_COLS;
+            column = output_port % TILE_COLS;
+            row = output_port / TILE_COLS;
             rowbus_heads[id] = colch_heads[r][column][row];
           end
           if (input_rowbus_flit[r][c].tail) begin
-            input_tail[source][input_rowbus_flit[r][c].vc][sclass] = cycle;
+            input_tail[source][vc][sclass][output_port][output_vc] = cycle;
+            input_tail_arrival[source][vc][sclass][output_port][output_vc] =
+                input_open_arrival[source][vc][sclass][output_port][output_vc];
           end
         end
       end
@@ -167,30 +202,35 @@ module klv_tb_age_probe
         end
       end
 
-      if (cycle % 10_000 == 0 && maxima[0] > 0) begin
+      if (trace && cycle % 10_000 == 0 && maxima[0] > 0) begin
         $display("AGE_MAX cycle %0d whole %0d input %0d to_rowbuf_front %0d rowbuf_front %0d to_colbuf_front %0d colbuf_front %0d",
                  cycle, maxima[0], maxima[1], maxima[2], maxima[3], maxima[4], maxima[5]);
       end
     end
   end
 
-  // One line per head past the limit, and the running maxima
+  // The whole wait of every head, one line per head past the limit, and the running maxima.
+  // A head not seen on the row bus or a column channel is measured from its arrival.
   function automatic void report(int id, int port);
     int part[Stages];
-    if (at[id][1] < 0 || at[id][3] < 0) return;
-    part[0] = at[id][5] - at[id][6];
-    part[1] = at[id][1] - at[id][6];
-    part[2] = at[id][2] - at[id][1];
-    part[3] = at[id][3] - at[id][2];
-    part[4] = at[id][4] - at[id][3];
-    part[5] = at[id][5] - at[id][4];
-    for (int s = 0; s < 6; s++) begin
-      if (part[s] > maxima[s]) maxima[s] = part[s];
-    end
-    if (part[0] > limit) begin
-      $display("AGE_TRACE cycle %0d id %0d input %0d to %0d whole %0d pins %0d: input %0d, to row-buffer front %0d, row-buffer front %0d (%0d column heads before), to column-buffer front %0d, column-buffer front %0d (%0d tx heads before)",
-               at[id][5], id, pkt_src[id], port, part[0], pins_wait[id], part[1], part[2], part[3],
-               served_colch[id], part[4], part[5], served_tx[id]);
+    if (at[id][1] < 0 || at[id][3] < 0) begin
+      age_wait_record(id, at[id][5] - at[id][0]);
+    end else begin
+      part[0] = at[id][5] - at[id][6];
+      part[1] = at[id][1] - at[id][6];
+      part[2] = at[id][2] - at[id][1];
+      part[3] = at[id][3] - at[id][2];
+      part[4] = at[id][4] - at[id][3];
+      part[5] = at[id][5] - at[id][4];
+      age_wait_record(id, part[0]);
+      for (int s = 0; s < 6; s++) begin
+        if (part[s] > maxima[s]) maxima[s] = part[s];
+      end
+      if (trace && part[0] > limit) begin
+        $display("AGE_TRACE cycle %0d id %0d input %0d to %0d whole %0d pins lower bound %0d: input %0d, to row-buffer front %0d, row-buffer front %0d (%0d column heads before), to column-buffer front %0d, column-buffer front %0d (%0d tx heads before)",
+                 at[id][5], id, pkt_src[id], port, part[0], pins_wait[id], part[1], part[2],
+                 part[3], served_colch[id], part[4], part[5], served_tx[id]);
+      end
     end
     at.delete(id);
     rowbus_heads.delete(id);

@@ -136,6 +136,16 @@ package klv_tb_sb_pkg;
   int latency_count = 0;
   int latency_worst_id = 0;
 
+  // Head waits from the input-queue front, taken by the age probe while age_wait_on is set
+  bit age_wait_on = 1'b0;
+  int age_wait_threshold = 0;
+  int age_wait_heads = 0;
+  int age_wait_max = 0;
+  int age_wait_max_id = 0;
+  longint age_wait_sum = 0;
+  int age_wait_reached = 0;
+  int age_head_wait[int];
+
   // Reporting
   // A fatal end skips the coverage write of a normal finish, so the coverage
   // build writes its points before it stops
@@ -204,6 +214,31 @@ package klv_tb_sb_pkg;
         skip_in_count[p][s] = 1'b0;
       end
     end
+  endfunction
+
+  // Heads that leave from now on are measured; reached counts those that waited the
+  // threshold or longer
+  function automatic void age_wait_start(int threshold);
+    age_wait_threshold = threshold;
+    age_wait_heads = 0;
+    age_wait_max = 0;
+    age_wait_max_id = 0;
+    age_wait_sum = 0;
+    age_wait_reached = 0;
+    age_head_wait.delete();
+    age_wait_on = 1'b1;
+  endfunction
+
+  function automatic void age_wait_record(int id, int waited);
+    if (!age_wait_on) return;
+    age_wait_heads++;
+    age_wait_sum += waited;
+    age_head_wait[id] = waited;
+    if (waited > age_wait_max) begin
+      age_wait_max = waited;
+      age_wait_max_id = id;
+    end
+    if (age_wait_threshold > 0 && waited >= age_wait_threshold) age_wait_reached++;
   endfunction
 
   function automatic void sb_init();

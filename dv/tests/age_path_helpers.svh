@@ -1,69 +1,10 @@
-// Whole-path head waits on every output, and directed flows for the age tests
+// Directed flows and the wait check of the age tests
 `ifndef AGE_PATH_HELPERS_SVH
 `define AGE_PATH_HELPERS_SVH
 `include "hotspot_helpers.svh"
 
 // A few packets queued per flow keep a sender backlogged
 localparam int AgeFlowQueued = 2;
-
-// Head waits, measured as the interface specification's "Wait and escalation" says: from the
-// later of the head's arrival on rx and the departure on tx of the previous tail of its input
-// queue (input, arrival VC and class) to the head's departure on tx
-bit age_measure = 1'b0;
-int age_tail_out[NUM_PORTS][NUM_VCS][NUM_SCLASSES];
-int age_head_wait[int];
-int age_tail_cycle[int];
-int age_wait_max;
-int age_wait_max_id;
-int age_heads;
-
-always @(posedge clk) begin
-  int id;
-  int source;
-  int vc;
-  int sclass;
-  int start;
-  int waited;
-  if (age_measure) begin
-    for (int q = 0; q < NUM_PORTS; q++) begin
-      if (!tx_valid[q]) continue;
-      id = flit_id(tx_data[q]);
-      if (id <= 0 || id >= next_id) continue;
-      source = pkt_src[id];
-      vc = pkt_in_vc[id];
-      sclass = int'(pkt_header[id][48:47]);
-      if (tx_head[q] && pkt_head_cycle[id] >= 0) begin
-        start = pkt_head_cycle[id];
-        if (age_tail_out[source][vc][sclass] > start) start = age_tail_out[source][vc][sclass];
-        waited = int'(tb_cycle) - start;
-        age_head_wait[id] = waited;
-        age_heads++;
-        if (waited > age_wait_max) begin
-          age_wait_max = waited;
-          age_wait_max_id = id;
-        end
-      end
-      if (tx_tail[q]) begin
-        age_tail_out[source][vc][sclass] = int'(tb_cycle);
-        age_tail_cycle[id] = int'(tb_cycle);
-      end
-    end
-  end
-end
-
-function automatic void age_measure_start();
-  for (int p = 0; p < NUM_PORTS; p++) begin
-    for (int v = 0; v < NUM_VCS; v++) begin
-      for (int c = 0; c < NUM_SCLASSES; c++) age_tail_out[p][v][c] = -1;
-    end
-  end
-  age_head_wait.delete();
-  age_tail_cycle.delete();
-  age_wait_max = 0;
-  age_wait_max_id = 0;
-  age_heads = 0;
-  age_measure = 1'b1;
-endfunction
 
 // Background flows, each kept backlogged by the refill loop
 int age_flow_port[$];
@@ -191,20 +132,18 @@ task automatic age_wait_flits_out(input int id, input int flits, input int limit
   end
 endtask
 
-// Longest head wait of the run against the threshold plus 64 cycles
+// Longest head wait of the run against the minimum threshold plus 64 cycles
 task automatic age_check(input string name);
-  int limit;
-  limit = AGE_THRESHOLD_MIN + 64;
-  $display("%s: %0d heads, longest wait %0d cycles (%s), threshold %0d", name, age_heads,
-           age_wait_max, (age_wait_max_id == 0) ? "none" : pkt_text(age_wait_max_id),
-           AGE_THRESHOLD_MIN);
-  tb_figure({name, "_max_wait"}, real'(age_wait_max), "<=", real'(limit));
-  if (age_heads == 0) tb_fail($sformatf("%s: no head left", name));
-  else if (age_wait_max > limit) begin
-    age_end_checks_then_fail($sformatf("%s: a head waited %0d cycles, threshold %0d plus 64",
-                                       name, age_wait_max, AGE_THRESHOLD_MIN));
-  end
+  string miss;
+  miss = age_wait_verdict(name, AGE_THRESHOLD_MIN);
+  age_wait_on = 1'b0;
+  if (miss != "") age_end_checks_then_fail(miss);
 endtask
+
+// Wait of one head from its input-queue front, -1 where the probe did not measure it
+function automatic int age_head_wait_of(input int id);
+  return age_head_wait.exists(id) ? age_head_wait[id] : -1;
+endfunction
 
 // A missed bound fails the test only after the usual end checks have run, so a run that
 // misses it still shows whether everything arrived and the counters agree

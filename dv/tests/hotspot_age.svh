@@ -17,7 +17,6 @@ task automatic hs_age_test(input string name, input int threshold, input bit all
   hs_class_weights(weight);
   if (threshold != AGE_THRESHOLD_RESET) reg_write(REG_AGE_THRESHOLD, 32'(threshold));
   reg_expect(REG_AGE_THRESHOLD, 32'(threshold));
-  hs_escalation_threshold = threshold;
   hs_setup(rand_range(0, NUM_PORTS - 1));
   for (int p = 0; p < NUM_PORTS; p++) begin
     for (int c = 1; c < NUM_SCLASSES; c++) hs_offers[p][c] = all_classes;
@@ -38,6 +37,9 @@ task automatic hs_age_test(input string name, input int threshold, input bit all
     if (only != 0 && only != lengths[k]) continue;
     phase = $sformatf("%s_%0dflit", name, lengths[k]);
     hs_length = '{lengths[k], lengths[k]};
+
+    // Every head of the phase counts, from the first packet to the end of the drain
+    age_wait_start(threshold);
     hs_run(phase, HotspotAgeWindow);
     hs_check_waits(phase, threshold);
   end

@@ -25,91 +25,15 @@ longint hs_flits_from[NUM_PORTS];
 longint hs_flits_class[NUM_SCLASSES];
 longint hs_flits_total;
 
-// Head waits over the window. The wait is taken from the later of the head's arrival on rx
-// and the departure on tx of the previous tail of its input queue (input, arrival VC and
-// class). The head cannot reach the front of that queue earlier, so this never exceeds the
-// true wait, and only a wait past the limit is proved.
-//
-// We also bound the true wait from above. The head reaches the front no earlier than its
-// arrival plus one cycle per flit still ahead of it in the input queue. Of the flits of its
-// queue that had arrived and not yet left on tx, at most a row buffer, a column buffer and
-// one flit per pipeline stage (16 at most, by the latency target) sit beyond the input queue.
-localparam int HotspotBeyondQueue = RBUF_DEPTH + CBUF_DEPTH + 16;
-
-int hs_queue_tail[NUM_PORTS][NUM_VCS][NUM_SCLASSES];
-int hs_queue_in[NUM_PORTS][NUM_VCS][NUM_SCLASSES];
-int hs_queue_out[NUM_PORTS][NUM_VCS][NUM_SCLASSES];
-int hs_ahead[int];
-int hs_wait_max;
-int hs_wait_max_id;
-longint hs_wait_sum;
-int hs_wait_count;
-int hs_upper_max;
-
-// Heads whose wait reached the age threshold, counted from both bounds of the wait; zero
-// threshold counts nothing
-int hs_escalation_threshold = 0;
-int hs_escalated_surely;
-int hs_escalated_possibly;
-
 always @(posedge clk) begin
   int id;
-  int sclass;
-  int vc;
-  if (hs_output >= 0) begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (!rx_valid[p]) continue;
-      id = flit_id(rx_data[p]);
-      if (id <= 0 || id >= next_id) continue;
-      vc = int'(rx_vc[p]);
-      sclass = int'(pkt_header[id][48:47]);
-      if (rx_head[p]) hs_ahead[id] = hs_queue_in[p][vc][sclass] - hs_queue_out[p][vc][sclass];
-      hs_queue_in[p][vc][sclass]++;
-    end
-  end
-end
-
-always @(posedge clk) begin
-  int id;
-  int source;
-  int vc;
-  int sclass;
-  int start;
-  int upper;
-  if (hs_output >= 0 && tx_valid[hs_output]) begin
+  if (hs_measure && hs_output >= 0 && tx_valid[hs_output]) begin
     id = flit_id(tx_data[hs_output]);
     if (id > 0 && id < next_id) begin
-      source = pkt_src[id];
-      vc = pkt_in_vc[id];
-      sclass = int'(pkt_header[id][48:47]);
-      hs_queue_out[source][vc][sclass]++;
-      if (hs_measure) begin
-        hs_flits_from[source]++;
-        hs_flits_class[sclass]++;
-      end
-      if (hs_measure && tx_head[hs_output]) begin
-        start = pkt_head_cycle[id];
-        if (hs_queue_tail[source][vc][sclass] > start) start = hs_queue_tail[source][vc][sclass];
-        hs_wait_sum += int'(tb_cycle) - start;
-        hs_wait_count++;
-        if (int'(tb_cycle) - start > hs_wait_max) begin
-          hs_wait_max = int'(tb_cycle) - start;
-          hs_wait_max_id = id;
-        end
-        upper = int'(tb_cycle) - pkt_head_cycle[id];
-        if (hs_ahead.exists(id) && hs_ahead[id] > HotspotBeyondQueue) begin
-          upper -= hs_ahead[id] - HotspotBeyondQueue;
-        end
-        if (upper > hs_upper_max) hs_upper_max = upper;
-        if (hs_escalation_threshold > 0) begin
-          if (int'(tb_cycle) - start >= hs_escalation_threshold) hs_escalated_surely++;
-          if (upper >= hs_escalation_threshold) hs_escalated_possibly++;
-        end
-      end
-      if (tx_head[hs_output]) hs_ahead.delete(id);
-      if (tx_tail[hs_output]) hs_queue_tail[source][vc][sclass] = int'(tb_cycle);
+      hs_flits_from[pkt_src[id]]++;
+      hs_flits_class[int'(pkt_header[id][48:47])]++;
     end
-    if (hs_measure) hs_flits_total++;
+    hs_flits_total++;
   end
 end
 
@@ -186,23 +110,6 @@ task automatic hs_run(input string name, input int window = HotspotWindow);
   hs_flits_total = 0;
   for (int p = 0; p < NUM_PORTS; p++) hs_flits_from[p] = 0;
   for (int c = 0; c < NUM_SCLASSES; c++) hs_flits_class[c] = 0;
-  for (int p = 0; p < NUM_PORTS; p++) begin
-    for (int v = 0; v < NUM_VCS; v++) begin
-      for (int c = 0; c < NUM_SCLASSES; c++) begin
-        hs_queue_tail[p][v][c] = -1;
-        hs_queue_in[p][v][c] = 0;
-        hs_queue_out[p][v][c] = 0;
-      end
-    end
-  end
-  hs_wait_max = 0;
-  hs_wait_max_id = 0;
-  hs_wait_sum = 0;
-  hs_wait_count = 0;
-  hs_upper_max = 0;
-  hs_escalated_surely = 0;
-  hs_escalated_possibly = 0;
-  hs_ahead.delete();
   fork
     hs_refill();
   join_none
@@ -325,24 +232,30 @@ function automatic void hs_check_classes(input string name, input int weight[NUM
   end
 endfunction
 
-// Largest head wait against the threshold plus 64 cycles
+// Longest head wait from the input-queue front, as the age probe took it since
+// age_wait_start, against the threshold plus 64 cycles. Returns the miss, or "" when the
+// bound holds.
+function automatic string age_wait_verdict(input string name, input int threshold);
+  $display("%s: %0d heads, wait from the input-queue front %0.1f cycles on average, %0d at most (%s)",
+           name, age_wait_heads,
+           (age_wait_heads == 0) ? 0.0 : real'(age_wait_sum) / real'(age_wait_heads),
+           age_wait_max, (age_wait_max_id == 0) ? "none" : pkt_text(age_wait_max_id));
+  $display("%s: %0d heads waited %0d cycles or longer", name, age_wait_reached, threshold);
+  tb_figure({name, "_longest_wait_from_front"}, real'(age_wait_max), "<=", real'(threshold + 64));
+  if (age_wait_heads == 0) return $sformatf("%s: the age probe measured no head", name);
+  if (age_wait_max > threshold + 64) begin
+    return $sformatf("%s: a head waited %0d cycles from its input-queue front, threshold %0d",
+                     name, age_wait_max, threshold);
+  end
+  return "";
+endfunction
+
+// Waits of one phase; the probe stops measuring until the next age_wait_start
 function automatic void hs_check_waits(input string name, input int threshold);
-  $display("%s: %0d heads, mean wait bound %0.1f, largest %0d cycles (%s)", name, hs_wait_count,
-           (hs_wait_count == 0) ? 0.0 : real'(hs_wait_sum) / real'(hs_wait_count), hs_wait_max,
-           (hs_wait_max_id == 0) ? "none" : pkt_text(hs_wait_max_id));
-  $display("%s: largest wait bounded from above %0d cycles, from arrival less the flits ahead",
-           name, hs_upper_max);
-  if (hs_escalation_threshold > 0) begin
-    $display("%s: %0d heads escalated for sure and %0d at most, waits of at least %0d cycles",
-             name, hs_escalated_surely, hs_escalated_possibly, hs_escalation_threshold);
-  end
-  tb_figure({name, "_max_wait"}, real'(hs_wait_max), "<=", real'(threshold + 64));
-  if (hs_wait_count == 0) begin
-    hs_failures.push_back($sformatf("%s: no head left in the window", name));
-  end else if (hs_wait_max > threshold + 64) begin
-    hs_failures.push_back($sformatf("%s: a head waited up to %0d cycles, threshold %0d", name,
-                                    hs_wait_max, threshold));
-  end
+  string miss;
+  miss = age_wait_verdict(name, threshold);
+  age_wait_on = 1'b0;
+  if (miss != "") hs_failures.push_back(miss);
 endfunction
 
 // Every phase has printed its figures; now the test fails on any miss

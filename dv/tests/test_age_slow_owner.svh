@@ -56,10 +56,11 @@ task automatic age_owner_case(input string name, input bit row_mate);
   head = age_packet(input_port, 0, 0, output_port);
   sb_queue_packet(head);
   age_wait_head_out(head, AgeOwnerLimit, name);
-  $display("%s: head %0d arrived at %0d, left at %0d, waited %0d cycles; owner's head left at %0d",
-           name, head, pkt_head_cycle[head], pkt_out_head_cycle[head],
-           age_head_wait.exists(head) ? age_head_wait[head] : -1, pkt_out_head_cycle[owner]);
-  tb_figure({name, "_head_wait"}, age_head_wait.exists(head) ? real'(age_head_wait[head]) : -1.0,
+  $display("%s", $sformatf({"%s: head %0d arrived at %0d, left at %0d, waited %0d cycles from ",
+                            "its input-queue front; owner's head left at %0d"}, name, head,
+                           pkt_head_cycle[head], pkt_out_head_cycle[head], age_head_wait_of(head),
+                           pkt_out_head_cycle[owner]));
+  tb_figure({name, "_head_wait_from_front"}, real'(age_head_wait_of(head)),
             "<=", real'(AGE_THRESHOLD_MIN + 64));
 
   age_flows_stop();
@@ -68,7 +69,7 @@ endtask
 
 task automatic test_age_slow_owner();
   hs_class_weights(AgeOwnerWeight);
-  age_measure_start();
+  age_wait_start(AGE_THRESHOLD_MIN);
   age_owner_case("age_slow_owner_other_row", 1'b0);
   age_owner_case("age_slow_owner_row_mate", 1'b1);
   age_check("age_slow_owner");

@@ -73,16 +73,14 @@ task automatic age_two_round(input int round);
   head = age_packet(input_port, 0, 0, output_port);
   sb_queue_packet(head);
   age_wait_head_out(head, AgeTwoLimit, name);
-  $display("%s", $sformatf({"%s: head %0d arrived at %0d, left at %0d, waited %0d cycles; ",
-                            "first owner out from %0d, %0d flits out when the head left; ",
-                            "second owner out from %0d, %0d flits out"}, name, head,
-                           pkt_head_cycle[head], pkt_out_head_cycle[head],
-                           age_head_wait.exists(head) ? age_head_wait[head] : -1,
-                           pkt_out_head_cycle[first_owner], pkt_flits_out[first_owner],
+  $display("%s", $sformatf({"%s: head %0d arrived at %0d, left at %0d, waited %0d cycles from ",
+                            "its input-queue front; first owner out from %0d, %0d flits out ",
+                            "when the head left; second owner out from %0d, %0d flits out"},
+                           name, head, pkt_head_cycle[head], pkt_out_head_cycle[head],
+                           age_head_wait_of(head), pkt_out_head_cycle[first_owner], pkt_flits_out[first_owner],
                            pkt_out_head_cycle[second_owner], pkt_flits_out[second_owner]));
-  tb_figure($sformatf("age_two_points_round%0d_head_wait", round),
-            age_head_wait.exists(head) ? real'(age_head_wait[head]) : -1.0, "<=",
-            real'(AGE_THRESHOLD_MIN + 64));
+  tb_figure($sformatf("age_two_points_round%0d_head_wait_from_front", round),
+            real'(age_head_wait_of(head)), "<=", real'(AGE_THRESHOLD_MIN + 64));
 
   age_flows_stop();
   tb_drain(AgeTwoLimit);
@@ -90,7 +88,7 @@ endtask
 
 task automatic test_age_two_points();
   hs_class_weights(AgeTwoWeight);
-  age_measure_start();
+  age_wait_start(AGE_THRESHOLD_MIN);
   for (int round = 0; round < AgeTwoRounds; round++) age_two_round(round);
   age_check("age_two_points");
 endtask

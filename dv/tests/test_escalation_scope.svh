@@ -77,10 +77,9 @@ function automatic int scope_sized_packet(input int port, input int vc, input in
 endfunction
 
 task automatic scope_head_report(input string name, input int head);
-  $display("%s: head %0d arrived at %0d, left at %0d, waited %0d cycles", name, head,
-           pkt_head_cycle[head], pkt_out_head_cycle[head],
-           age_head_wait.exists(head) ? age_head_wait[head] : -1);
-  tb_figure({name, "_head_wait"}, age_head_wait.exists(head) ? real'(age_head_wait[head]) : -1.0,
+  $display("%s: head %0d arrived at %0d, left at %0d, waited %0d cycles from its input-queue front",
+           name, head, pkt_head_cycle[head], pkt_out_head_cycle[head], age_head_wait_of(head));
+  tb_figure({name, "_head_wait_from_front"}, real'(age_head_wait_of(head)),
             "<=", real'(AGE_THRESHOLD_MIN + 64));
 endtask
 
@@ -107,7 +106,7 @@ task automatic test_escalation_row_front();
 
   name = "escalation_row_front";
   hs_class_weights(ScopeWeight);
-  age_measure_start();
+  age_wait_start(AGE_THRESHOLD_MIN);
   output_port = age_draw(taken, rows);
   taken.push_back(output_port);
   rows.push_back(output_port / TILE_COLS);
@@ -151,7 +150,7 @@ task automatic test_escalation_row_front();
   age_wait_head_out(next_owner, ScopeLimit, name);
   scope_head_report(name, head);
   $display("%s: owner's tail left at %0d, next owner's head arrived at %0d and left at %0d", name,
-           age_tail_cycle.exists(owner) ? age_tail_cycle[owner] : -1,
+           pkt_out_end_cycle[owner],
            pkt_head_cycle[next_owner], pkt_out_head_cycle[next_owner]);
   order_broken = pkt_out_head_cycle[next_owner] < pkt_out_head_cycle[head];
 
@@ -236,7 +235,7 @@ task automatic test_escalation_row_slots();
   sb_queue_packet(scope_sized_packet(warm_port, 0, 0, pause_output, DS_ALLOTMENT_RESET));
   tb_drain(ScopeLimit);
 
-  age_measure_start();
+  age_wait_start(AGE_THRESHOLD_MIN);
   age_flow_add(loader[0], 1, 1, output_port);
   age_flow_add(loader[1], 2, 1, output_port);
   age_flow_add(input_port, 1, 0, flow_output);
