@@ -816,11 +816,12 @@ under heavy load sets ``AGE_THRESHOLD`` to at least
 ``2,128 x (sum of W) / W[c]`` for the lowest-weight class in use. The reset
 value, 32,768, covers the reset weights (2,128 x 15 = 31,920).
 
-The tests measure the wait at the pins, from the later of the head's
-arrival on ``rx`` and the departure on ``tx`` of the tail of the previous
-packet of the same input, arrival VC and class, to the head's departure on
-``tx``. That start is never earlier than the true one, so the measured wait
-never exceeds the true wait.
+The tests measure a head's wait inside the testbench, from the row buses
+and the pins. The start they take is never later than the cycle the head
+reaches the front of its input queue, so a measured wait is never below the
+true wait, and a test that passes shows that no head of its run waited
+longer than the bound. The verification document gives the start ("Head
+waits").
 
 Performance
 -----------

@@ -988,6 +988,49 @@ cycle between the packets. The follower took 33 cycles in the interleaved
 cases and 34 with one packet after the other. Without the early reads the
 follower took 35 cycles with one packet after the other, which fails.
 
+Head waits
+----------
+
+The interface specification bounds a head's wait from the cycle it reaches
+the front of its input queue until it leaves on ``tx``. That front is
+inside the router, so the age tests (``hotspot_age_default``,
+``hotspot_age_min``, ``age_two_points``, ``age_slow_owner``,
+``escalation_row_front`` and ``escalation_row_slots``) take the wait from
+the age probe (``dv/tb/klv_tb_age_probe.sv``). The probe is bound into the
+router and watches the row buses, the column channels and the pins. A test
+starts it with ``age_wait_start``, and every head that leaves on ``tx``
+from then on is measured, on any output. A hotspot phase is measured
+whole, from its first packet to the end of its drain. The test prints the longest wait
+as the figure ``<name>_longest_wait_from_front`` and fails when it is above
+``AGE_THRESHOLD + 64``. The directed tests also print the wait of the head
+they set up as ``<name>_head_wait_from_front``, and the hotspot tests print
+how many heads waited the threshold or longer.
+
+The probe starts a head's wait at the later of two cycles:
+
+* the head's arrival on ``rx``,
+* two cycles before the tail of the previous packet of the same input,
+  arrival VC, service class, output and output VC appeared on the row bus.
+
+Packets of one input queue to one output and VC keep their order, so that
+packet is ahead of the head in its queue. The input picks a flit at most
+three cycles before the flit reaches the row bus, and the next head can be
+at the front from the cycle after the pick of the tail ahead of it. The
+start is therefore never later than the front, and a measured wait is never
+below the true one. It can be a few cycles above it, from ``rx`` to the
+buffer where the queue was empty and up to two cycles where the tail ahead
+took the early read or the bypass. It can be further above where a packet
+to another output of the same queue was still ahead of the head, which
+cannot happen in the hotspot tests because every packet there goes to the
+one output.
+
+With ``+AGE_TRACE=N`` the probe also prints every head that waited more
+than ``N`` cycles, with the cycles it spent at each point, and the maxima of
+each point every 10,000 cycles (``make age-probe``). Each of those lines
+also gives a lower bound of the wait taken at the pins, from the later of
+the head's arrival on ``rx`` and the departure on ``tx`` of the previous
+tail of its input queue. No test checks that bound.
+
 Column queues and escalation scope at the top level
 ---------------------------------------------------
 
@@ -1023,11 +1066,7 @@ Every head of a run must leave within the threshold plus 64 cycles.
   cycles before W and must lift W, and through W the holder of the column
   VC. The test fails with its own message if the pair picks H first.
 
-Both are known failures until the escalation reaches that far. The
-minimum-threshold hotspot test (``hotspot_age_min``) now also prints how
-many heads reached the threshold, counted once from the lower bound of each
-head's wait and once from its upper bound, for the 8-flit and the 33-flit
-phase.
+Both take their waits from the age probe (see "Head waits").
 
 Formal runs outside CI
 ----------------------
