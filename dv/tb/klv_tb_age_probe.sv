@@ -1,12 +1,4 @@
 // Head wait from the input-queue front to tx, split by the point where it was spent
-//
-// The probe runs while a test has age_wait_on set or +AGE_TRACE=N is given. It watches
-// the row buses, the column channels and the pins and follows every head through its
-// input queue, its row-buffer queue and its column-buffer queue, and hands each head's
-// whole wait to age_wait_record. With +AGE_TRACE=N every head that waited more than N
-// cycles is printed as an AGE_TRACE line with the cycles it spent at each point and the
-// heads served ahead of it there, and the maxima of every point each 10,000 cycles as
-// AGE_MAX.
 
 module klv_tb_age_probe
   import klv_pkg::*;
@@ -31,11 +23,15 @@ module klv_tb_age_probe
   // A flit picked from the input buffer reaches the row bus at most this many cycles later
   localparam int PickToRowBus = 3;
 
-  // Event cycles per packet: 0 rx head, 1 row bus head, 2 row-buffer front,
-  // 3 column channel head, 4 column-buffer front, 5 tx head, 6 input queue front
+  // The probe runs while a test has age_wait_on set or +AGE_TRACE=N is given. With N it
+  // prints each head that waited more than N cycles as an AGE_TRACE line, and the maxima
+  // of every point each 10,000 cycles as AGE_MAX.
   int limit = 0;
   bit trace = 1'b0;
   int cycle = 0;
+
+  // Event cycles per packet: 0 rx head, 1 row bus head, 2 row-buffer front,
+  // 3 column channel head, 4 column-buffer front, 5 tx head, 6 input queue front
   int at[int][Stages];
 
   // Last tail of each input queue and output on the row bus, with its head's arrival on rx
