@@ -98,22 +98,28 @@ time_netlist klv_regs.v klv_regs klv_regs ""
 wait $tile_job
 time_netlist klv_router.v klv_router "" "$out/klv_tile.lib $out/klv_regs.lib"
 
-# Every block must report
+# Every block must report, reset pins included
 for block in $tile_units klv_tile klv_regs klv_router; do
   if ! grep -Eq "^BLOCK $block(\\$| )" "$out/summary.txt"; then
     echo "synth: no timing figures for $block" >&2
     exit 1
   fi
 done
+awk '$1 == "BLOCK" && ($13 != "recovery_ps" || $15 != "removal_ps" || $14 !~ /^-?[0-9.]+$/ || $16 !~ /^-?[0-9.]+$/) {
+       print "synth: no recovery or removal figure for " $2 > "/dev/stderr"
+       failed = 1
+     }
+     END { exit failed }' "$out/summary.txt"
 
 echo
 echo "ASAP7 slow corner, 2222 ps clock, pre-placement (reports in $out)"
 echo
-printf '%-52s %9s %11s %6s %9s %9s\n' block cells "area um2" macros "WNS ps" "reg2reg"
+printf '%-52s %9s %11s %6s %9s %9s %9s %9s\n' block cells "area um2" macros "WNS ps" "reg2reg" \
+  "recovery" "removal"
 awk '$1 == "BLOCK" {
        name = $2
        sub(/\$klv_tile\./, " in ", name)
-       printf "%-52s %9s %11s %6s %9s %9s\n", name, $4, $6, $8, $10, $12
+       printf "%-52s %9s %11s %6s %9s %9s %9s %9s\n", name, $4, $6, $8, $10, $12, $14, $16
      }' "$out/summary.txt"
 echo
 echo "Ten worst paths (tile, register block, top)"

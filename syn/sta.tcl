@@ -38,6 +38,44 @@ proc block_figures {} {
   return [list $cells $area $macros]
 }
 
+# Worst recovery (max) or removal (min) slack of the reset pins: the checks
+# of the block's own flops, and in the top also the setup or hold checks that
+# the block models put on their rst_n pins
+proc reset_slack {min_max model_cells} {
+  set endpoints {}
+  foreach cell [get_cells -quiet *] {
+    if {[lsearch -exact $model_cells [get_property $cell ref_name]] >= 0} {
+      foreach pin [get_pins -of_objects $cell] {
+        if {[get_property $pin lib_pin_name] eq "rst_n"} {
+          lappend endpoints $pin
+        }
+      }
+    }
+  }
+
+  # A search frees the path ends of the one before it
+  set slacks {}
+  foreach path_end [find_timing_paths -path_group asynchronous -path_delay $min_max \
+                      -group_path_count 1] {
+    lappend slacks [get_property $path_end slack]
+  }
+  if {[llength $endpoints] > 0} {
+    foreach path_end [find_timing_paths -to $endpoints -path_delay $min_max \
+                        -group_path_count 1] {
+      lappend slacks [get_property $path_end slack]
+    }
+  }
+  if {[llength $slacks] == 0} {
+    return NA
+  }
+  return [format %.1f [tcl::mathfunc::min {*}$slacks]]
+}
+
+set model_cells {}
+foreach lib $extra_libs {
+  lappend model_cells [file rootname [file tail $lib]]
+}
+
 # A unit placed several times is timed once per place in the tile, e.g. the
 # vc buffer once as a row buffer and once as a column buffer
 set summary [open $report_dir/summary.txt a]
@@ -59,25 +97,32 @@ foreach block $blocks {
     read_sdc syn/klv.sdc
     set tag [regsub -all {[^A-Za-z0-9_]+} $module _]
 
-    report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+    # Data paths only, the reset pins get figures of their own
+    report_checks -path_group clk -path_delay max -group_path_count 10 -endpoint_path_count 1 \
       -fields {fanout cap slew} -digits 1 > $report_dir/$tag.paths.rpt
     report_check_types -max_delay -violators > $report_dir/$tag.violators.rpt
+    report_checks -path_group asynchronous -path_delay min_max -fields {fanout cap slew} \
+      -digits 1 > $report_dir/$tag.reset.rpt
 
     lassign [block_figures] cells area macros
-    set slack [worst_slack -max]
+    set slack [get_property [lindex [find_timing_paths -path_group clk -path_delay max \
+                                       -group_path_count 1] 0] slack]
 
     # Worst path between two flops of the block, with no port on it
     set internal NA
-    set internal_paths [find_timing_paths -path_delay max -from [all_registers -clock_pins] \
-                          -to [all_registers -data_pins] -group_path_count 1]
+    set internal_paths [find_timing_paths -path_group clk -path_delay max \
+                          -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+                          -group_path_count 1]
     if {[llength $internal_paths] > 0} {
       set internal [format %.1f [get_property [lindex $internal_paths 0] slack]]
     }
-    puts $summary [format "BLOCK %s cells %d area_um2 %.1f macros %d wns_ps %.1f reg2reg_ps %s" \
-      $place $cells $area $macros $slack $internal]
+    set recovery [reset_slack max $model_cells]
+    set removal [reset_slack min $model_cells]
+    puts $summary [format "BLOCK %s cells %d area_um2 %.1f macros %d wns_ps %.1f reg2reg_ps %s recovery_ps %s removal_ps %s" \
+      $place $cells $area $macros $slack $internal $recovery $removal]
     # Ten worst paths, counting the bits of one bus as one start or end point
     set seen {}
-    foreach path_end [find_timing_paths -path_delay max -group_path_count 2000 \
+    foreach path_end [find_timing_paths -path_group clk -path_delay max -group_path_count 2000 \
                         -endpoint_path_count 1 -sort_by_slack] {
       set start [get_full_name [get_property $path_end startpoint]]
       set end [get_full_name [get_property $path_end endpoint]]
