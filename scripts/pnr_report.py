@@ -6,7 +6,8 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-CHECKS = ("setup", "hold")
+CHECKS = ("setup", "hold", "recovery", "removal")
+FLOW_CHECKS = ("setup", "hold")
 
 
 def fail(message):
@@ -50,12 +51,15 @@ def main():
     logs = work / "logs/asap7" / design / "base"
     misses = []
 
-    # Per-corner slack and unrouted nets, from the signoff hook
+    # Per-corner slack and unrouted nets, from the signoff hook. Setup and hold
+    # cover every check, recovery and removal those of the reset pins alone.
     slack = {}
     counts = {}
     for line in read(reports / "6_klv_signoff.rpt").splitlines():
         fields = line.split()
         if len(fields) == 4 and fields[0] == "slack" and fields[1] in CORNERS and fields[2] in CHECKS:
+            if fields[3] == "none":
+                fail(f"no {fields[2]} check timed at {fields[1]}: {line!r}")
             try:
                 value = float(fields[3])
             except ValueError:
@@ -96,7 +100,7 @@ def main():
         misses.append(f"{drc} router DRC violations")
 
     # The flow's own worst slack, over both corners, must agree
-    worst = {check: min(slack[(corner, check)] for corner in CORNERS) for check in CHECKS}
+    worst = {check: min(slack[(corner, check)] for corner in CORNERS) for check in FLOW_CHECKS}
     match = re.search(r"^worst slack max (\S+)", read(reports / "6_finish.rpt"), re.MULTILINE)
     if not match:
         fail("no 'worst slack max' in 6_finish.rpt")
@@ -106,7 +110,7 @@ def main():
         fail(f"unparsed worst slack in 6_finish.rpt: {match.group(0)!r}")
     report_json = logs / "6_report.json"
     final = read_metrics(report_json)
-    for check in CHECKS:
+    for check in FLOW_CHECKS:
         key = f"finish__timing__{check}__ws"
         agree(f"{key} in 6_report.json", metric(final, report_json, key), worst[check], 1.0)
 

@@ -51,9 +51,26 @@ foreach {patterns delay} [list $link_patterns 740 $array_patterns 1333] {
 set_input_delay -min 50 -clock clk $data_inputs
 set_output_delay -min -20 -clock clk [all_outputs]
 
-# Exception, reset: rst_n asserts asynchronously and is released through the
-# reset synchronizer, whose outputs are timed as recovery and removal
-set_false_path -from [get_ports rst_n]
+# Reset release
+#
+# The unit's rst_n is the output of the reset synchronizer in the top, which
+# releases it on a clock edge. It reaches the unit as late as the other wires
+# across the array (1,333 ps) and no earlier than the minimum input delay
+# above. From the port the flow buffers the reset net like any other, so the
+# recovery and removal checks of the unit's flops are timed after placement.
+set reset_ports [get_ports -quiet rst_n]
+set reset_sync_cells [get_cells -quiet {u_reset_sync.* u_reset_sync/*}]
+if {[llength $reset_ports] > 0 && [llength $reset_sync_cells] == 0} {
+  set_input_delay -max 1333 -clock clk $reset_ports
+}
+
+# Exception, asynchronous reset: in the whole router rst_n is the raw reset.
+# It asserts asynchronously, and its release reaches the synchronizer's two
+# flops at any time by design. The only other load is the gate that clears
+# the synchronizer's output, whose other input is still low at the release.
+if {[llength $reset_ports] > 0 && [llength $reset_sync_cells] > 0} {
+  set_false_path -from $reset_ports
+}
 
 # Exception, static inputs: tile_row, tile_col and port_id are tied to
 # constants at each tile instance and never change

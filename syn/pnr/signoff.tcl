@@ -1,4 +1,4 @@
-# Worst slack per corner and unrouted nets of the routed design
+# Worst slack per corner and check, and unrouted nets of the routed design
 
 set report [open $::env(REPORTS_DIR)/6_klv_signoff.rpt w]
 
@@ -6,6 +6,20 @@ foreach corner $::env(CORNERS) {
   foreach {check min_max} {setup -max hold -min} {
     set slack [sta::worst_slack -corner $corner $min_max]
     puts $report [format "slack %s %s %.1f" $corner $check $slack]
+  }
+}
+
+# Recovery and removal of the reset pins, or "none" where no check is timed
+foreach corner $::env(CORNERS) {
+  foreach {check min_max} {recovery max removal min} {
+    set path_ends [find_timing_paths -path_group asynchronous -path_delay $min_max \
+                     -corner $corner -group_path_count 1]
+    if {[llength $path_ends] == 0} {
+      puts $report "slack $corner $check none"
+    } else {
+      puts $report [format "slack %s %s %.1f" $corner $check \
+        [get_property [lindex $path_ends 0] slack]]
+    }
   }
 }
 
