@@ -67,12 +67,12 @@ if {[llength $array_outputs] > 0} {
 # driving every reset pin of a tile gives a meaningless delay. We time it as
 # an ideal network instead, with zero delay and slew like the ideal clock, and
 # budget its latency. The release gets 1,333 ps to a block's rst_n port, as
-# the other wires across the array do, and 600 ps more for the buffer tree
-# inside the block. In the layout of the input port the flow's reset tree
-# reached the farthest of its 1,329 reset pins 487 ps after the port at the
-# slow corner, and a tile has about 31 times as many, two or three more
-# levels of buffers.
-set reset_latency 1933
+# the other wires across the array do, and 700 ps more for the buffer tree
+# inside the block. In the layout of the input port after global route the
+# flow's reset tree reached the farthest of its 1,329 reset pins 574 ps after
+# the port at the slow corner, and a tile has about 31 times as many, two or
+# three more levels of buffers.
+set reset_latency 2033
 set reset_sync_cells [get_cells -quiet {u_reset_sync.sync_q*}]
 
 # In a block rst_n is the synchronizer's output. With no driving cell the
