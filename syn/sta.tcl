@@ -38,35 +38,32 @@ proc block_figures {} {
   return [list $cells $area $macros]
 }
 
-# Worst recovery (max) or removal (min) slack of the reset pins: the checks
-# of the block's own flops, and in the top also the setup or hold checks that
-# the block models put on their rst_n pins
-proc reset_slack {min_max model_cells} {
-  set endpoints {}
+# The rst_n pins of the block models in the top, whose setup and hold checks
+# stand for the recovery and removal of the flops inside
+proc model_reset_pins {model_cells} {
+  set pins {}
   foreach cell [get_cells -quiet *] {
     if {[lsearch -exact $model_cells [get_property $cell ref_name]] >= 0} {
       foreach pin [get_pins -of_objects $cell] {
         if {[get_property $pin lib_pin_name] eq "rst_n"} {
-          lappend endpoints $pin
+          lappend pins $pin
         }
       }
     }
   }
+  return $pins
+}
 
-  # A search frees the path ends of the one before it
-  set slacks {}
-  foreach path_end [find_timing_paths -path_group asynchronous -path_delay $min_max \
-                      -group_path_count 1] {
-    lappend slacks [get_property $path_end slack]
-  }
-  if {[llength $endpoints] > 0} {
-    foreach path_end [find_timing_paths -to $endpoints -path_delay $min_max \
-                        -group_path_count 1] {
-      lappend slacks [get_property $path_end slack]
-    }
-  }
-  if {[llength $slacks] == 0} {
+# Worst recovery (max) or removal (min) slack of the reset pins
+proc reset_slack {min_max groups} {
+  set path_ends [find_timing_paths -path_group $groups -path_delay $min_max \
+                   -group_path_count 1]
+  if {[llength $path_ends] == 0} {
     return NA
+  }
+  set slacks {}
+  foreach path_end $path_ends {
+    lappend slacks [get_property $path_end slack]
   }
   return [format %.1f [tcl::mathfunc::min {*}$slacks]]
 }
@@ -97,11 +94,18 @@ foreach block $blocks {
     read_sdc syn/klv.sdc
     set tag [regsub -all {[^A-Za-z0-9_]+} $module _]
 
-    # Data paths only, the reset pins get figures of their own
+    # Reset pins in groups of their own, apart from the data paths
+    set reset_groups asynchronous
+    set model_pins [model_reset_pins $model_cells]
+    if {[llength $model_pins] > 0} {
+      group_path -name model_reset -to $model_pins
+      lappend reset_groups model_reset
+    }
+
     report_checks -path_group clk -path_delay max -group_path_count 10 -endpoint_path_count 1 \
       -fields {fanout cap slew} -digits 1 > $report_dir/$tag.paths.rpt
     report_check_types -max_delay -violators > $report_dir/$tag.violators.rpt
-    report_checks -path_group asynchronous -path_delay min_max -fields {fanout cap slew} \
+    report_checks -path_group $reset_groups -path_delay min_max -fields {fanout cap slew} \
       -digits 1 > $report_dir/$tag.reset.rpt
 
     lassign [block_figures] cells area macros
@@ -116,8 +120,8 @@ foreach block $blocks {
     if {[llength $internal_paths] > 0} {
       set internal [format %.1f [get_property [lindex $internal_paths 0] slack]]
     }
-    set recovery [reset_slack max $model_cells]
-    set removal [reset_slack min $model_cells]
+    set recovery [reset_slack max $reset_groups]
+    set removal [reset_slack min $reset_groups]
     puts $summary [format "BLOCK %s cells %d area_um2 %.1f macros %d wns_ps %.1f reg2reg_ps %s recovery_ps %s removal_ps %s" \
       $place $cells $area $macros $slack $internal $recovery $removal]
     # Ten worst paths, counting the bits of one bus as one start or end point
