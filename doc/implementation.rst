@@ -31,9 +31,9 @@ reason for every delay and exception. The clock is 2,222 ps (450 MHz) with
      - 1,333
      - registered at both ends, so the wire gets 60 % of the cycle
 
-Only data pins are timed. The reset is unbuffered before placement, so its
-recovery, from ``rst_n`` and in the top from the reset synchronizer, is left
-to the layout run.
+The worst slack, the flop-to-flop slack and the ten worst paths that
+``make synth`` prints are those of the data paths. The reset pins get two
+figures of their own, described next.
 
 A tile is about 557,000 cells, and the flattened router would be over 35
 million, which does not fit the machine. We therefore synthesize three
@@ -245,6 +245,102 @@ cannot show that the first mapping alone keeps the timing, so ``make
 synth`` keeps the platform script. In the last complete run the platform
 script spent about 35 minutes on this unit, on older RTL, so the first
 mapping alone is at best about half of its time.
+
+Reset release
+~~~~~~~~~~~~~
+
+The raw ``rst_n`` pin of the router feeds one two-flop synchronizer
+(``u_reset_sync`` in ``klv_router``), and its output is the asynchronous
+reset of every flop in the 64 tiles, the register block and the top. The
+release happens on a clock edge, so every reset pin has a recovery and a
+removal check against the clock. A miss in either can let one flop leave
+reset a cycle earlier or later than its neighbours. That matters here,
+because several flops see D differ from their reset value in the first
+cycle (``ready_q`` of every port, and the stamp counters of the tiles, which
+must count the same cycles).
+
+``make synth`` times both checks in every block. Before placement the reset
+net has no buffers, and a single pin driving the 40,668 reset pins of a
+tile would give a delay that means nothing. We therefore time the reset net
+as an ideal network, with zero delay and zero slew like the ideal clock,
+and give its latency as a budget:
+
+.. list-table::
+   :header-rows: 1
+
+   * - part of the reset path
+     - budget (ps)
+     - reason
+   * - synchronizer to a block's ``rst_n`` port
+     - 1,333
+     - the same as the other wires across the array
+   * - buffer tree inside the block
+     - 700
+     - after global route in the layout of the input port, the flow's reset
+       tree reached the farthest of its 1,329 reset pins 574 ps after the
+       port at the slow corner, and a tile has about 31 times as many, two
+       or three more levels of buffers
+   * - earliest release at a reset pin
+     - 50
+     - the synchronizer's fastest clock-to-output, with no tree at all
+
+In a block (a tile unit, the tile or the register block) ``rst_n`` has no
+driving cell and an input delay of 2,033 ps at most and 50 ps at least, so
+every reset pin sees the release at those times. In the top, the
+synchronizer's output net is loaded with one buffer input (the root of the
+tree) and every pin on it gets 2,033 ps of wire delay at most. The pins on
+it are the reset pins of the top's own flops and the ``rst_n`` pins of the
+tile and register-block models, which carry their flops' recovery and
+removal margins as setup and hold checks. The top's figures thus include the
+synchronizer's own clock-to-output on top of the budget, so they are the
+stricter ones. The path from the synchronizer's first flop to its second is
+an ordinary data path.
+
+Of the reset, only the raw ``rst_n`` of the top is a false path. It asserts
+asynchronously, its release reaches the synchronizer's two flops at any
+time by design, and its only other load is the gate that clears the
+synchronizer's output, whose other input is still low when ``rst_n`` rises.
+
+``syn/sta.tcl`` writes the worst recovery slack (the maximum-delay checks
+of the reset pins) and the worst removal slack (the minimum-delay checks) of
+every block to ``summary.txt`` and the paths to ``<block>.reset.rpt``. In
+the top the ``rst_n`` pins of the models form a path group of their own
+(``model_reset``), so that they count as reset pins and not as data paths.
+``scripts/synth.sh`` prints both figures beside the others and fails when a
+block has none. These figures check the budget, not a reset tree. The real
+tree is timed only in the layout run, and only for the input port.
+
+We timed the netlists of a complete ``make synth`` of this tree's RTL with
+the present ``syn/sta.tcl`` and ``syn/klv.sdc``, running the timing step of
+``scripts/synth.sh`` (its ``time_netlist`` calls) by hand. ``make synth``
+has not been run end to end with these scripts. The data-path figures of
+every block came out the same as with the old constraints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - worst recovery slack (ps)
+     - worst removal slack (ps)
+   * - ``klv_tile``, and every unit in its place
+     - 151.5
+     - 7.2
+   * - ``klv_regs``
+     - 151.5
+     - 7.2
+   * - ``klv_router`` (top), its own flops
+     - 27.3
+     - 78.1
+   * - ``klv_router`` (top), ``rst_n`` pins of the tile and register-block
+       models
+     - 30.4
+     - 74.3
+
+Inside a block every reset pin sees the same ideal release, so the figures
+depend only on the budget and the flop's own margins. The worst pins are
+the ``SETN`` pins of flops that reset to one. Units without such flops give
+154.8 and 21.8. The top has about 120 ps less recovery slack, which is the
+synchronizer's clock-to-output and the gate behind it.
 
 Results
 ~~~~~~~
@@ -586,13 +682,23 @@ it.
        ``*colch_*``, ``*colbuf_*``)
      - 1,333
      - 50 in, -20 out
+   * - ``rst_n``, the reset synchronizer's output
+     - 1,333
+     - 50
 
 Configuration, table writes and counters get 1,333 ps at the tile's ports in
 ``syn/klv.sdc``, but every unit takes them from the tile's own register
-(``klv_tile_config``), so at a unit's ports they get the unit budget. The
-flow buffers the reset tree, so reset recovery and removal are timed here.
-Only ``rst_n`` itself, which asserts asynchronously, and the static inputs
-``port_id``, ``tile_row`` and ``tile_col`` are false paths.
+(``klv_tile_config``), so at a unit's ports they get the unit budget.
+
+The unit's ``rst_n`` is the output of the reset synchronizer in the top,
+so it gets the array budget like the other wires across the array. The
+flow buffers the net from the port like any other high-fanout net, and the
+recovery and removal checks of the unit's flops are timed on that tree.
+The 700 ps tree budget of ``make synth`` is not added here. The static
+inputs ``port_id``, ``tile_row`` and ``tile_col`` are the only false paths
+of the unit. When the same constraints are read for the whole router
+(``make gate``), ``rst_n`` is the raw reset and is a false path there, for
+the reason given under "Reset release".
 
 Flow settings
 ~~~~~~~~~~~~~
@@ -620,22 +726,32 @@ What make pnr checks
 ~~~~~~~~~~~~~~~~~~~~
 
 At the end of the flow's final report, ``syn/pnr/signoff.tcl`` writes the
-worst setup and hold slack at each corner (``WC`` and ``BC``) and every
-signal net with two or more pins and no wire to ``6_klv_signoff.rpt``.
+worst setup and hold slack at each corner (``WC`` and ``BC``), the worst
+recovery and removal slack of the reset pins at each corner, and every
+signal net with two or more pins and no wire to ``6_klv_signoff.rpt``. The
+setup and hold figures cover every check, recovery and removal included.
 ``scripts/pnr_report.py`` then reads that report and the detailed router's
 ``5_route_drc.rpt``, and checks both against the flow's own figures: the
 worst setup slack in ``6_finish.rpt``, the worst setup and hold slack in the
 final metrics (``6_report.json``) and the router's violation count in its
 metrics (``5_2_route.json``). It fails on an unrouted net, a router DRC
-violation, negative setup or hold slack at either corner, a missing report
-or metric, a line it cannot parse, a corner with no timed setup or hold
-path, or a figure that disagrees with the flow's.
+violation, negative setup, hold, recovery or removal slack at either
+corner, a missing report or metric, a line it cannot parse, a corner with
+no timed setup, hold, recovery or removal check, or a figure that disagrees
+with the flow's.
 
 No run of this tree has reached the final report yet. We ran
 ``signoff.tcl`` by hand on the globally routed database of the run below.
 It gave the flow's own worst slacks for that stage (-602.9 ps setup at
 ``WC``, +2.2 ps hold at ``BC``) and counted all 22,228 signal nets as
 unrouted, as it should before detailed routing.
+
+The recovery and removal lines came later. The present ``signoff.tcl`` was
+run by hand on the clock-tree database of the run under "Reset release in
+the layout", and ``scripts/pnr_report.py`` was run on reports written by
+hand. It passed a complete set and failed, as it should, on a corner with
+no recovery line, on a removal figure of ``none``, on a figure it could not
+parse and on a negative removal slack.
 
 Results
 ~~~~~~~
@@ -752,6 +868,53 @@ flops, the same flow reached -6.2 ps after global route with hold met
 hand took it to -5.7 ps. Its worst paths there were flop to flop, from the
 row-bus arbiter's deficit counters and class weights into the same list
 state. That run was stopped in detailed routing.
+
+Reset release in the layout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran the flow on this tree with the present constraints as far as global
+route, started by hand with the settings of ``make pnr`` (flow targets
+``cts`` and then ``grt``, ``NUM_CORES=2``), and ran ``signoff.tcl`` by hand
+on the database of each stage, with placement parasitics after the clock
+tree and global-route parasitics after global route. ``make pnr`` itself
+was not run. The flow buffered the reset net from the port like any other
+high-fanout net and put four hold buffers at its root for removal at the
+fast corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point in the flow
+     - recovery WC (ps)
+     - recovery BC (ps)
+     - removal WC (ps)
+     - removal BC (ps)
+     - setup WC (ps)
+     - hold BC (ps)
+   * - clock tree built and repaired (``4_cts.odb``)
+     - 576.9
+     - 743.8
+     - 76.8
+     - 4.9
+     - -0.3
+     - 0.6
+   * - global route (``5_1_grt.odb``)
+     - 513.2
+     - 683.5
+     - 110.5
+     - 29.7
+     - 1.6
+     - 0.0
+
+After global route the release reaches the farthest reset pin 574 ps after
+the port at the slow corner, through the hold buffers and three levels of
+the flow's buffers. Recovery has about 510 ps to spare, 217 ps of which is
+the clock's insertion delay at the capturing flop, which the input delay
+does not have (the same effect as on the data ports, see "Results").
+Removal at the fast corner is the close one, because the reset tree must be
+no faster than the clock tree, and the flow's hold repair gives it 29.7 ps.
+These runs stop before detailed routing, so there are no recovery or
+removal figures with routed parasitics.
 
 Gate level
 ~~~~~~~~~~
