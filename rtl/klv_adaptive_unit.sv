@@ -11,7 +11,7 @@ module klv_adaptive_unit
 (
     input logic                                    clk,
     input logic                                    rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */  // only roles and the bias are used here
+    /* verilator lint_off UNUSEDSIGNAL */  // only the bias is used here
     input cfg_global_t                             cfg_global,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        [NUM_PORTS-1:0][CONG_W-1:0] cong_estimate,
@@ -49,7 +49,6 @@ module klv_adaptive_unit
       .side           (route_front_side_s4),
       .mclass         (vc_mclass(route_front_vc_s4)),
       .cong_estimate  (cong_estimate),
-      .port_role      (cfg_global.port_role),
       .ugal_bias      (cfg_global.ugal_bias),
       .take_nonminimal(write_take),
       .route          (write_route)

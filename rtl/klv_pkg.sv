@@ -173,11 +173,14 @@ package klv_pkg;
     ADAPT_PROGRESSIVE = 2'd2
   } adapt_kind_e;
 
-  // Candidates of a head that may take a UGAL decision
+  // Candidates of a head that may take a UGAL decision, with the roles the
+  // head was routed with
   typedef struct packed {
     adapt_kind_e kind;
     port_t min_port;
+    logic min_global;
     port_t nm_port;
+    logic nm_global;
     logic [GROUP_FIELD_W-1:0] inter_group;
   } adapt_side_t;
 

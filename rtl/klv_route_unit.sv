@@ -10,6 +10,8 @@
 // that the adaptive unit compares next. Two candidates with distinct groups
 // are drawn ahead of time from the group table in cycles without a head
 // lookup, and a head takes the first whose group is not its destination.
+// The routing registers reach each stage delayed so that a head sees the
+// values of the cycle it was on rx in every stage.
 module klv_route_unit
   import klv_pkg::*;
 (
@@ -104,12 +106,14 @@ module klv_route_unit
     return level[0];
   endfunction
 
-  // Configuration copy
+  // Configuration copies
   //
   // Every field the lookup uses except the active bank is taken from a
   // register, because the broadcast from the register block leaves too little
   // of the cycle for the field split and the candidate pick. The active bank
-  // stays on the pins to keep the swap at its fixed cycle.
+  // stays on the pins to keep the swap at its fixed cycle. Stage 3 reads the
+  // port mask and roles from a second copy one cycle behind the first, so a
+  // head meets the same value in both stages.
   typedef struct packed {
     logic [GROUP_FIELD_W-1:0]  group_id;
     logic [5:0]                router_id;
@@ -122,7 +126,13 @@ module klv_route_unit
     logic [GROUP_COUNT_W-1:0]  group_count;
   } route_cfg_t;
 
+  typedef struct packed {
+    logic [NUM_PORTS-1:0][1:0] port_role;
+    logic [NUM_PORTS-1:0]      port_valid;
+  } port_cfg_t;
+
   route_cfg_t route_cfg_q;
+  port_cfg_t  port_cfg_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,6 +147,15 @@ module klv_route_unit
       route_cfg_q.port_role       <= cfg_global.port_role;
       route_cfg_q.port_valid      <= cfg_global.port_valid;
       route_cfg_q.group_count     <= cfg_global.group_count;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_cfg_s3 <= '0;
+    end else begin
+      port_cfg_s3.port_role  <= route_cfg_q.port_role;
+      port_cfg_s3.port_valid <= route_cfg_q.port_valid;
     end
   end
 
@@ -373,7 +392,8 @@ module klv_route_unit
     end
 
     assign held_usable[k] = held_valid_q[k] && (held_bank_q[k] == cfg_global.active_bank) &&
-        (GROUP_COUNT_W'(held_group_q[k]) < route_cfg_q.group_count);
+        (GROUP_COUNT_W'(held_group_q[k]) < route_cfg_q.group_count) &&
+        (GROUP_FIELD_W'(held_group_q[k]) != route_cfg_q.group_id);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -469,8 +489,8 @@ module klv_route_unit
   logic [NUM_PORTS-1:0] port_is_global;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_role
-    assign port_is_local[port]  = (port_role_e'(route_cfg_q.port_role[port]) == ROLE_LOCAL);
-    assign port_is_global[port] = (port_role_e'(route_cfg_q.port_role[port]) == ROLE_GLOBAL);
+    assign port_is_local[port]  = (port_role_e'(port_cfg_s3.port_role[port]) == ROLE_LOCAL);
+    assign port_is_global[port] = (port_role_e'(port_cfg_s3.port_role[port]) == ROLE_GLOBAL);
   end
 
   // Group table entry checks
@@ -513,7 +533,7 @@ module klv_route_unit
   logic                  pick_local;
   logic                  pick_global;
 
-  assign port_live = route_cfg_q.port_valid & ~port_dead_s3;
+  assign port_live = port_cfg_s3.port_valid & ~port_dead_s3;
   assign window = (int'(entry_count) >= NUM_PORTS) ? '1 : ~({NUM_PORTS{1'b1}} << entry_count);
   assign at_or_above_start = {NUM_PORTS{1'b1}} << start_offset;
   assign live = rotate_down(port_live, entry_base) & window;
@@ -565,7 +585,7 @@ module klv_route_unit
   port_role_e direct_role;
   logic       direct_live;
 
-  assign direct_role = port_role_e'(route_cfg_q.port_role[direct_port_s3]);
+  assign direct_role = port_role_e'(port_cfg_s3.port_role[direct_port_s3]);
   assign direct_live = port_live[direct_port_s3];
 
   // Roles and level
@@ -685,7 +705,9 @@ module klv_route_unit
       route_front_side_s4 <= '{
           kind: adapt_kind,
           min_port: out_port,
+          min_global: (hop_kind_s3 == HOP_GROUP_TABLE) && pick_global,
           nm_port: candidate_port,
+          nm_global: port_is_global[candidate_port],
           inter_group: GROUP_FIELD_W'(candidate_group)
       };
     end

@@ -3,14 +3,14 @@
 // We weigh each candidate's congestion estimate by the hops left on its path
 // (2 or 3 minimal, 4 or 5 non-minimal, by the role of the first hop) and send
 // the packet non-minimally when the minimal side is strictly heavier than the
-// non-minimal side plus the bias. Purely combinational; callers register it.
+// non-minimal side plus the bias. The roles come with the candidates from the
+// route unit. Purely combinational, callers register it.
 module klv_ugal_decide
   import klv_pkg::*;
 (
     input  adapt_side_t                              side,
     input  logic                                     mclass,
     input  logic         [NUM_PORTS-1:0][CONG_W-1:0] cong_estimate,
-    input  logic         [NUM_PORTS-1:0][       1:0] port_role,
     input  logic         [   BIAS_W-1:0]             ugal_bias,
     output logic                                     take_nonminimal,
     output adapt_route_t                             route
@@ -29,8 +29,8 @@ module klv_ugal_decide
 
   assign load_min = cong_estimate[side.min_port];
   assign load_nm = cong_estimate[side.nm_port];
-  assign min_global = (port_role_e'(port_role[side.min_port]) == ROLE_GLOBAL);
-  assign nm_global = (port_role_e'(port_role[side.nm_port]) == ROLE_GLOBAL);
+  assign min_global = side.min_global;
+  assign nm_global = side.nm_global;
 
   // 2q or 3q against 4q or 5q plus bias
   assign weight_min = (WEIGHT_MIN_W'(load_min) << 1) + (min_global ? '0 : WEIGHT_MIN_W'(load_min));

@@ -28,7 +28,6 @@ module tb_klv_adaptive;
       .side           (side),
       .mclass         (mclass),
       .cong_estimate  (estimates),
-      .port_role      (roles),
       .ugal_bias      (bias),
       .take_nonminimal(take_nonminimal),
       .route          (route)
@@ -87,7 +86,9 @@ module tb_klv_adaptive;
       side = '{
           kind: adapt_kind_e'(kind),
           min_port: port_t'($urandom),
+          min_global: 1'b0,
           nm_port: port_t'($urandom),
+          nm_global: 1'b0,
           inter_group: GROUP_FIELD_W'($urandom)
       };
       mclass = 1'($urandom);
@@ -96,6 +97,8 @@ module tb_klv_adaptive;
         estimates[port] = ($urandom_range(3) == 0) ? CONG_W'(63) : CONG_W'($urandom_range(40));
         roles[port] = 2'($urandom_range(3, 2));
       end
+      side.min_global = (roles[side.min_port] == 2'(ROLE_GLOBAL));
+      side.nm_global = (roles[side.nm_port] == 2'(ROLE_GLOBAL));
       bias = ($urandom_range(1) == 0) ? '0 : BIAS_W'($urandom);
       #1;
 

@@ -23,7 +23,6 @@ module tb_ugal_model;
     .side(side),
     .mclass(mclass),
     .cong_estimate(cong_estimate),
-    .port_role(port_role),
     .ugal_bias(ugal_bias),
     .take_nonminimal(take_nonminimal),
     .route(route)
@@ -57,6 +56,8 @@ module tb_ugal_model;
     decision_in_t in;
     decision_out_t expected;
     int expected_vc;
+    side.min_global = (port_role[side.min_port] == 2'(ROLE_GLOBAL));
+    side.nm_global = (port_role[side.nm_port] == 2'(ROLE_GLOBAL));
     #1;
     checks++;
     in = model_inputs();
