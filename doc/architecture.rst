@@ -169,11 +169,27 @@ the lookup:
    * - ``route_front_side_s4``
      - out, registered
      - ``adapt_side_t``: decision kind (none, source, progressive), minimal
-       port, non-minimal port and intermediate group
+       port, non-minimal port, whether each of the two is a global port, and
+       intermediate group
 
 One lookup per cycle, fixed latency two. The group table bank is
 ``cfg_global.active_bank`` in the request cycle. Table writes go to the other
 bank in the cycle that ``table_write.valid`` is high.
+
+The routing registers (``ROUTER_ID``, ``FIELD_WIDTHS``, ``GROUP_COUNT``,
+``PORT_VALID``, ``PORT_ROLE`` and the adaptive enable) are not read from
+``cfg_global`` directly. Stage 2 reads a copy one cycle behind the pins for
+the field split, the position, the arrival role, the adaptive enable and the
+group count and group of the held draws. Stage 3 reads the valid mask and
+the roles from a second copy one cycle behind the first, for the live mask,
+the role checks and the non-minimal candidate. The roles of the minimal port
+and of the candidate go to the adaptive unit in ``adapt_side_t``, so its
+compare does not read the registers either. A head therefore sees, in every
+stage, the values that were on the pins in the cycle before its request,
+which is the cycle it was on ``rx``. For example, when a new ``PORT_VALID``
+reaches the pins in cycle ``P``, a head requesting in cycle ``P`` is routed
+and checked with the old mask in both stages, and one requesting in cycle
+``P + 1`` with the new mask.
 
 Input front to input buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1339,7 +1355,8 @@ single draw would be the destination one time in three, and a third of the
 adversarial traffic would lose its non-minimal path.
 
 The result carries ``adapt_side_t`` (kind, minimal port, non-minimal port,
-intermediate group, 24 bits) next to the minimal route.
+the global role bit of each, intermediate group, 26 bits) next to the
+minimal route.
 
 Decision at enqueue
 ~~~~~~~~~~~~~~~~~~~

@@ -10,8 +10,6 @@
 // that the adaptive unit compares next. Two candidates with distinct groups
 // are drawn ahead of time from the group table in cycles without a head
 // lookup, and a head takes the first whose group is not its destination.
-// The routing registers reach each stage delayed so that a head sees the
-// values of the cycle it was on rx in every stage.
 module klv_route_unit
   import klv_pkg::*;
 (
