@@ -73,7 +73,7 @@ module tb_klv_route_cfg_timing;
 
   // Row buffers return every flit at once
   int credits[NUM_VCS];
-  int unroutable_drops = 0;
+  int drops[NUM_REASONS];
 
   always_ff @(posedge clk) begin
     for (int column = 0; column < TILE_COLS; column++) begin
@@ -85,7 +85,9 @@ module tb_klv_route_cfg_timing;
     for (int vc = 0; vc < NUM_VCS; vc++) begin
       if (rx_credit[vc]) credits[vc]++;
     end
-    if (rst_n && input_event.drop && input_event.reason[REASON_UNROUTABLE]) unroutable_drops++;
+    for (int reason = 0; reason < NUM_REASONS; reason++) begin
+      if (rst_n && input_event.reason[reason]) drops[reason]++;
+    end
   end
 
   // Heads seen on the row bus
@@ -138,6 +140,7 @@ module tb_klv_route_cfg_timing;
     CASE_ROLE_PICK,
     CASE_ROLE_INGROUP,
     CASE_ROLE_ARRIVAL,
+    CASE_ROLE_BAD_VC,
     CASE_ROLE_CANDIDATE_WEIGHT,
     CASE_ROLE_MINIMAL_WEIGHT,
     CASE_ADAPTIVE_UGAL,
@@ -156,6 +159,7 @@ module tb_klv_route_cfg_timing;
     outcome_kind_e kind;
     int port;
     int level;
+    reason_e reason;
   } outcome_t;
 
   typedef struct {
@@ -166,11 +170,22 @@ module tb_klv_route_cfg_timing;
   } case_t;
 
   function automatic outcome_t route_to(int port, int level);
-    return '{kind: OUT_PORT, port: port, level: level};
+    return '{kind: OUT_PORT, port: port, level: level, reason: REASON_UNROUTABLE};
   endfunction
 
-  localparam outcome_t DROPPED = '{kind: OUT_DROP, port: 0, level: 0};
-  localparam outcome_t NONMINIMAL = '{kind: OUT_NONMINIMAL, port: 0, level: 1};
+  localparam outcome_t UNROUTABLE = '{
+      kind: OUT_DROP,
+      port: 0,
+      level: 0,
+      reason: REASON_UNROUTABLE
+  };
+  localparam outcome_t BAD_VC = '{kind: OUT_DROP, port: 0, level: 0, reason: REASON_BAD_VC};
+  localparam outcome_t NONMINIMAL = '{
+      kind: OUT_NONMINIMAL,
+      port: 0,
+      level: 1,
+      reason: REASON_UNROUTABLE
+  };
 
   // The routing registers take effect for heads from cycle P on, the bank
   // from cycle P - 1 on
@@ -183,9 +198,10 @@ module tb_klv_route_cfg_timing;
       CASE_VALID_HASH: return '{address(4, 0, 0), route_to(40, 1), route_to(41, 1), 0};
       CASE_VALID_LEAST: return '{address(4, 0, 0), route_to(40, 1), route_to(41, 1), 0};
       CASE_VALID_CANDIDATE: return '{address(1, 0, 0), NONMINIMAL, route_to(34, 1), 0};
-      CASE_ROLE_PICK: return '{address(4, 0, 0), route_to(40, 1), DROPPED, 0};
-      CASE_ROLE_INGROUP: return '{address(0, 5, 0), route_to(21, 0), DROPPED, 0};
+      CASE_ROLE_PICK: return '{address(4, 0, 0), route_to(40, 1), UNROUTABLE, 0};
+      CASE_ROLE_INGROUP: return '{address(0, 5, 0), route_to(21, 0), UNROUTABLE, 0};
       CASE_ROLE_ARRIVAL: return '{address(0, 5, 0), route_to(21, 0), route_to(21, 3), 0};
+      CASE_ROLE_BAD_VC: return '{address(0, 5, 0), route_to(21, 0), BAD_VC, 0};
       CASE_ROLE_CANDIDATE_WEIGHT: return '{address(1, 0, 0), NONMINIMAL, route_to(34, 1), 0};
       CASE_ROLE_MINIMAL_WEIGHT: return '{address(1, 0, 0), route_to(34, 1), NONMINIMAL, 0};
       CASE_ADAPTIVE_UGAL: return '{address(1, 0, 0), route_to(34, 1), NONMINIMAL, 0};
@@ -266,6 +282,7 @@ module tb_klv_route_cfg_timing;
       CASE_ROLE_PICK: cfg_global.port_role[40] = 2'(ROLE_TERMINAL);
       CASE_ROLE_INGROUP: cfg_global.port_role[21] = 2'(ROLE_TERMINAL);
       CASE_ROLE_ARRIVAL: cfg_global.port_role[ARRIVAL_PORT] = 2'(ROLE_LOCAL);
+      CASE_ROLE_BAD_VC: cfg_global.port_role[ARRIVAL_PORT] = 2'(ROLE_GLOBAL);
       CASE_ROLE_CANDIDATE_WEIGHT: begin
         for (int p = 36; p < NUM_PORTS; p++) cfg_global.port_role[p] = 2'(ROLE_LOCAL);
       end
@@ -329,7 +346,7 @@ module tb_klv_route_cfg_timing;
     case_t info;
     header_t header;
     int id;
-    int drops_before;
+    int drops_before[NUM_REASONS];
     outcome_t expected;
 
     info = case_of(which);
@@ -348,7 +365,7 @@ module tb_klv_route_cfg_timing;
     // Offset 0 of a two-link entry by the hash
     if (hash_of(int'(header.src), info.dst) >= 128) header.src[3] = !header.src[3];
     header.length = LEN_W'(1);
-    drops_before  = unroutable_drops;
+    drops_before  = drops;
 
     for (int cycle = -2; cycle <= 1; cycle++) begin
       if (cycle == 0) set_after(which);
@@ -372,10 +389,14 @@ module tb_klv_route_cfg_timing;
       $display("FAIL %s: head in %s %s, expected %s (%s value)", which.name(), cycle_name(offset),
                describe_seen(id), describe(expected), (offset >= info.first_new) ? "new" : "old");
     end
-    if ((expected.kind == OUT_DROP) != (unroutable_drops != drops_before)) begin
-      errors++;
-      $display("FAIL %s: head in %s counted %0d unroutable drops", which.name(), cycle_name(offset
-               ), unroutable_drops - drops_before);
+    for (int reason = 0; reason < NUM_REASONS; reason++) begin
+      int counted;
+      counted = drops[reason] - drops_before[reason];
+      if (counted != int'((expected.kind == OUT_DROP) && (expected.reason == reason))) begin
+        errors++;
+        $display("FAIL %s: head in %s counted %0d events of reason %0d", which.name(), cycle_name(
+                 offset), counted, reason);
+      end
     end
   endtask
 
@@ -410,6 +431,7 @@ module tb_klv_route_cfg_timing;
     table_write = '0;
     cong_estimate = '0;
     for (int vc = 0; vc < NUM_VCS; vc++) credits[vc] = 0;
+    for (int reason = 0; reason < NUM_REASONS; reason++) drops[reason] = 0;
     cfg_global = base_config();
     cfg_global.active_bank = 1'b0;
     for (int vc = 0; vc < NUM_VCS; vc++) begin
