@@ -1029,6 +1029,61 @@ many heads reached the threshold, counted once from the lower bound of each
 head's wait and once from its upper bound, for the 8-flit and the 33-flit
 phase.
 
+Output shares with few senders
+------------------------------
+
+In the 63-to-1 hotspots every row holds inputs of every class, so each
+choice finds heads of every class to rank. Three shorter tests put only a
+few inputs on one output, so that the row bus, the subswitch and the output
+each see one or two competitors. All ports are terminal, downstream credits
+return at once and ``CLASS_WEIGHT`` keeps its reset value (8, 4, 2, 1).
+Every sender is topped up to two queued packets each cycle, because an input
+that takes most of the output sends up to one 1-flit packet a cycle. The
+flits are counted at the output pins for 5,000 cycles after 1,000 cycles of
+warm-up. With 8-flit packets class 3 starts one packet every eight rounds,
+so a window edge can move its count by 8 flits, 1.4% of the 556 it should
+get.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - senders
+     - pass rule
+   * - ``share_class_pair``
+     - input a sends class 0 and input b class 3 on VC 0, in one row or in
+       two rows, with 1- or 8-flit packets (a phase each, picked by
+       ``+SHARE_ROWS`` and ``+SHARE_FLITS``)
+     - each class within 5% of ``W[c]`` over the weights that wait, 8/9
+       and 1/9
+   * - ``share_class_per_input``
+     - 63 inputs, input ``p`` sends class ``p % 4``, 1-flit packets
+     - each class within 5% of ``W[c] / 15``
+   * - ``share_lone_row``
+     - one input alone in its row and six in another, one VC and one
+       class, 1-flit packets (DR-4)
+     - each input within 0.95 to 1.05 of an equal share
+
+All three fail on this tree and are on the known-failures list. Their lines,
+run by ``scripts/run_tests.sh`` as ``make regress`` runs them, gave these
+figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - target
+     - measured
+   * - ``share_class_pair``, each of the four phases
+     - 0.95 to 1.05 of each class's weight share
+     - 0.562 (class 0) to 4.504 (class 3), 0.500 of the flits each
+   * - ``share_class_per_input``
+     - 0.95 to 1.05 of each class's weight share
+     - 0.447 (class 0) to 3.807 (class 3)
+   * - ``share_lone_row``
+     - 0.95 to 1.05 of an equal share
+     - 0.582 for the six inputs of one row, 3.500 for the lone input
+
 Formal runs outside CI
 ----------------------
 

@@ -50,6 +50,7 @@
 `include "test_port_words.svh"
 `include "test_hotspot_shares.svh"
 `include "test_dr23_stamp_wrap.svh"
+`include "test_output_shares.svh"
 
 // Each test runs from its own process, which keeps the generated code of one test apart
 // from the others and lets the C++ build run in parallel
@@ -126,3 +127,6 @@
 `KLV_TEST(dr15_stalled_column)
 `KLV_TEST(dr15_slow_column)
 `KLV_TEST(dr23_stamp_wrap)
+`KLV_TEST(share_class_pair)
+`KLV_TEST(share_class_per_input)
+`KLV_TEST(share_lone_row)
