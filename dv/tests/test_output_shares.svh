@@ -166,7 +166,6 @@ task automatic share_pair_phase(input int rows, input int length,
   while (rows == 2 && row_b == row_a) row_b = rand_range(0, TILE_ROWS - 1);
   share_add_sender(row_a, 0, port_a);
   share_add_sender(row_b, NUM_SCLASSES - 1, port_b);
-  if (port_a < 0 || port_b < 0) return;
   $display("%s: input %0d class 0 and input %0d class %0d to output %0d, %0d-flit packets", name,
            port_a, port_b, NUM_SCLASSES - 1, hs_output, length);
 
@@ -226,23 +225,22 @@ endtask
 // One input alone in its row and six in another, one VC and one class, 1-flit packets
 task automatic test_share_lone_row();
   int lone_row;
-  int full_row;
+  int busy_row;
   int port;
   string ports;
 
   cfg_terminal_fabric();
   share_setup(1);
   lone_row = rand_range(0, TILE_ROWS - 1);
-  do full_row = rand_range(0, TILE_ROWS - 1);
-  while (full_row == lone_row);
+  do busy_row = rand_range(0, TILE_ROWS - 1);
+  while (busy_row == lone_row);
   share_add_sender(lone_row, 0, port);
   ports = $sformatf("input %0d alone in row %0d, inputs", port, lone_row);
   for (int n = 0; n < ShareRowSenders; n++) begin
-    share_add_sender(full_row, 0, port);
+    share_add_sender(busy_row, 0, port);
     ports = {ports, $sformatf(" %0d", port)};
   end
-  if (hs_senders() != ShareRowSenders + 1) return;
-  $display("share_lone_row: %s in row %0d, to output %0d", ports, full_row, hs_output);
+  $display("share_lone_row: %s in row %0d, to output %0d", ports, busy_row, hs_output);
 
   share_run("share_lone_row");
   hs_check_inputs("share_lone_row");
