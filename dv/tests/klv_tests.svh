@@ -50,6 +50,8 @@
 `include "test_port_words.svh"
 `include "test_hotspot_shares.svh"
 `include "test_dr23_stamp_wrap.svh"
+`include "test_link_dead_write.svh"
+`include "test_route_reg_timing.svh"
 
 // Each test runs from its own process, which keeps the generated code of one test apart
 // from the others and lets the C++ build run in parallel
@@ -126,3 +128,11 @@
 `KLV_TEST(dr15_stalled_column)
 `KLV_TEST(dr15_slow_column)
 `KLV_TEST(dr23_stamp_wrap)
+`KLV_TEST(link_dead_write_sweep)
+`KLV_TEST(link_dead_write_live)
+`KLV_TEST(route_reg_router_id)
+`KLV_TEST(route_reg_field_widths)
+`KLV_TEST(route_reg_group_count)
+`KLV_TEST(route_reg_port_valid)
+`KLV_TEST(route_reg_port_role)
+`KLV_TEST(route_reg_adaptive)
