@@ -1029,6 +1029,152 @@ many heads reached the threshold, counted once from the lower bound of each
 head's wait and once from its upper bound, for the 8-flit and the 33-flit
 phase.
 
+Register writes and heads in chosen cycles
+------------------------------------------
+
+Eight directed tests place an APB write in a known cycle and put a head on
+``rx``, or let the watchdog fire, a chosen number of cycles from it. A
+transfer whose setup phase is in cycle ``S`` has ``apb_pready`` high in
+cycle ``P = S + 8``, so these tests drive the bus themselves from a chosen
+setup cycle (``apb_write_planned`` in ``dv/tests/planned_write_helpers.svh``).
+A link partner that holds a credit and one queued one-flit packet is
+released for a single edge, which puts the head on ``rx`` in the cycle we
+want (``partner_send_at``). A write whose ``apb_pready`` comes in another
+cycle than ``S + 8`` is an error, and a head that reaches ``rx`` in another
+cycle than planned fails the run as a stimulus error.
+
+The routing register tests build a fabric of their own. The router is
+router 2 of group 3 with ``tw``, ``rw``, ``gw`` = 6, 4, 10. Input 0 and
+output 1 are terminal ports, group 5 reaches through global ports 40 and 41
+and every other router of the group through local port 20. The reduced
+build uses ports 2 and 3 for the group and has no local port to spare, so
+its in-group routes end on a global port and are unroutable. Each register
+is written eight times, from the old value to the new one and back, with one
+head per write on ``rx`` in cycle ``P - 2``, ``P - 1``, ``P`` or ``P + 1``.
+The reference model gives the outcome of both values, which must differ,
+and the head must take the old value's outcome before ``P`` and the new
+one from ``P`` on. The test checks the output port and VC at the pins, and
+a dropped head is counted under its reason in the end checks.
+
+.. list-table:: Routing register tests
+   :header-rows: 1
+
+   * - test
+     - write
+     - old value gives
+     - new value gives
+   * - ``route_reg_router_id``
+     - ``ROUTER_ID`` router 2 to 5
+     - port 1 (terminal)
+     - port 20 (in-group route)
+   * - ``route_reg_field_widths``
+     - ``tw``, ``rw`` 6, 4 to 5, 5
+     - port 1
+     - port 20 (router field 4)
+   * - ``route_reg_port_valid``
+     - ``PORT_VALID`` bit 40 cleared
+     - port 40 (hashed link)
+     - port 41
+   * - ``route_reg_port_role``
+     - port 40 global to terminal, then input 0 terminal to global
+     - port 40, then port 1
+     - unroutable, then bad VC
+   * - ``route_reg_adaptive``
+     - ``CTRL[0]`` 0 to 1
+     - port 41 (hashed link)
+     - port 40
+   * - ``route_reg_group_count``
+     - ``GROUP_COUNT`` 6 to 7
+     - port 40, minimal
+     - port 40, or port 41 through group 6
+
+With adaptive routing on, the model accepts either link of group 5. Both
+links are idle, so their estimates tie at 0 and the specification picks
+the lower port, which the adaptive test expects. In the reduced build the
+arrival role change is from terminal to disabled, because a global port
+there takes level 0.
+
+``GROUP_COUNT`` acts only on the intermediate groups that an input draws
+before its heads arrive. In the group count test port 40 reads as loaded
+(its ``DS_ALLOTMENT`` on VC 0 is 256 while the partner grants the reset
+allotment), group 6 leads to the idle port 41, and every other group below
+7 except group 5 is invalid. At a count of 6 the only draw that survives is
+group 5, the head's own destination, so a head in ``P - 2`` or ``P - 1``
+must leave minimally. From ``P`` on the input may or may not hold group 6
+yet, so either exit is accepted, and one head 200 cycles after a raise to
+7 must leave non-minimally on port 41. A bank swap before each write throws
+away the held draws. A decrease is not tested, because a group drawn at the
+old count may stay held, and the reference model's rule (any intermediate
+group below ``GROUP_COUNT``) would then reject an exit that the draw rules
+allow.
+
+The two ``LINK_DEAD`` tests starve one output of a terminal fabric. Its
+partner grants 4 credits on VC 0 and then returns none, and the input sends
+two 6-flit packets to it. The first stops on the wire after 4 flits, in
+cycle ``A``, and the watchdog counts from there. Every flit on ``tx`` of the
+output is checked by its partner against the credits it granted, with
+error tails exempt as the specification allows. Each round starts from a
+fresh starved state: credits flow again, the port is re-enabled if it is
+dead, and the output holds exactly 4 credits before the partner stops.
+
+* ``link_dead_write_sweep``: ``WATCHDOG`` = 64, and the write of 1 to the
+  output's ``LINK_DEAD`` bit has ``apb_pready`` in cycle ``A + 64 - 8`` in
+  the first round and one cycle later in each round after it, up to
+  ``A + 64 + 8`` in the 17th. The death
+  irq, if any, must come 64 to 72 cycles after ``A``. When ``LINK_DEAD``
+  still reads 1 after the write, the write acted before the firing and the
+  death must not have been visible before the write's setup phase. When it
+  reads 0 and no death irq rose, the write won. The first packet still
+  waits, so the count restarts and the next death irq must come between
+  ``S + 64`` and ``P + 6 + 64 + 8``. When it reads 0 after a death irq, the
+  write re-enabled the port, and a 2-flit packet on the other message
+  class's VC, whose credits the output still holds, must leave on it.
+* ``link_dead_write_live``: ``WATCHDOG`` is drawn from 40 to 70 in each of
+  three rounds, and the write has ``apb_pready`` about halfway through the
+  count. ``LINK_DEAD`` must read 0 after the write, and the death irq must
+  come ``WATCHDOG`` to ``WATCHDOG + 8`` cycles after ``A``, as if the write
+  had not been made.
+
+The results below are from the ``make tb`` testbench of this tree, each
+line of ``dv/tests/cases/regression.list`` run once by
+``scripts/run_tests.sh``. The CPU time of a test that
+fails is that of a run to its end with ``+MAX_ERRORS=1000``, and for
+``link_dead_write_sweep`` also with ``+verilator+error+limit+100000``,
+because the output port's bound checker stops the run first.
+
+.. list-table:: Results of the register timing tests
+   :header-rows: 1
+
+   * - test
+     - CPU (s)
+     - result
+   * - ``route_reg_router_id``
+     - 18.4
+     - passed
+   * - ``route_reg_field_widths``
+     - 16.1
+     - passed
+   * - ``route_reg_group_count``
+     - 27.1
+     - passed, no head of ``P`` or ``P + 1`` left non-minimally
+   * - ``route_reg_adaptive``
+     - 20.0
+     - passed
+   * - ``route_reg_port_valid``
+     - 14.8
+     - failed, the heads of ``P - 1`` took the new value in both directions
+   * - ``route_reg_port_role``
+     - 19.9
+     - failed, as above for the output role; the arrival role passed
+   * - ``link_dead_write_live``
+     - 14.4
+     - failed, death irqs 98, 83 and 111 cycles after the last flit with
+       ``WATCHDOG`` 63, 52 and 70
+   * - ``link_dead_write_sweep``
+     - 26.7
+     - failed, with the write at ``A + 64`` the output spent a VC 0 credit
+       at zero and sent flits that its partner had not granted
+
 Formal runs outside CI
 ----------------------
 

@@ -337,3 +337,6 @@ orders. Details are in `doc/implementation.rst`.
 | Full-size lint and elaboration | Verilator and Yosys run on one full-size tile and on the whole reduced router, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB |
 | `make regress-extra`, `make mutants-top` | not run on this tree |
 | Arrival order across service classes | packets of different service classes on one input VC may pass each other, as the interface specification states; `+ORDER_PER_VC` makes the scoreboard check the stricter order |
+| `LINK_DEAD` written as the watchdog fires | after a write of 1 that meets the firing of a starved output, the output sends flits that its partner never granted and its credit counter wraps to 511; `link_dead_write_sweep` fails there (known failure) |
+| `LINK_DEAD` written on a live port | a write of 1 to a live, starving port restarts its watchdog, so the port dies about `WATCHDOG` + 5 cycles after the write: `link_dead_write_live` saw 98 cycles from the last flit with `WATCHDOG` = 63, against 63 to 71 (known failure) |
+| `PORT_VALID` and output roles one cycle early | a head on `rx` in `P - 1` of the write is routed with the new `PORT_VALID` and the new role of its chosen output, against `P` for the other routing registers; `route_reg_port_valid` and `route_reg_port_role` fail there (known failures) |
