@@ -51,6 +51,8 @@
 `include "test_hotspot_shares.svh"
 `include "test_dr23_stamp_wrap.svh"
 `include "test_output_shares.svh"
+`include "test_link_dead_write.svh"
+`include "test_route_reg_timing.svh"
 
 // Each test runs from its own process, which keeps the generated code of one test apart
 // from the others and lets the C++ build run in parallel
@@ -130,3 +132,11 @@
 `KLV_TEST(share_class_pair)
 `KLV_TEST(share_class_per_input)
 `KLV_TEST(share_lone_row)
+`KLV_TEST(link_dead_write_sweep)
+`KLV_TEST(link_dead_write_live)
+`KLV_TEST(route_reg_router_id)
+`KLV_TEST(route_reg_field_widths)
+`KLV_TEST(route_reg_group_count)
+`KLV_TEST(route_reg_port_valid)
+`KLV_TEST(route_reg_port_role)
+`KLV_TEST(route_reg_adaptive)
