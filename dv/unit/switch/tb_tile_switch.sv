@@ -6,7 +6,8 @@
 // and completeness, and a tracker per column VC checks that packets never
 // interleave on it. Directed tests measure latency and throughput.
 module tb_tile_switch #(
-    parameter bit WAITING_FIRST_ONLY = 1'b0
+    parameter bit WAITING_FIRST_ONLY = 1'b0,
+    parameter bit SHARES_ONLY        = 1'b0
 );
   import klv_pkg::*;
 
@@ -73,8 +74,8 @@ module tb_tile_switch #(
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  string                                  bench_name = WAITING_FIRST_ONLY ? "tb_switch_waiting_first"
-                                                                          : "tb_tile_switch";
+  string bench_name = WAITING_FIRST_ONLY ? "tb_switch_waiting_first"
+                    : SHARES_ONLY ? "tb_switch_shares" : "tb_tile_switch";
 
   // Test knobs
   int                                     fixed_class = -1;
@@ -111,6 +112,9 @@ module tb_tile_switch #(
   int                                     packet_first_cycle   [int];
   int                                     packet_last_cycle    [int];
   int                                     head_latency         [int];
+  int                                     window_start;
+  int                                     window_end;
+  int                                     window_flits         [       TILE_COLS];
 
   int                                     cycle;
   int                                     errors;
@@ -201,6 +205,11 @@ module tb_tile_switch #(
     packet_first_cycle.delete();
     packet_last_cycle.delete();
     head_latency.delete();
+    window_start = -1;
+    window_end = -1;
+    for (int col = 0; col < TILE_COLS; col++) begin
+      window_flits[col] = 0;
+    end
     handovers = 0;
     handover_gaps = 0;
     flits_sent = 0;
@@ -246,6 +255,9 @@ module tb_tile_switch #(
         out_vc = int'(flit.out_vc);
         flits_received++;
         column_flits[row]++;
+        if (cycle >= window_start && cycle < window_end && col < TILE_COLS) begin
+          window_flits[col]++;
+        end
         if (first_flit_cycle[row] < 0) begin
           first_flit_cycle[row] = cycle;
         end
@@ -663,6 +675,117 @@ module tb_tile_switch #(
              real'(column_flits[0]) / real'(last_flit_cycle[0] - first_flit_cycle[0] + 1));
   endtask
 
+  // Shares of one column VC among backlogged row inputs
+  localparam int SHARE_WARMUP = 200;
+  localparam real SHARE_TOLERANCE = 0.05;
+
+  // A window of 900 cycles holds too few 8-flit packets of a class with
+  // weight 1 to see 5%, so those cases run longer
+  function automatic int share_window(int length);
+    return (length == 1) ? 900 : 7200;
+  endfunction
+
+  // Every listed row input sends packets of its own class on arrival VC 0 to
+  // column VC (0, 0), enough to stay backlogged past the window
+  task automatic run_shares(int senders[], int classes[], int length);
+    models_on = 1'b0;
+    clear_state();
+    window_start = SHARE_WARMUP;
+    window_end = SHARE_WARMUP + share_window(length);
+    foreach (senders[index]) begin
+      fixed_class = classes[index];
+      for (int packet = 0; packet < (window_end + 400) / length + 2; packet++) begin
+        add_packet(senders[index], 0, 0, 0, length, 1'b1);
+      end
+    end
+    fixed_class = -1;
+    reset_dut();
+    while (cycle < window_end) begin
+      @(negedge clk);
+    end
+    run_until_done("shares");
+  endtask
+
+  // The rule of the interface: class c gets W[c] over the sum of W of the
+  // waiting classes, and the inputs of one class split that equally
+  task automatic check_shares(string name, int senders[], int classes[]);
+    int  window;
+    int  weight_sum;
+    int  class_inputs[NUM_SCLASSES];
+    int  total;
+    real expected;
+    real measured;
+    window = window_end - window_start;
+    weight_sum = 0;
+    total = 0;
+    class_inputs = '{default: 0};
+    foreach (senders[index]) begin
+      class_inputs[classes[index]]++;
+      total += window_flits[senders[index]];
+    end
+    for (int c = 0; c < NUM_SCLASSES; c++) begin
+      if (class_inputs[c] != 0) begin
+        weight_sum += (cfg_global.class_weight[c] == '0) ? 1 : int'(cfg_global.class_weight[c]);
+      end
+    end
+    $display("%s: %0d flits in %0d cycles", name, total, window);
+    if (CHECK_RATES && real'(total) < 0.98 * real'(window)) begin
+      $display("ERROR %s: the column output was idle for %0d cycles", name, window - total);
+      errors++;
+    end
+    foreach (senders[index]) begin
+      int weight;
+      weight = (cfg_global.class_weight[classes[index]] == '0) ? 1
+             : int'(cfg_global.class_weight[classes[index]]);
+      expected = real'(weight) / real'(weight_sum) / real'(class_inputs[classes[index]]);
+      measured = real'(window_flits[senders[index]]) / real'(total);
+      $display("%s: row input %0d class %0d share %0.3f, expected %0.3f (%0.3f of it)", name,
+               senders[index], classes[index], measured, expected, measured / expected);
+      if (measured / expected < 1.0 - SHARE_TOLERANCE || measured / expected > 1.0 + SHARE_TOLERANCE) begin
+        $display("ERROR %s: row input %0d outside 5%% of its share", name, senders[index]);
+        errors++;
+      end
+    end
+  endtask
+
+  // Class 0 against class 3 from two inputs of the row
+  task automatic test_class_shares(int length);
+    string name;
+    int    senders[] = '{1, TILE_COLS - 2};
+    int    classes[] = '{0, 3};
+    name = $sformatf("class_shares_%0d", length);
+    run_shares(senders, classes, length);
+    check_shares(name, senders, classes);
+  endtask
+
+  // Every row input on class input % 4
+  task automatic test_mixed_classes(int length);
+    string name;
+    int    senders[] = new[TILE_COLS];
+    int    classes[] = new[TILE_COLS];
+    foreach (senders[index]) begin
+      senders[index] = index;
+      classes[index] = index % NUM_SCLASSES;
+    end
+    name = $sformatf("mixed_classes_%0d", length);
+    run_shares(senders, classes, length);
+    check_shares(name, senders, classes);
+  endtask
+
+  // Equal shares of one class among the senders of the row
+  task automatic test_input_shares(int count, int length);
+    string name;
+    int    senders[] = new[count];
+    int    classes[] = new[count];
+    foreach (senders[index]) begin
+      senders[index] = index;
+      classes[index] = 0;
+    end
+    name = $sformatf("input_shares_%0dx%0d", count, length);
+    run_shares(senders, classes, length);
+    check_shares(name, senders, classes);
+  endtask
+
   task automatic test_random(int packets);
     models_on = 1'b0;
     clear_state();
@@ -725,6 +848,13 @@ module tb_tile_switch #(
     // not hide the other cases of this testbench
     if (WAITING_FIRST_ONLY) begin
       test_waiting_first();
+    end else if (SHARES_ONLY) begin
+      test_class_shares(1);
+      test_class_shares(8);
+      test_input_shares(6, 1);
+      test_input_shares(6, 8);
+      test_mixed_classes(1);
+      test_mixed_classes(8);
     end else begin
       test_zero_load();
       test_stream();
