@@ -3,12 +3,14 @@
 // A head takes a free column VC in the cycle it wins switch allocation, so at
 // zero load it needs no separate allocation step. While a column VC carries a
 // packet, VC allocation picks its next owner from the waiting heads and
-// reserves the VC for it, and that head goes in the cycle after the tail. Both
-// allocators are input-first and separable, with ownership and column-buffer
-// credit folded into their requests. VC allocation ranks heads by escalation
-// and then by the class deficits of the column output, and switch allocation
-// ranks row inputs by escalation and then by tokens loaded from the requester
-// count of the column VC they send on, so a crowded column VC gets its share.
+// reserves the VC for it, and that head goes in the cycle after the tail.
+// Once the owner's tail is at its front, the owner's own next head, seen
+// behind it, asks for the VC as well and takes the reservation from a lower
+// ranked head. Both allocators are input-first and separable, with ownership
+// and column-buffer credit folded into their requests. Both rank by
+// escalation and then by the class deficits of the column output, and switch
+// allocation then by tokens loaded from the requester count of the column VC
+// each row input sends on, so a crowded column VC gets its share.
 // A head is escalated by its own wait, or while an escalated head waits
 // behind it for the same row-buffer queue, in the queue or at its input. A
 // body flit at the front in that case lifts the column VC its packet holds.
@@ -28,6 +30,13 @@ module klv_subswitch_alloc
     input logic    [TILE_COLS-1:0][NUM_VCS-1:0][RBUF_CNT_W-1:0] front_count,
     input stamp_t  [TILE_COLS-1:0][NUM_VCS-1:0]                 front_stamp,
     input logic    [TILE_COLS-1:0][NUM_VCS-1:0]                 front_lift,
+
+    // Flit behind each front
+    input logic    [TILE_COLS-1:0][NUM_VCS-1:0]                 second_valid,
+    input logic    [TILE_COLS-1:0][NUM_VCS-1:0]                 second_head,
+    input logic    [TILE_COLS-1:0][NUM_VCS-1:0][     ROW_W-1:0] second_row,
+    input vc_t     [TILE_COLS-1:0][NUM_VCS-1:0]                 second_out_vc,
+    input sclass_t [TILE_COLS-1:0][NUM_VCS-1:0]                 second_class,
 
     // Configuration
     input logic [NUM_SCLASSES-1:0][WEIGHT_W-1:0] cfg_class_weight,
@@ -66,6 +75,7 @@ module klv_subswitch_alloc
   logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0][     COL_W-1:0] reserved_col_q;
   vc_t     [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 reserved_vc_q;
   logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 reserved_escalated_q;
+  sclass_t [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 reserved_class_q;
   logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0][CBUF_CNT_W-1:0] occupancy_q;
   logic    [   TILE_ROWS-1:0][  CBUF_CNT_W-1:0]                 shared_q;
   logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0]                 credit_ok;
@@ -80,6 +90,9 @@ module klv_subswitch_alloc
   logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 target_credit;
   logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 switch_eligible;
   logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 vc_waiting;
+  logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 vc_escalated;
+  sclass_t [   TILE_COLS-1:0][     NUM_VCS-1:0]                 vc_class;
+  logic    [   TILE_COLS-1:0][     NUM_VCS-1:0]                 front_positive;
 
   // Switch allocation, input stage
   logic    [   TILE_COLS-1:0]                                   switch_pick_valid;
@@ -125,6 +138,7 @@ module klv_subswitch_alloc
   sclass_t [   TILE_ROWS-1:0]                                   send_class;
   logic    [   TILE_ROWS-1:0][     NUM_VCS-1:0][REQCOUNT_W-1:0] reqcount_q;
   logic    [   TILE_COLS-1:0]                                   switch_pick_lifted;
+  logic    [   TILE_COLS-1:0]                                   switch_pick_positive;
   logic    [   TILE_COLS-1:0]                                   vc_pick_escalated;
   sclass_t [   TILE_COLS-1:0]                                   vc_pick_class;
 
@@ -160,6 +174,8 @@ module klv_subswitch_alloc
       logic [ROW_W-1:0] row;
       vc_t              out_vc;
       logic             may_take;
+      logic             owner_next;
+      logic             owner_outranks;
 
       assign row = front_row[col][vc];
       assign out_vc = front_out_vc[col][vc];
@@ -183,8 +199,26 @@ module klv_subswitch_alloc
       assign target_displace[col][vc] = target_reserved[col][vc] && !target_mine[col][vc]
           && !reserved_escalated_q[row][out_vc] && escalated[col][vc];
 
-      assign vc_waiting[col][vc] = front_valid[col][vc] && front_head[col][vc]
-          && target_busy[col][vc] && (!target_reserved[col][vc] || target_displace[col][vc]);
+      // The owner's tail is at the front and its next head, right behind,
+      // wants the same column VC. That head ranks by the lift of this queue,
+      // which an escalated head behind the front raises, and by its own class.
+      assign owner_next = front_valid[col][vc] && front_tail[col][vc] && !front_head[col][vc]
+          && target_busy[col][vc] && second_valid[col][vc] && second_head[col][vc]
+          && (second_row[col][vc] == row) && (second_out_vc[col][vc] == out_vc);
+
+      assign owner_outranks = front_lift[col][vc] ? !reserved_escalated_q[row][out_vc]
+          : (!reserved_escalated_q[row][out_vc]
+             && class_positive[row][second_class[col][vc]]
+             && !class_positive[row][reserved_class_q[row][out_vc]]);
+
+      assign vc_waiting[col][vc] = (front_valid[col][vc] && front_head[col][vc]
+          && target_busy[col][vc] && (!target_reserved[col][vc] || target_displace[col][vc]))
+          || (owner_next && (!target_reserved[col][vc]
+                             || (!target_mine[col][vc] && owner_outranks)));
+
+      assign vc_escalated[col][vc] = owner_next ? front_lift[col][vc] : escalated[col][vc];
+      assign vc_class[col][vc] = owner_next ? second_class[col][vc] : front_class[col][vc];
+      assign front_positive[col][vc] = class_positive[row][front_class[col][vc]];
 
       // A reserved next owner streams in, unless the owner is the same row
       // input, whose shared slots the owner needs
@@ -278,7 +312,8 @@ module klv_subswitch_alloc
       class_waiting = '0;
       for (int col = 0; col < TILE_COLS; col++) begin
         for (int vc = 0; vc < NUM_VCS; vc++) begin
-          if (head_waiting[col][vc] && (front_row[col][vc] == ROW_W'(row))) begin
+          if ((head_waiting[col][vc] || switch_eligible[col][vc])
+              && (front_row[col][vc] == ROW_W'(row))) begin
             class_waiting[front_class[col][vc]] = 1'b1;
           end
         end
@@ -340,6 +375,7 @@ module klv_subswitch_alloc
 
     assign switch_pick_grant[col] = pick_grant;
     assign switch_pick_lifted[col] = |(pick_grant & queue_lifted[col]);
+    assign switch_pick_positive[col] = |(pick_grant & front_positive[col]);
     assign switch_pick_class[col] = pick_class;
 
     assign switch_pick_row[col] = pick_row;
@@ -360,14 +396,14 @@ module klv_subswitch_alloc
     // VC it sends on
     logic [TILE_COLS-1:0][TOKEN_W-1:0] tokens_q;
     logic [TILE_COLS-1:0]              has_token;
-    logic [TILE_COLS-1:0][        1:0] standing;
+    logic [TILE_COLS-1:0][        2:0] standing;
     logic                              token_reload;
 
     for (genvar col = 0; col < TILE_COLS; col++) begin : g_token
       logic [TOKEN_W-1:0] start;
 
       assign has_token[col] = (tokens_q[col] != '0);
-      assign standing[col]  = {switch_pick_lifted[col], has_token[col]};
+      assign standing[col]  = {switch_pick_lifted[col], switch_pick_positive[col], has_token[col]};
 
       always_comb begin
         start = token_reload ? reqcount_q[row][switch_pick_out_vc[col]] : tokens_q[col];
@@ -389,7 +425,7 @@ module klv_subswitch_alloc
 
     klv_prio_arbiter #(
         .N        (TILE_COLS),
-        .NUM_PRIOS(4)
+        .NUM_PRIOS(8)
     ) u_output_arbiter (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -443,7 +479,7 @@ module klv_subswitch_alloc
         .clk        (clk),
         .rst_n      (rst_n),
         .req        (vc_waiting[col]),
-        .prio       (escalated[col]),
+        .prio       (vc_escalated[col]),
         .advance    (vc_pick_won[col]),
         .grant      (pick_grant),
         .grant_valid(vc_pick_valid[col]),
@@ -458,7 +494,7 @@ module klv_subswitch_alloc
       for (int vc = 0; vc < NUM_VCS; vc++) begin
         pick_row    = pick_row | (front_row[col][vc] & {ROW_W{pick_grant[vc]}});
         pick_out_vc = pick_out_vc | (front_out_vc[col][vc] & {VC_W{pick_grant[vc]}});
-        pick_class  = pick_class | (front_class[col][vc] & {SCLASS_W{pick_grant[vc]}});
+        pick_class  = pick_class | (vc_class[col][vc] & {SCLASS_W{pick_grant[vc]}});
       end
       pick_won = 1'b0;
       for (int row = 0; row < TILE_ROWS; row++) begin
@@ -471,7 +507,7 @@ module klv_subswitch_alloc
     assign vc_pick_row[col] = pick_row;
     assign vc_pick_out_vc[col] = pick_out_vc;
     assign vc_pick_class[col] = pick_class;
-    assign vc_pick_escalated[col] = |(pick_grant & escalated[col]);
+    assign vc_pick_escalated[col] = |(pick_grant & vc_escalated[col]);
     assign vc_pick_won[col] = pick_won;
   end
 
@@ -538,11 +574,13 @@ module klv_subswitch_alloc
           reserved_col_q[row][vc]       <= '0;
           reserved_vc_q[row][vc]        <= '0;
           reserved_escalated_q[row][vc] <= 1'b0;
+          reserved_class_q[row][vc]     <= '0;
         end else if (vc_win[row][vc]) begin
           reserved_q[row][vc]           <= 1'b1;
           reserved_col_q[row][vc]       <= vc_win_col[row][vc];
           reserved_vc_q[row][vc]        <= vc_pick_vc[vc_win_col[row][vc]];
           reserved_escalated_q[row][vc] <= vc_pick_escalated[vc_win_col[row][vc]];
+          reserved_class_q[row][vc]     <= vc_pick_class[vc_win_col[row][vc]];
         end else if (head_sent) begin
           reserved_q[row][vc]           <= 1'b0;
           reserved_escalated_q[row][vc] <= 1'b0;

@@ -78,6 +78,14 @@ module klv_tile_switch
   vc_t        [TILE_COLS-1:0][NUM_VCS-1:0]                 front_out_vc;
   sclass_t    [TILE_COLS-1:0][NUM_VCS-1:0]                 front_class;
   logic       [TILE_COLS-1:0][NUM_VCS-1:0][RBUF_CNT_W-1:0] front_count;
+  logic       [TILE_COLS-1:0][NUM_VCS-1:0]                 second_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // the owner's next head needs only its target and class
+  flit_meta_t [TILE_COLS-1:0][NUM_VCS-1:0]                 second_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [TILE_COLS-1:0][NUM_VCS-1:0]                 second_head;
+  logic       [TILE_COLS-1:0][NUM_VCS-1:0][     ROW_W-1:0] second_row;
+  vc_t        [TILE_COLS-1:0][NUM_VCS-1:0]                 second_out_vc;
+  sclass_t    [TILE_COLS-1:0][NUM_VCS-1:0]                 second_class;
 
   // Allocation and read out
   logic       [TILE_COLS-1:0]                              read_valid_s8;
@@ -109,6 +117,9 @@ module klv_tile_switch
     logic       [    FLIT_W-1:0]                 read_data;
     logic       [    WORD_W-1:0]                 read_word;
     logic       [   NUM_VCS-1:0][    WORD_W-1:0] front_word;
+    /* verilator lint_off UNUSEDSIGNAL */  // the stamp behind the front is not read
+    logic       [   NUM_VCS-1:0][    WORD_W-1:0] second_word;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic       [   NUM_VCS-1:0][RBUF_DEPTH-1:0] slot_behind;
     /* verilator lint_off UNUSEDSIGNAL */  // only the head bit and the stamp are judged
     logic       [RBUF_DEPTH-1:0][    WORD_W-1:0] slot_word;
@@ -153,7 +164,6 @@ module klv_tile_switch
         && (entry_meta_s6_q[col].out_port[COL_W-1:0] == tile_col);
 
     // Row buffer
-    /* verilator lint_off PINCONNECTEMPTY */  // the switch reads in its pick cycle
     klv_vc_buffer #(
         .DEPTH      (RBUF_DEPTH),
         .NUM_QUEUES (NUM_VCS),
@@ -169,8 +179,8 @@ module klv_tile_switch
         .write_data  (entry_data_s6_q[col]),
         .front_valid (front_valid[col]),
         .front_meta  (front_word),
-        .second_valid(),
-        .second_meta (),
+        .second_valid(second_valid[col]),
+        .second_meta (second_word),
         .read_valid  (read_valid_s8[col]),
         .read_queue  (read_vc_s8[col]),
         .read_data   (read_data),
@@ -179,7 +189,6 @@ module klv_tile_switch
         .slot_behind (slot_behind),
         .slot_meta   (slot_word)
     );
-    /* verilator lint_on PINCONNECTEMPTY */
 
     // Heads behind a front that have reached the age threshold. The front's
     // own stamp is judged by the allocator.
@@ -217,6 +226,11 @@ module klv_tile_switch
       assign front_out_vc[col][vc] = front_meta[col][vc].out_vc;
       assign front_class[col][vc] = front_meta[col][vc].sclass;
       assign front_count[col][vc] = occupancy[vc];
+      assign second_meta[col][vc] = flit_meta_t'(second_word[vc][META_W-1:0]);
+      assign second_head[col][vc] = second_meta[col][vc].head;
+      assign second_row[col][vc] = second_meta[col][vc].out_port[PORT_W-1:COL_W];
+      assign second_out_vc[col][vc] = second_meta[col][vc].out_vc;
+      assign second_class[col][vc] = second_meta[col][vc].sclass;
     end
   end
 
@@ -242,6 +256,11 @@ module klv_tile_switch
       .front_count      (front_count),
       .front_stamp      (front_stamp),
       .front_lift       (rowbus_lift_q | buried_escalated_q),
+      .second_valid     (second_valid),
+      .second_head      (second_head),
+      .second_row       (second_row),
+      .second_out_vc    (second_out_vc),
+      .second_class     (second_class),
       .cfg_class_weight (cfg_global.class_weight),
       .cfg_age_threshold(cfg_global.age_threshold),
       .age_cutoff       (age_cutoff),
