@@ -304,7 +304,10 @@ module klv_subswitch_alloc
     end
   end
 
-  // Class deficits per column output, charged per flit sent
+  // Class deficits per column output, charged per flit sent. Every flit at a
+  // front keeps its class active, so a body that lost a cycle in switch
+  // allocation stays in the refills. Credit is left out because the standing
+  // feeds the switch arbiter beside the credit lookups.
   for (genvar row = 0; row < TILE_ROWS; row++) begin : g_class_deficit
     logic [NUM_SCLASSES-1:0] class_waiting;
 
@@ -312,8 +315,7 @@ module klv_subswitch_alloc
       class_waiting = '0;
       for (int col = 0; col < TILE_COLS; col++) begin
         for (int vc = 0; vc < NUM_VCS; vc++) begin
-          if ((head_waiting[col][vc] || switch_eligible[col][vc])
-              && (front_row[col][vc] == ROW_W'(row))) begin
+          if (front_valid[col][vc] && (front_row[col][vc] == ROW_W'(row))) begin
             class_waiting[front_class[col][vc]] = 1'b1;
           end
         end
