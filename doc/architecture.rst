@@ -762,8 +762,28 @@ Column VC allocation and switch allocation are both input-first and
 separable. A head at the front of a row buffer takes a free column VC in the
 cycle it wins switch allocation, so at zero load the head leaves at edge 7.
 While a column VC is busy, allocation reserves it for the next waiting head,
-which then goes in the cycle after the tail. Requester counts per column
-output and VC travel with the column channel for the output's weighting.
+which then goes in the cycle after the tail.
+
+The owner's own next head sits behind the owner's body in the same row
+buffer queue, so it cannot wait at a front like the others. It joins the
+choice once the owner's tail reaches the front, where the row buffer shows
+the flit behind it (``second_valid`` and ``second_meta`` of
+``klv_vc_buffer``). When that flit is a head for the same column VC, it asks
+for the VC like any waiting head, with the lift of its queue as its
+escalation and its own class. It takes a reservation already made for
+another head only when it ranks higher, that is escalated against not
+escalated, or a class with deficit left against one without. Between equals
+the reservation stands, so heads of one class still take turns. Either way
+the next head goes in the cycle after the tail.
+
+Switch allocation ranks the row inputs of a column output by lift, then by
+class deficit, then by the requester-count tokens. A head that finds its
+column VC free, as every 1-flit packet does, is therefore ranked by class as
+well. For example, with one row input sending only class 0 and another only
+class 3 to one column VC, ``tb_switch_shares`` gives the class-0 input 0.889
+of the column output with 1-flit and with 8-flit packets, which is 8/9.
+Requester counts per column output and VC travel with the column channel for
+the output's weighting.
 
 Output slice
 ------------
@@ -949,9 +969,10 @@ the refill. Without that, the choice made in the refill cycle falls back to
 plain round robin and an 8:4:2:1 mix of 8-flit packets comes out 8:8:2:1 in
 the unit testbench. Counting a streaming class as active matters too. A
 class that sends a long packet has no head at the front, and if it missed
-the refills it would fall behind its weight. At the row bus and the output,
-where the bodies of packets on several VCs compete flit by flit, a class is
-also active while a body of its class requests. Without that, a body that
+the refills it would fall behind its weight. At the row bus, the subswitch
+and the output, where the bodies of packets on several VCs compete flit by
+flit, a class is also active while a body of its class requests (at the
+subswitch, while any flit of it is at a row-buffer front). Without that, a body that
 lost one cycle to another class left the refills, stayed at zero and was
 passed over for as long as the other class had flits (found by the output
 harness, see "Formal proofs"). A class alone can overdraw without limit, so
@@ -971,7 +992,7 @@ the count stops at its floor rather than wrap.
    * - subswitch
      - one set per column output
      - every flit sent to that column output
-     - the next owner of each column VC
+     - the next owner of each column VC and switch allocation
    * - output
      - one set per output
      - every flit sent on the link
@@ -1689,7 +1710,8 @@ leaving or a VC waiting on an empty credit counter.
    * - ``klv_formal_subswitch``
      - ``klv_subswitch_alloc``, 2 row inputs x 2 arrival VCs, 2 column
        outputs x 2 VCs, 4-flit column buffers, class weights 8:4:2:1, age
-       threshold 4, free stamps, queue depths and lift requests
+       threshold 4, free stamps, queue depths, lift requests and flits
+       behind the fronts
      - A head takes a column VC only while no packet holds it, and every
        other flit on that VC comes from the row input and arrival VC of its
        head. A row input gets at most one grant, reads exactly when granted

@@ -85,6 +85,11 @@ module klv_formal_sim;
   logic [klv_pkg::TILE_COLS-1:0][klv_pkg::NUM_VCS-1:0] subswitch_arrive_old;
   logic [klv_pkg::TILE_COLS-1:0][klv_pkg::NUM_VCS-1:0] subswitch_lift;
   logic [klv_pkg::TILE_COLS-1:0][klv_pkg::NUM_VCS-1:0][klv_pkg::RBUF_CNT_W-1:0] subswitch_queue_count;
+  logic [klv_pkg::TILE_COLS-1:0][klv_pkg::NUM_VCS-1:0] subswitch_next_valid;
+  logic [klv_pkg::TILE_COLS-1:0][klv_pkg::NUM_VCS-1:0] subswitch_next_head;
+  logic [klv_pkg::TILE_COLS-1:0][klv_pkg::NUM_VCS-1:0][klv_pkg::ROW_W-1:0] subswitch_next_row;
+  klv_pkg::vc_t [klv_pkg::TILE_COLS-1:0][klv_pkg::NUM_VCS-1:0] subswitch_next_out_vc;
+  klv_pkg::sclass_t [klv_pkg::TILE_COLS-1:0][klv_pkg::NUM_VCS-1:0] subswitch_next_class;
 
   logic [klv_pkg::NUM_PORTS-1:0] router_send_request;
   klv_pkg::vc_t [klv_pkg::NUM_PORTS-1:0] router_send_vc;
@@ -210,6 +215,11 @@ module klv_formal_sim;
     subswitch_arrive_old <= ($urandom % 6 == 0) ? $bits(subswitch_arrive_old)'($urandom) : '0;
     subswitch_lift <= ($urandom % 8 == 0) ? $bits(subswitch_lift)'($urandom) : '0;
     subswitch_queue_count <= $bits(subswitch_queue_count)'($urandom);
+    subswitch_next_valid <= $bits(subswitch_next_valid)'($urandom);
+    subswitch_next_head <= $bits(subswitch_next_head)'($urandom);
+    subswitch_next_row <= $bits(subswitch_next_row)'($urandom);
+    subswitch_next_out_vc <= $bits(subswitch_next_out_vc)'($urandom);
+    subswitch_next_class <= $bits(subswitch_next_class)'($urandom);
     router_send_request <= $bits(router_send_request)'($urandom);
     router_send_vc <= $bits(router_send_vc)'($urandom);
     router_send_length <= $bits(router_send_length)'($urandom);
@@ -343,6 +353,11 @@ module klv_formal_sim;
       .arrive_old    (subswitch_arrive_old),
       .lift          (subswitch_lift),
       .queue_count   (subswitch_queue_count),
+      .next_valid    (subswitch_next_valid),
+      .next_head     (subswitch_next_head),
+      .next_row      (subswitch_next_row),
+      .next_out_vc   (subswitch_next_out_vc),
+      .next_class    (subswitch_next_class),
       .column_read   (switch_column_read),
       .column_blocked(switch_column_blocked)
   );

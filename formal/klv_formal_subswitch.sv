@@ -7,7 +7,10 @@
 // column buffer is a count per VC that returns a credit for any flit it
 // holds, with free blocked bits. Heads get a free one-bit stamp against a
 // zero cutoff, so the solver chooses which heads are escalated by stamp,
-// and the lift requests of the row inputs are free as well.
+// and the lift requests of the row inputs are free as well. The flit shown
+// behind each front is free too, so a reservation for an owner's next head
+// may name a head that never comes. The properties are about grants and
+// credits and hold for any such choice.
 module klv_formal_subswitch
   import klv_pkg::*;
 #(
@@ -23,6 +26,11 @@ module klv_formal_subswitch
     input logic    [TILE_COLS-1:0][NUM_VCS-1:0]                 arrive_old,
     input logic    [TILE_COLS-1:0][NUM_VCS-1:0]                 lift,
     input logic    [TILE_COLS-1:0][NUM_VCS-1:0][RBUF_CNT_W-1:0] queue_count,
+    input logic    [TILE_COLS-1:0][NUM_VCS-1:0]                 next_valid,
+    input logic    [TILE_COLS-1:0][NUM_VCS-1:0]                 next_head,
+    input logic    [TILE_COLS-1:0][NUM_VCS-1:0][     ROW_W-1:0] next_row,
+    input vc_t     [TILE_COLS-1:0][NUM_VCS-1:0]                 next_out_vc,
+    input sclass_t [TILE_COLS-1:0][NUM_VCS-1:0]                 next_class,
     input logic    [TILE_ROWS-1:0][NUM_VCS-1:0]                 column_read,
     input logic    [TILE_ROWS-1:0][NUM_VCS-1:0]                 column_blocked
 );
@@ -138,11 +146,11 @@ module klv_formal_subswitch
       .colbuf_credit    (colbuf_credit),
       .colbuf_blocked   (column_blocked),
       .front_lift       (lift),
-      .second_valid     ('0),
-      .second_head      ('0),
-      .second_row       ('0),
-      .second_out_vc    ('0),
-      .second_class     ('0),
+      .second_valid     (next_valid),
+      .second_head      (next_head),
+      .second_row       (next_row),
+      .second_out_vc    (next_out_vc),
+      .second_class     (next_class),
       .read_valid       (read_valid),
       .read_vc          (read_vc),
       .column_valid     (column_valid),
