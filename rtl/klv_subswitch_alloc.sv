@@ -32,11 +32,11 @@ module klv_subswitch_alloc
     input logic    [TILE_COLS-1:0][NUM_VCS-1:0]                 front_lift,
 
     // Flit behind each front
-    input logic    [TILE_COLS-1:0][NUM_VCS-1:0]                 second_valid,
-    input logic    [TILE_COLS-1:0][NUM_VCS-1:0]                 second_head,
-    input logic    [TILE_COLS-1:0][NUM_VCS-1:0][     ROW_W-1:0] second_row,
-    input vc_t     [TILE_COLS-1:0][NUM_VCS-1:0]                 second_out_vc,
-    input sclass_t [TILE_COLS-1:0][NUM_VCS-1:0]                 second_class,
+    input logic    [TILE_COLS-1:0][NUM_VCS-1:0]            second_valid,
+    input logic    [TILE_COLS-1:0][NUM_VCS-1:0]            second_head,
+    input logic    [TILE_COLS-1:0][NUM_VCS-1:0][ROW_W-1:0] second_row,
+    input vc_t     [TILE_COLS-1:0][NUM_VCS-1:0]            second_out_vc,
+    input sclass_t [TILE_COLS-1:0][NUM_VCS-1:0]            second_class,
 
     // Configuration
     input logic [NUM_SCLASSES-1:0][WEIGHT_W-1:0] cfg_class_weight,
