@@ -780,8 +780,9 @@ Switch allocation ranks the row inputs of a column output by lift, then by
 class deficit, then by the requester-count tokens. A head that finds its
 column VC free, as every 1-flit packet does, is therefore ranked by class as
 well. For example, with one row input sending only class 0 and another only
-class 3 to one column VC, ``tb_switch_shares`` gives the class-0 input 0.889
-of the column output with 1-flit and with 8-flit packets, which is 8/9.
+class 3 to one column VC, ``tb_switch_shares`` (``make unit``) gives the
+class-0 input 0.889 of the column output with 1-flit and with 8-flit
+packets, which is 8/9.
 Requester counts per column output and VC travel with the column channel for
 the output's weighting.
 
