@@ -28,16 +28,6 @@ task automatic share_run(input string name);
   hs_flits_total = 0;
   for (int p = 0; p < NUM_PORTS; p++) hs_flits_from[p] = 0;
   for (int c = 0; c < NUM_SCLASSES; c++) hs_flits_class[c] = 0;
-  for (int p = 0; p < NUM_PORTS; p++) begin
-    for (int v = 0; v < NUM_VCS; v++) begin
-      for (int c = 0; c < NUM_SCLASSES; c++) begin
-        hs_queue_tail[p][v][c] = -1;
-        hs_queue_in[p][v][c] = 0;
-        hs_queue_out[p][v][c] = 0;
-      end
-    end
-  end
-  hs_ahead.delete();
   fork
     share_refill();
   join_none
