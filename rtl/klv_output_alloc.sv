@@ -7,7 +7,9 @@
 // stays parked on the VC for its own next head. The next owner is chosen by
 // escalation first, then by class deficit, then by a per-row deficit refilled
 // with the row's requester count, so every input of a hotspot gets the same
-// share whatever its row. Escalated heads go in the order they escalated and
+// share whatever its row. At the owner's tail the head queued behind it
+// competes against that choice by the same rule, and keeps the VC if it
+// ranks higher. Escalated heads go in the order they escalated and
 // take the place of a next owner that is not escalated. A head escalates by
 // its stamp, by its wait here, or when its subswitch reports its column VC
 // lifted, and once that lift ends the row takes the link VC at the next tail
@@ -136,25 +138,24 @@ module klv_output_alloc
   stamp_t   [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 front_stamp;
   logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0][CBUF_CNT_W-1:0] occupancy;
   logic     [   TILE_ROWS-1:0]                               pick_read;
+  logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 pending;
 
   for (genvar k = 0; k < TILE_ROWS; k++) begin : g_front
     for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
-      logic pending;
-
-      assign pending = alloc_port_grant_valid_s11 && (alloc_port_grant_row_s11 == row_t'(k))
+      assign pending[k][w] = alloc_port_grant_valid_s11 && (alloc_port_grant_row_s11 == row_t'(k))
           && (alloc_port_grant_vc_s11 == vc_t'(w));
 
-      assign front_valid[k][w] = pending ? buffer_alloc_second_valid[k][w]
-                                         : buffer_alloc_front_valid[k][w];
-      assign front_head[k][w] = pending ? buffer_alloc_second_head[k][w]
-                                        : buffer_alloc_front_head[k][w];
-      assign front_tail[k][w] = pending ? buffer_alloc_second_tail[k][w]
-                                        : buffer_alloc_front_tail[k][w];
-      assign front_class[k][w] = pending ? buffer_alloc_second_class[k][w]
-                                         : buffer_alloc_front_class[k][w];
-      assign front_stamp[k][w] = pending ? buffer_alloc_second_stamp[k][w]
-                                         : buffer_alloc_front_stamp[k][w];
-      assign occupancy[k][w] = buffer_alloc_occupancy[k][w] - CBUF_CNT_W'(pending);
+      assign front_valid[k][w] = pending[k][w] ? buffer_alloc_second_valid[k][w]
+                                               : buffer_alloc_front_valid[k][w];
+      assign front_head[k][w] = pending[k][w] ? buffer_alloc_second_head[k][w]
+                                              : buffer_alloc_front_head[k][w];
+      assign front_tail[k][w] = pending[k][w] ? buffer_alloc_second_tail[k][w]
+                                              : buffer_alloc_front_tail[k][w];
+      assign front_class[k][w] = pending[k][w] ? buffer_alloc_second_class[k][w]
+                                               : buffer_alloc_front_class[k][w];
+      assign front_stamp[k][w] = pending[k][w] ? buffer_alloc_second_stamp[k][w]
+                                               : buffer_alloc_front_stamp[k][w];
+      assign occupancy[k][w] = buffer_alloc_occupancy[k][w] - CBUF_CNT_W'(pending[k][w]);
     end
   end
 
@@ -422,6 +423,7 @@ module klv_output_alloc
     logic     [TILE_ROWS-1:0]                 vc_request;
     logic     [TILE_ROWS-1:0][REQCOUNT_W-1:0] row_weight;
     logic     [TILE_ROWS-1:0]                 row_positive;
+    logic     [TILE_ROWS-1:0]                 row_positive_charged;
     logic     [TILE_ROWS-1:0][           2:0] standing;
     logic                                     pick_enable;
     logic                                     displace;
@@ -435,6 +437,12 @@ module klv_output_alloc
     logic                                     next_escalated;
     logic                                     coming_valid;
     row_t                                     coming_row;
+    logic                                     behind_valid;
+    sclass_t                                  behind_class;
+    logic     [TILE_ROWS-1:0]                 behind_onehot;
+    logic     [           1:0]                behind_standing;
+    logic     [TILE_ROWS-1:0]                 behind_beats;
+    logic                                     owner_again;
 
     // The owner and the chosen next owner no longer compete
     for (genvar k = 0; k < TILE_ROWS; k++) begin : g_row
@@ -456,10 +464,19 @@ module klv_output_alloc
     assign pick_enable = link_up && ((link_vc_q[w].state == VC_FREE)
                                      || (held[w] && !next_valid[w]) || displace);
 
+    // Head queued behind the owner's tail. Right after a pick of the owner
+    // the flit behind its tail is not visible yet, so we take the class of
+    // the packet that ends and leave the head's escalation to its own front.
+    assign behind_valid = held[w] && owner_front_tail[w] && (int'(occupancy[owner[w]][w]) > 1);
+    assign behind_class = pending[owner[w]][w] ? owner_class[w]
+                                               : buffer_alloc_second_class[owner[w]][w];
+    assign behind_onehot = owner_onehot & {TILE_ROWS{behind_valid}};
+
     // Row deficits, refilled by the rows' requester counts and charged per
     // flit the row sends on this VC. The chosen next owner stays active, or a
     // refill while it waits would drop its count to zero and it would miss
-    // its quantum in every round.
+    // its quantum in every round. It also ranks as a requester, with the
+    // owner's next head, for the choice at the tail.
     for (genvar k = 0; k < TILE_ROWS; k++) begin : g_standing
       assign row_weight[k] = reqcount_q[k][w];
       assign standing[k]   = {escalated[k][w], class_positive[front_class[k][w]], row_positive[k]};
@@ -472,13 +489,26 @@ module klv_output_alloc
     ) u_row_deficit (
         .clk         (clk),
         .rst_n       (rst_n),
-        .active      (head_request | ({TILE_ROWS{held[w]}} & owner_onehot) | next_onehot),
-        .requesting  (head_request),
-        .weight      (row_weight),
-        .charge_valid(switch_grant[w] && !discard_request[w]),
-        .charge_index(owner[w]),
-        .positive    (row_positive)
+        .active          (head_request | ({TILE_ROWS{held[w]}} & owner_onehot) | next_onehot),
+        .requesting      (head_request | next_onehot | behind_onehot),
+        .weight          (row_weight),
+        .charge_valid    (switch_grant[w] && !discard_request[w]),
+        .charge_index    (owner[w]),
+        .positive        (row_positive),
+        .positive_charged(row_positive_charged)
     );
+
+    // The head behind the tail keeps the VC only if it ranks above the next
+    // owner, or above every head this cycle's pick chooses from. On equal
+    // standing the VC goes to the other row, as round robin would.
+    assign behind_standing = {class_positive[behind_class], row_positive_charged[owner[w]]};
+
+    for (genvar k = 0; k < TILE_ROWS; k++) begin : g_behind
+      assign behind_beats[k] = !head_request[k] || (behind_standing > standing[k][1:0]);
+    end
+
+    assign owner_again = behind_valid && !(|escalated_request)
+        && (next_valid[w] ? (behind_standing > standing[next_owner[w]][1:0]) : (&behind_beats));
 
     // Escalated heads go in the order they escalated. before_q[i][j] is set
     // when row i escalated before row j; rows that escalate together go in
@@ -556,8 +586,9 @@ module klv_output_alloc
     assign update = !link_up || switch_grant[w] || pick_valid || next_valid[w] || coming_valid;
 
     // A tail hands the VC to an escalated next owner, else to a row with an
-    // escalated head on its way, else to the chosen next owner, else to this
-    // cycle's winner, else parks it on its own row. An owner whose head has
+    // escalated head on its way, else to the head behind it if that ranks
+    // higher, else to the chosen next owner, else to this cycle's winner,
+    // else parks it on its own row. An owner whose head has
     // not left yet can still be replaced, so a parked owner with nothing
     // queued gives the VC straight to a waiting row, unless an escalated head
     // is on its way to that owner's queue.
@@ -592,6 +623,8 @@ module klv_output_alloc
                 link_vc_next.owner = owner[w];
               end else if (coming_valid) begin
                 link_vc_next.owner = coming_row;
+              end else if (owner_again) begin
+                link_vc_next.owner = owner[w];
               end else if (next_valid[w] && !displace) begin
                 link_vc_next.owner = next_owner[w];
               end else if (pick_valid) begin

@@ -5,7 +5,9 @@
 // next owner one packet ahead, while the last owner of a round still holds a
 // positive count, so the refill comes after the pick. When no requester is
 // positive we therefore rank by the count the next refill will give, or a
-// requester whose share is spent would win its turn by round robin.
+// requester whose share is spent would win its turn by round robin. The
+// owner that sends its tail is ranked with that flit already counted
+// (positive_charged).
 module klv_share_deficits #(
     parameter  int N         = 8,
     parameter  int WEIGHT_W  = 4,
@@ -19,7 +21,8 @@ module klv_share_deficits #(
     input  logic [       N-1:0][WEIGHT_W-1:0] weight,
     input  logic                       charge_valid,
     input  logic [ INDEX_W-1:0]        charge_index,
-    output logic [       N-1:0]        positive
+    output logic [       N-1:0]        positive,
+    output logic [       N-1:0]        positive_charged
 );
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
@@ -29,6 +32,8 @@ module klv_share_deficits #(
   deficit_t [N-1:0] deficit_q;
   logic     [N-1:0] count_positive;
   logic     [N-1:0] refill_positive;
+  logic     [N-1:0] count_spare;
+  logic     [N-1:0] refill_spare;
   logic     [N-1:0] charged_q;
   logic     [N-1:0] live;
   logic             refill;
@@ -54,6 +59,8 @@ module klv_share_deficits #(
   for (genvar i = 0; i < N; i++) begin : g_positive
     assign count_positive[i] = (deficit_q[i] > deficit_t'(0));
     assign positive[i] = (refill || ahead) ? refill_positive[i] : count_positive[i];
+    assign count_spare[i] = (deficit_q[i] > deficit_t'(1));
+    assign positive_charged[i] = (refill || ahead) ? refill_spare[i] : count_spare[i];
   end
 
   // A weight of 0 is served as 1
@@ -69,6 +76,7 @@ module klv_share_deficits #(
     assign charge = charge_valid && (charge_index == INDEX_W'(i)) && (deficit_q[i] != DEFICIT_FLOOR);
 
     assign refill_positive[i] = live[i] && ((deficit_q[i] + quantum) > deficit_t'(0));
+    assign refill_spare[i] = live[i] && ((deficit_q[i] + quantum) > deficit_t'(1));
 
     always_comb begin
       base = deficit_q[i];

@@ -112,7 +112,7 @@ module tb_output_alloc_two_rows;
     if (read_valid[RowB]) begin
       sent[1] <= sent[1] + 1;
     end
-    if ((read_valid & ~(TILE_ROWS'(1) << RowA) & ~(TILE_ROWS'(1) << RowB)) != '0) begin
+    if (rst_n && (read_valid & ~(TILE_ROWS'(1) << RowA) & ~(TILE_ROWS'(1) << RowB)) != '0) begin
       $display("ERROR read of a row without packets: %b", read_valid);
       errors++;
     end
