@@ -769,8 +769,10 @@ Output slice
 ------------
 
 The output allocator keeps one owner per link VC. A per-VC arbiter chooses
-the next owner among the rows at edge 10, and an arbiter over the link VCs
-with credit picks the flit at edge 11. The credit counter is taken
+the next owner among the other rows at edge 10, and when the owner's tail
+is picked the head queued behind it may keep the VC on the owner's row (see
+"Fair shares across inputs"). An arbiter over the link VCs with credit
+picks the flit at edge 11. The credit counter is taken
 at edge 12, and the pick subtracts the flit between pick and decrement. After
 a tail with nobody waiting, the owner stays parked on its VC, and a parked
 owner with nothing queued hands the VC to any row that asks. Without parking
@@ -1011,6 +1013,52 @@ eight (1.06 against 0.79 of an equal share in the same testbench). The
 chosen next owner also stays in the rounds while it waits, or a refill in
 that time would zero its count. With both, ``tb_output_alloc_shares`` gives
 every (row, VC) queue exactly its share.
+
+The owner's row takes part in the choice too. The next owner is chosen among
+the other rows while the owner streams, and when the owner's tail is picked
+we rank the head queued right behind that tail against it by the same rule:
+class deficit, then row deficit, the latter with the tail already charged
+(``positive_charged`` of ``klv_share_deficits``). If that head ranks higher,
+the owner's row keeps the VC and the head follows the tail on the next
+cycle, and otherwise the chosen next owner takes over as before. On equal
+standing the VC goes to the other row, as round robin would. If no next
+owner has been chosen yet, as with 1-flit packets, the head behind the tail
+has to rank above every head that the pick of that cycle chooses from. An
+escalated head of another row, or one on its way, always goes first.
+Without the owner's row in the choice, two backlogged rows would share the
+link one to one whatever their classes and counts.
+
+The allocator sees only a queue's front and the flit behind it. In the
+cycle after a pick of the owner the front it sees is already that flit, so
+the head behind the tail is not visible. We then rank it with the class of
+the packet that ends and leave its escalation to its own front. A row
+whose column-buffer queue mixes classes can therefore keep the VC for a
+packet whose class has no deficit left, and the class deficits pay that
+back in later rounds.
+
+.. list-table:: ``tb_output_alloc_two_rows``, two backlogged rows on one link VC
+   :header-rows: 1
+
+   * - rows
+     - packets
+     - share of the first row
+     - expected
+   * - class 0 against class 3
+     - 1 and 8 flits
+     - 0.889
+     - 0.889
+   * - class 1 against class 2
+     - 1 flit
+     - 0.667
+     - 0.667
+   * - one class, 1 input against 3, 5 or 6
+     - 1 flit
+     - 0.250, 0.167, 0.143
+     - 0.250, 0.167, 0.143
+   * - one class, 6 inputs against 1
+     - 8 flits
+     - 0.857
+     - 0.857
 
 Row lead and the minimum age threshold
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
