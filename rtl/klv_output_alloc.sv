@@ -440,7 +440,7 @@ module klv_output_alloc
     logic                                     behind_valid;
     sclass_t                                  behind_class;
     logic     [TILE_ROWS-1:0]                 behind_onehot;
-    logic     [           1:0]                behind_standing;
+    logic     [          1:0]                 behind_standing;
     logic     [TILE_ROWS-1:0]                 behind_beats;
     logic                                     owner_again;
 
@@ -487,8 +487,8 @@ module klv_output_alloc
         .WEIGHT_W (REQCOUNT_W),
         .DEFICIT_W(ROW_DEFICIT_W)
     ) u_row_deficit (
-        .clk         (clk),
-        .rst_n       (rst_n),
+        .clk             (clk),
+        .rst_n           (rst_n),
         .active          (head_request | ({TILE_ROWS{held[w]}} & owner_onehot) | next_onehot),
         .requesting      (head_request | next_onehot | behind_onehot),
         .weight          (row_weight),

@@ -14,15 +14,15 @@ module klv_share_deficits #(
     parameter  int DEFICIT_W = WEIGHT_W + 4,
     localparam int INDEX_W   = (N > 1) ? $clog2(N) : 1
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic [       N-1:0]        active,
-    input  logic [       N-1:0]        requesting,
-    input  logic [       N-1:0][WEIGHT_W-1:0] weight,
-    input  logic                       charge_valid,
-    input  logic [ INDEX_W-1:0]        charge_index,
-    output logic [       N-1:0]        positive,
-    output logic [       N-1:0]        positive_charged
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic [      N-1:0]               active,
+    input  logic [      N-1:0]               requesting,
+    input  logic [      N-1:0][WEIGHT_W-1:0] weight,
+    input  logic                             charge_valid,
+    input  logic [INDEX_W-1:0]               charge_index,
+    output logic [      N-1:0]               positive,
+    output logic [      N-1:0]               positive_charged
 );
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;

@@ -65,9 +65,9 @@ module tb_output_alloc_two_rows;
 
   // Two queues on link VC 0, each with its class and the inputs behind it
   int packet_length = 1;
-  int row_class     [2];
-  int row_inputs    [2];
-  int sent          [2];
+  int row_class         [2];
+  int row_inputs        [2];
+  int sent              [2];
   int errors = 0;
 
   // Column buffer model: an endless backlog of at least two packets
@@ -89,7 +89,7 @@ module tb_output_alloc_two_rows;
     reqcount     = '0;
     for (int side = 0; side < 2; side++) begin
       int k;
-      k = (side == 0) ? RowA : RowB;
+      k                  = (side == 0) ? RowA : RowB;
       front_valid[k][0]  = 1'b1;
       front_head[k][0]   = sent[side] % packet_length == 0;
       front_tail[k][0]   = sent[side] % packet_length == packet_length - 1;
@@ -139,8 +139,8 @@ module tb_output_alloc_two_rows;
       class_share  = 1.0;
       class_inputs = row_inputs[0] + row_inputs[1];
     end else begin
-      class_share  = weight_of(row_class[side])
-                   / (weight_of(row_class[0]) + weight_of(row_class[1]));
+      class_share = weight_of(row_class[side]) /
+          (weight_of(row_class[0]) + weight_of(row_class[1]));
       class_inputs = row_inputs[side];
     end
     return class_share * row_inputs[side] / class_inputs;
@@ -179,9 +179,10 @@ module tb_output_alloc_two_rows;
     for (int side = 0; side < 2; side++) begin
       share = real'(counted[side]) / real'(total);
       ratio = share / expected_share(side);
-      $display("%s: row %0d (class %0d, %0d inputs) %0d flits, share %.3f, expected %.3f, ratio %.3f",
-               name, (side == 0) ? RowA : RowB, row_class[side], row_inputs[side], counted[side],
-               share, expected_share(side), ratio);
+      $display(
+          "%s: row %0d (class %0d, %0d inputs) %0d flits, share %.3f, expected %.3f, ratio %.3f",
+          name, (side == 0) ? RowA : RowB, row_class[side], row_inputs[side], counted[side], share,
+          expected_share(side), ratio);
       if (ratio < 1.0 - Tolerance || ratio > 1.0 + Tolerance) begin
         $display("ERROR %s: row %0d outside %.2f of its share", name, (side == 0) ? RowA : RowB,
                  Tolerance);
