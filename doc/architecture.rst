@@ -1036,7 +1036,7 @@ whose column-buffer queue mixes classes can therefore keep the VC for a
 packet whose class has no deficit left, and the class deficits pay that
 back in later rounds.
 
-.. list-table:: ``tb_output_alloc_two_rows``, two backlogged rows on one link VC
+.. list-table:: ``tb_output_alloc_two_rows`` (``make unit``), two backlogged rows on one link VC
    :header-rows: 1
 
    * - rows
