@@ -1028,13 +1028,17 @@ escalated head of another row, or one on its way, always goes first.
 Without the owner's row in the choice, two backlogged rows would share the
 link one to one whatever their classes and counts.
 
-The allocator sees only a queue's front and the flit behind it. In the
-cycle after a pick of the owner the front it sees is already that flit, so
-the head behind the tail is not visible. We then rank it with the class of
-the packet that ends and leave its escalation to its own front. A row
-whose column-buffer queue mixes classes can therefore keep the VC for a
-packet whose class has no deficit left, and the class deficits pay that
-back in later rounds.
+The allocator sees only a queue's front and the flit behind it. While the
+owner streams at one flit per cycle, the flit picked in the cycle before is
+still at the front, so the allocator already looks at the flit behind it
+(the tail), and the head behind the tail is not visible. We then rank that
+head with the class of the packet that ends and leave its escalation to its
+own front. A row whose column-buffer queue mixes classes can therefore keep
+the VC for a packet whose class has no deficit left, and the class deficits
+pay that back in later rounds. At full size (``make test``) the two-row
+phases of ``share_class_pair`` give the classes 0.997 to 1.000 of their
+weights, and ``share_lone_row`` gives every input 1.000 to 1.001 of an
+equal share.
 
 .. list-table:: ``tb_output_alloc_two_rows`` (``make unit``), two backlogged rows on one link VC
    :header-rows: 1
