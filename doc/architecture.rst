@@ -1563,12 +1563,12 @@ the count would reach ``WATCHDOG``. That is one 20-bit add and one compare
 in a stage. The count is held at zero while the port is dead, in reset, or
 the watchdog is off.
 
-A ``LINK_DEAD`` write reaches the controller through ``port_ctrl`` in the
-cycle after its ``apb_pready``. We therefore hold a firing for one cycle
-(``watchdog_fired_q``) and declare the death only if no write arrives in that
-cycle. The write that does arrive then is the one that met the firing at the
-pins, so it wins and the count restarts. A write to a live port in any other
-cycle changes nothing, and the count goes on.
+A ``LINK_DEAD`` write that reaches the controller in the cycle the count
+reaches ``WATCHDOG`` wins, so the port stays live and the count restarts. A
+write to a live port in any other cycle changes nothing, and the count goes
+on. A write that reaches the controller one cycle after the firing finds the
+port dead and re-enables it, so the port is dead for one cycle and the output
+drains for that cycle.
 
 Drain mode at the output
 ~~~~~~~~~~~~~~~~~~~~~~~~

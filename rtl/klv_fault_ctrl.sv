@@ -43,7 +43,6 @@ module klv_fault_ctrl
   logic                            ready_q;
   logic                            dead_q;
   logic         [  WATCHDOG_W-1:0] watchdog_q;
-  logic                            watchdog_fired_q;
   logic         [    SETTLE_W-1:0] settle_q;
   logic                            drain_done_q;
   logic                            input_end_q;
@@ -54,7 +53,7 @@ module klv_fault_ctrl
   logic                            watchdog_run;
   logic         [  WATCHDOG_W-1:0] watchdog_next;
   logic                            watchdog_fire;
-  logic                            declare;
+  logic                            watchdog_reach;
   logic                            settled;
   logic                            drained;
   logic                            min_time_met;
@@ -66,32 +65,22 @@ module klv_fault_ctrl
   // Watchdog
   assign watchdog_run = !dead_q && !in_reset && (watchdog_interval != '0);
   assign watchdog_next = watchdog_q + WATCHDOG_W'(1);
-  assign watchdog_fire = watchdog_run && output_fault_starved && !output_fault_activity
-                         && (watchdog_next == watchdog_interval) && !watchdog_fired_q;
+  assign watchdog_reach = watchdog_run && output_fault_starved && !output_fault_activity
+                          && (watchdog_next == watchdog_interval);
+
+  // A LINK_DEAD write that meets the firing wins and the count restarts. A
+  // write to a live port in any other cycle leaves the count alone.
+  assign watchdog_fire = watchdog_reach && !port_ctrl.dead_clear;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       watchdog_q <= '0;
-    end else if (!watchdog_run || output_fault_activity || watchdog_fire || watchdog_fired_q) begin
+    end else if (!watchdog_run || output_fault_activity || watchdog_reach) begin
       watchdog_q <= '0;
     end else if (output_fault_starved) begin
       watchdog_q <= watchdog_next;
     end
   end
-
-  // A LINK_DEAD write reaches us the cycle after its apb_pready, so we hold
-  // the firing for a cycle and declare the death only if no write arrives
-  // then. That write wins and the count restarts. A write in any other cycle
-  // to a live port leaves the count alone.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      watchdog_fired_q <= 1'b0;
-    end else begin
-      watchdog_fired_q <= watchdog_fire;
-    end
-  end
-
-  assign declare = watchdog_fired_q && watchdog_run && !port_ctrl.dead_clear;
 
   // Dead bit
   always_ff @(posedge clk or negedge rst_n) begin
@@ -99,7 +88,7 @@ module klv_fault_ctrl
       dead_q <= 1'b0;
     end else if (port_ctrl.dead_clear) begin
       dead_q <= 1'b0;
-    end else if (declare) begin
+    end else if (watchdog_fire) begin
       dead_q <= 1'b1;
     end
   end
@@ -108,7 +97,7 @@ module klv_fault_ctrl
     if (!rst_n) begin
       input_end_q <= 1'b0;
     end else begin
-      input_end_q <= declare;
+      input_end_q <= watchdog_fire;
     end
   end
 

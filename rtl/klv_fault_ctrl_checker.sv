@@ -14,10 +14,9 @@ module klv_fault_ctrl_checker
     input logic                    drain_done,
     input logic                    watchdog_run,
     input logic                    watchdog_fire,
-    input logic                    watchdog_fired,
     input logic                    watchdog_activity,
     input logic                    watchdog_counting,
-    input logic                    declare,
+    input logic                    watchdog_reach,
     input logic                    dead_clear,
     input logic                    input_end,
     input logic                    flush
@@ -56,21 +55,17 @@ module klv_fault_ctrl_checker
 
   // Dead bit
   dead_set_by_watchdog :
-  assert property (@(posedge clk) disable iff (global_reset) $rose(dead) |-> $past(declare))
+  assert property (@(posedge clk) disable iff (global_reset) $rose(dead) |-> $past(watchdog_fire))
   else $error("link declared dead without the watchdog");
-
-  declared_after_firing :
-  assert property (@(posedge clk) disable iff (global_reset) declare |-> $past(watchdog_fire))
-  else $error("link declared dead a cycle after no firing");
 
   write_meets_firing :
   assert property (@(posedge clk) disable iff (global_reset)
-      watchdog_fired && dead_clear |=> !dead && !watchdog_counting)
+      watchdog_reach && dead_clear |=> !dead && !watchdog_counting)
   else $error("a LINK_DEAD write met the firing and the port died or the count went on");
 
   live_write_keeps_count :
   assert property (@(posedge clk) disable iff (global_reset)
-      dead_clear && watchdog_run && watchdog_counting && !watchdog_fire && !watchdog_fired
+      dead_clear && watchdog_run && watchdog_counting && !watchdog_reach
       && !watchdog_activity |=> watchdog_counting)
   else $error("a LINK_DEAD write to a live port restarted the watchdog");
 
@@ -79,7 +74,7 @@ module klv_fault_ctrl_checker
   else $error("dead bit cleared without a write");
 
   input_ends_after_death :
-  assert property (@(posedge clk) disable iff (global_reset) input_end == $past(declare))
+  assert property (@(posedge clk) disable iff (global_reset) input_end == $past(watchdog_fire))
   else $error("input end pulse does not follow the declaration");
 
   // Drain and flush
@@ -117,7 +112,7 @@ module klv_fault_ctrl_checker
   cover property (@(posedge clk) disable iff (global_reset) $fell(dead));
 
   write_wins_over_firing :
-  cover property (@(posedge clk) disable iff (global_reset) watchdog_fired && dead_clear);
+  cover property (@(posedge clk) disable iff (global_reset) watchdog_reach && dead_clear);
 
 endmodule
 
@@ -134,10 +129,9 @@ bind klv_fault_ctrl klv_fault_ctrl_checker u_fault_ctrl_checker (
     .drain_done       (port_status.drain_done),
     .watchdog_run     (watchdog_run),
     .watchdog_fire    (watchdog_fire),
-    .watchdog_fired   (watchdog_fired_q),
     .watchdog_activity(output_fault_activity),
     .watchdog_counting(watchdog_q != '0),
-    .declare          (declare),
+    .watchdog_reach   (watchdog_reach),
     .dead_clear       (port_ctrl.dead_clear),
     .input_end        (input_end_q),
     .flush            (flush_q)

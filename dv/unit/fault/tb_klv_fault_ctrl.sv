@@ -64,39 +64,35 @@ module tb_klv_fault_ctrl;
   endtask
 
   // Watchdog reference: starved cycles since the last credit or sent flit.
-  // A LINK_DEAD write reaches the controller the cycle after its apb_pready,
-  // so the write that meets a firing arrives in the cycle after the count
-  // reaches the interval. It wins, and the port dies only without it.
+  // A LINK_DEAD write in the cycle the count reaches the interval wins and the
+  // count restarts; a write to a live port in any other cycle changes nothing.
   int  model_count;
   bit  model_dead;
   bit  model_in_reset;
   bit  model_check;
   int  model_fires;
   bit  model_fired;
-  bit  model_pending;
   int  model_restarts;
 
   always @(posedge clk) begin
-    model_fired   <= 1'b0;
-    model_pending <= 1'b0;
+    model_fired <= 1'b0;
     if (!rst_n) begin
       model_count <= 0;
       model_dead  <= 1'b0;
     end else begin
-      if (port_ctrl.dead_clear) begin
-        model_dead <= 1'b0;
-        if (model_pending) model_restarts <= model_restarts + 1;
-      end else if (model_pending && !model_in_reset && watchdog_interval != 0) begin
-        model_dead  <= 1'b1;
-        model_fired <= 1'b1;
-        model_fires <= model_fires + 1;
-      end
-      if (model_dead || model_in_reset || watchdog_interval == 0 || activity || model_pending) begin
+      if (port_ctrl.dead_clear) model_dead <= 1'b0;
+      if (model_dead || model_in_reset || watchdog_interval == 0 || activity) begin
         model_count <= 0;
       end else if (starved) begin
         if (model_count + 1 == int'(watchdog_interval)) begin
-          model_count   <= 0;
-          model_pending <= 1'b1;
+          model_count <= 0;
+          if (port_ctrl.dead_clear) begin
+            model_restarts <= model_restarts + 1;
+          end else begin
+            model_dead  <= 1'b1;
+            model_fired <= 1'b1;
+            model_fires <= model_fires + 1;
+          end
         end else begin
           model_count <= model_count + 1;
         end
@@ -202,9 +198,7 @@ module tb_klv_fault_ctrl;
     step();
   endtask
 
-  // Exact interval with nothing but starvation. The count reaches the
-  // interval after that many starved cycles and the dead bit follows a cycle
-  // later, where a LINK_DEAD write could still meet the firing.
+  // Exact interval with nothing but starvation
   task automatic check_watchdog_exact(input int interval);
     int cycles;
     watchdog_interval = WATCHDOG_W'(interval);
@@ -214,10 +208,8 @@ module tb_klv_fault_ctrl;
       step();
       cycles++;
     end
-    if (cycles != interval + 1) begin
-      fail($sformatf("dead %0d cycles after %0d starved cycles began, not %0d", cycles, interval,
-                     interval + 1));
-    end
+    if (cycles != interval) fail($sformatf("dead after %0d starved cycles, not %0d", cycles,
+                                           interval));
     expect_value(drain, 1'b1, "drain on a dead link");
     expect_value(down, 1'b1, "down on a dead link");
     starved = 1'b0;
@@ -233,7 +225,7 @@ module tb_klv_fault_ctrl;
     int cycles;
     watchdog_interval = WATCHDOG_W'(4);
     starved = 1'b1;
-    step(4);
+    step(3);
     port_ctrl.dead_clear = 1'b1;
     step();
     port_ctrl.dead_clear = 1'b0;
@@ -244,7 +236,7 @@ module tb_klv_fault_ctrl;
       step();
       cycles++;
     end
-    if (cycles != 5) fail($sformatf("dead %0d cycles after the write that won, not 5", cycles));
+    if (cycles != 4) fail($sformatf("dead %0d cycles after the write that won, not 4", cycles));
     starved = 1'b0;
     step(2);
     clear_dead();
@@ -253,14 +245,14 @@ module tb_klv_fault_ctrl;
 
   // A write to a live port, at every cycle of a starving count, changes
   // nothing unless it meets the firing. The death must come WATCHDOG to
-  // WATCHDOG + 4 cycles after the count began, here exactly WATCHDOG + 1.
+  // WATCHDOG + 4 cycles after the count began, here exactly WATCHDOG.
   task automatic check_live_write(input int interval, input int write_at);
     int cycles;
     int expected;
     watchdog_interval = WATCHDOG_W'(interval);
     starved = 1'b1;
     cycles = 0;
-    expected = (write_at == interval + 1) ? 2 * interval + 2 : interval + 1;
+    expected = (write_at == interval) ? 2 * interval : interval;
     while (!status.link_dead && cycles < 2 * interval + 10) begin
       port_ctrl.dead_clear = (cycles + 1 == write_at);
       step();
@@ -283,7 +275,7 @@ module tb_klv_fault_ctrl;
     watchdog_interval = WATCHDOG_W'(3);
     starved = 1'b1;
     busy = 1'b1;
-    step(4);
+    step(3);
     starved = 1'b0;
     expect_value(status.link_dead, 1'b1, "dead for the drain test");
     step(busy_cycles);
@@ -363,7 +355,7 @@ module tb_klv_fault_ctrl;
   task automatic check_reset_of_dead_port();
     watchdog_interval = WATCHDOG_W'(3);
     starved = 1'b1;
-    step(4);
+    step(3);
     starved = 1'b0;
     expect_value(status.link_dead, 1'b1, "dead before the reset");
     reset_min_time = RESET_TIME_W'(40);
