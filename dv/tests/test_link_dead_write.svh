@@ -194,8 +194,12 @@ task automatic test_link_dead_write_sweep();
     $display("sweep: output %0d last flit %0d, LINK_DEAD write with apb_pready %0d at %s",
              output_port, last_flit, pready, cycle_offset_text("A+WATCHDOG", offset));
 
-    // State once the write has acted
-    tb_wait(WriteActs);
+    // State once the write has acted and a death that the write left alone is seen. A write
+    // before the firing does nothing, so the port dies as if it had not been made.
+    while (int'(cycle) < pready + WriteActs
+           || int'(cycle) <= last_flit + SweepWatchdog + DeathIrqSlack) begin
+      tb_wait(1);
+    end
     fault_read(dead_addr, data);
     first_death = starve_irq_after(last_flit);
     if (first_death >= 0 && (first_death - last_flit < SweepWatchdog ||
