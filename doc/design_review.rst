@@ -73,7 +73,8 @@ escalation is not built either, and ``dr23_stamp_wrap`` passes without it.
        with inputs alone on arrival levels 1 and 2. ``hotspot_fair`` is the
        plain 63-to-1 case. In ``hotspot_row_sizes`` the rows hold 1 to 8
        senders in random order, each on a random arrival level, with
-       ``VTIME_SCALE`` set to the 36 senders.
+       ``VTIME_SCALE`` set to the 36 senders. ``share_lone_row`` puts one
+       input alone in its row against six in another row, and passes.
    * - DR-5
      - Flits sent minus credits returned is never positive under grant
        initialisation, so the congestion estimate reads zero.

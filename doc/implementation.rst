@@ -173,6 +173,11 @@ times them only inside the input port and the output slice.
      - 18,332
      - 141.2
      - 141.2
+   * - ``klv_route_unit``, routing registers delayed to the cycle of each
+       head's stage 3
+     - 18,745
+     - 60.1
+     - 60.1
    * - ``klv_adaptive_unit``
      - 2,915
      - 84.8
@@ -206,7 +211,18 @@ rotated mask), and in the ``make synth`` run of commit db459a6 the route
 unit's place in the tile gave -53.3 ps flop to flop. Neither rewrite was
 kept. A safe margin needs the least-loaded pick split over two stages, as
 the architecture asks for selections over 64 sources, and that costs the
-route result a cycle, which the input front must then wait for. The adaptive unit's worst path runs from ``cfg_global`` through
+route result a cycle, which the input front must then wait for.
+
+The copy of ``PORT_VALID`` and ``PORT_ROLE`` that stage 3 now reads one
+cycle later adds 192 flops per input and is off the worst path, which still
+runs from the group table macro through the candidate pick. The unit run
+gave +60.1 ps with it. The same run with only the LFSR seed constant
+changed gave +96.8 ps, and the tree before the change gave +141.2 ps and,
+with that seed change, -23.7 ps, so ABC moves this unit's slack by about
+170 ps from run to run. In the ``make synth`` run of commit b7bf02b, before
+the change, the route unit's place in the tile gave -64.7 ps.
+
+The adaptive unit's worst path runs from ``cfg_global`` through
 the UGAL compare into ``write_take_q``, and the estimator's from
 ``filter_shift`` into the filter register, so neither needs a change.
 

@@ -1103,9 +1103,8 @@ get.
        class, 1-flit packets (DR-4)
      - each input within 0.95 to 1.05 of an equal share
 
-All three fail on this tree and are on the known-failures list. Their lines,
-run by ``scripts/run_tests.sh`` as ``make regress`` runs them, gave these
-figures:
+Their lines, run by ``bash .ci/run`` in a clean clone of this tree as
+``make regress`` runs them, gave these figures:
 
 .. list-table::
    :header-rows: 1
@@ -1113,15 +1112,18 @@ figures:
    * - line
      - target
      - measured
-   * - ``share_class_pair``, each of the four phases
+   * - ``share_class_pair``, one row, 1- and 8-flit packets
      - 0.95 to 1.05 of each class's weight share
-     - 0.562 (class 0) to 4.504 (class 3), 0.500 of the flits each
+     - 0.997 to 1.001
+   * - ``share_class_pair``, two rows, 1- and 8-flit packets
+     - 0.95 to 1.05 of each class's weight share
+     - 0.997 to 1.000
    * - ``share_class_per_input``
      - 0.95 to 1.05 of each class's weight share
-     - 0.447 (class 0) to 3.807 (class 3)
+     - 0.994 to 1.007
    * - ``share_lone_row``
      - 0.95 to 1.05 of an equal share
-     - 0.582 for the six inputs of one row, 3.500 for the lone input
+     - 1.000 to 1.001
 
 Register writes and heads in chosen cycles
 ------------------------------------------
@@ -1229,12 +1231,9 @@ dead, and the output holds exactly 4 credits before the partner stops.
   come ``WATCHDOG`` to ``WATCHDOG + 8`` cycles after ``A``, as if the write
   had not been made.
 
-The results below are from the ``make tb`` testbench of this tree, each
-line of ``dv/tests/cases/regression.list`` run once by
-``scripts/run_tests.sh``. The CPU time of a test that
-fails is that of a run to its end with ``+MAX_ERRORS=1000``, and for
-``link_dead_write_sweep`` also with ``+verilator+error+limit+100000``,
-because the output port's bound checker stops the run first.
+The results below are from ``bash .ci/run`` in a clean clone of this tree,
+each line of ``dv/tests/cases/regression.list`` run once by
+``scripts/run_tests.sh`` beside the rest of the regression on 8 cores.
 
 .. list-table:: Results of the register timing tests
    :header-rows: 1
@@ -1243,31 +1242,31 @@ because the output port's bound checker stops the run first.
      - CPU (s)
      - result
    * - ``route_reg_router_id``
-     - 18.4
+     - 16
      - passed
    * - ``route_reg_field_widths``
-     - 16.1
+     - 19
      - passed
    * - ``route_reg_group_count``
-     - 27.1
-     - passed, no head of ``P`` or ``P + 1`` left non-minimally
+     - 26
+     - passed, no head of ``P - 2`` or ``P - 1`` left non-minimally
    * - ``route_reg_adaptive``
-     - 20.0
+     - 17
      - passed
    * - ``route_reg_port_valid``
-     - 14.8
-     - failed, the heads of ``P - 1`` took the new value in both directions
+     - 16
+     - passed
    * - ``route_reg_port_role``
-     - 19.9
-     - failed, as above for the output role; the arrival role passed
+     - 22
+     - passed, for the output role and the arrival role
    * - ``link_dead_write_live``
-     - 14.4
-     - failed, death irqs 98, 83 and 111 cycles after the last flit with
-       ``WATCHDOG`` 63, 52 and 70
+     - 15
+     - passed in all three rounds
    * - ``link_dead_write_sweep``
-     - 26.7
-     - failed, with the write at ``A + 64`` the output spent a VC 0 credit
-       at zero and sent flits that its partner had not granted
+     - 33
+     - passed: of 17 write positions the write won once, re-enabled the
+       port five times and acted before the firing eleven times, and no
+       flit left without a credit
 
 Formal runs outside CI
 ----------------------

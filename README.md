@@ -107,18 +107,18 @@ target or covers a design-review row is in CI with its full window. The
 wall-clock limits of `dv/tests/cases/regression.list` are five times each
 line's measured CPU time plus 120 s.
 
-| run (clean clone, empty `HOME`, 22 December 2026) | wall time | CPU time (user and system) | result |
+| run (clean clone, empty `HOME`, 23 December 2026) | wall time | CPU time (user and system) | result |
 |---|---|---|---|
-| `bash .ci/run`, all 8 cores of the development machine, this tree | 35 min 32 s | 12,213 s | `143 passed, 0 failed`, 13 known failures run |
+| `bash .ci/run`, all 8 cores of the development machine, this tree, with a synthesis running beside it | 38 min 22 s | 14,948 s | `161 passed, 0 failed`, 13 known failures run |
 
 The CPU time of its steps, from the `ci: cpu` lines: testbench build with
-an empty ccache 2,039 s, `make formal` 554 s, `make lint` 43 s, `make elab`
-31 s, unit testbenches 832 s, unit mutant rows 756 s, the narrow-stamp
-reduced build and its list 223 s, and the regression of 74 lines 7,732 s,
-of which the nine 63-to-1 share lines took about 400 s each. A two-core
-run of this tree has not been made. The last one, of an earlier tree with
-7,069 s of CPU, took 60 minutes, and this tree's list adds about 2,300 s
-of CPU, so a two-core run should take about 80 minutes.
+an empty ccache 2,525 s, `make formal` 731 s, `make lint` 45 s, `make elab`
+38 s, unit testbenches 1,386 s, unit mutant rows 861 s, the narrow-stamp
+reduced build and its list 304 s, and the regression of 88 lines 9,055 s,
+of which the nine 63-to-1 share lines took 470 to 660 s each. The
+synthesis beside it inflates these figures: the same share lines took
+about 400 s in the idle run of the tree before. A two-core run of this tree
+has not been made (see the known issues).
 
 The second seeds and adaptive-on copies of
 `dv/tests/cases/regression_extra.list` (`make regress-extra`) and the
@@ -138,9 +138,9 @@ another target.
 |---|---|---|---|
 | zero-load head latency, worst port pair, adaptive off and on (DR-16) | at most 16 cycles | 13 cycles in both | `latency`, `dr13_latency` |
 | zero-load latency of the pairs where a UGAL decision is taken | at most 16 cycles | 13 cycles | `adaptive_latency` |
-| uniform random 8-flit traffic, accepted flits per port per cycle, adaptive off and on | at least 0.87 | 0.906 and 0.903 | `uniform_random`; lost cycles in `make probe` |
-| 16 terminals to one remote group, minimal link at quarter-rate credits, adaptive on over off | at least 4 times | 36.4 times | `adaptive_target` |
-| the same with 4 groups programmed (DR-18) | at least 4 times | 6.80 times | `adaptive_target_4groups` |
+| uniform random 8-flit traffic, accepted flits per port per cycle, adaptive off and on | at least 0.87 | 0.905 and 0.904 | `uniform_random`; lost cycles in `make probe` |
+| 16 terminals to one remote group, minimal link at quarter-rate credits, adaptive on over off | at least 4 times | 42.3 times | `adaptive_target` |
+| the same with 4 groups programmed (DR-18) | at least 4 times | 7.11 times | `adaptive_target_4groups` |
 | progressive switch to non-minimal at the first local hop | every eligible packet | all of them | `adaptive_progressive` |
 | intra-group packets sent non-minimally under a terminal hotspot (DR-3) | 0 | 0 | `dr3_terminal_hotspot` |
 | ordered flows moved with adaptive routing on (DR-6) | 0 | 0 | `dr6_adaptive` |
@@ -156,30 +156,44 @@ another target.
 | port reset: `ready` fall after the write, rise after the release | at most 4 cycles | 1 cycle each | `port_reset_*` |
 | link declared dead after the last activity, `WATCHDOG` = 200 | at most 208 cycles | 204 cycles | `link_dead_three_waiting` |
 | other ports' rate while a link dies | at least 0.95 | 0.997 | `link_dead_three_waiting` |
+| flits sent without a credit when a `LINK_DEAD` write is swept over 17 cycles around the watchdog firing of a starved output | 0 | 0, with the write winning once, re-enabling five times and acting before the firing eleven times | `link_dead_write_sweep` |
+| death of a live, starving port after a `LINK_DEAD` write halfway through its count | `WATCHDOG` to `WATCHDOG` + 8 cycles after the last flit, as without the write | in range in all three rounds | `link_dead_write_live` |
+| heads on `rx` in `P - 2` to `P + 1` of a write to each routing register | old value before `P`, new value from `P` | every head | `route_reg_*` (six tests) |
 | input's new packet after its port reset, with its old flits in row buffers | 33 flits in at most 32 cycles after the head | 32 cycles | `port_reset_rowbuf` |
 | head held at its output past a wrap of the narrow stamps, then given credits beside a young head (DR-23) | leaves first, within 2,240 cycles | 6 cycles after its credit, first in every round (`make test-small-narrow`) | `dr23_stamp_wrap` |
 
 The 63-to-1 hotspot tests run 100,000 cycles each (the age tests 50,000 per
-packet length):
+packet length). A head's wait is measured by the testbench's age probe from
+the cycle it reaches the front of its input queue, or earlier, to its
+departure on `tx`, over the whole run (`doc/verification.rst`, "Head
+waits"):
 
 | figure | target | measured | test (`make test`) |
 |---|---|---|---|
 | each input's share, one VC | 0.95 to 1.05 of an equal share | 0.998 to 1.003 | `hotspot_fair` |
-| each class's share, four classes on every input, weights 8:4:2:1 | 0.95 to 1.05 of its weight | 0.978 to 1.007 | `hotspot_classes` |
-| the same with one class per input | 0.95 to 1.05 of its weight | 1.000 to 1.003 | `hotspot_classes_split` |
+| each class's share, four classes on every input, weights 8:4:2:1 | 0.95 to 1.05 of its weight | 0.972 to 1.006 | `hotspot_classes` |
+| the same with one class per input | 0.95 to 1.05 of its weight | 1.000 to 1.000 | `hotspot_classes_split` |
 | each input's share with inputs alone on their VC in their row (DR-4) | 0.95 to 1.05 of an equal share | 0.903 to 4.982, missed | `hotspot_rows` (known failure) |
-| rows of 1 to 8 senders on random levels, 36 inputs (DR-4) | 0.95 to 1.05 of an equal share | 0.838 to 2.388, missed | `hotspot_row_sizes` (known failure) |
-| 1- and 33-flit packets mixed at random (DR-20) | 0.95 to 1.05 of an equal share | 0.782 to 1.334, missed | `hotspot_mixed_lengths` (known failure) |
+| rows of 1 to 8 senders on random levels, 36 inputs (DR-4) | 0.95 to 1.05 of an equal share | 0.806 to 1.615, missed | `hotspot_row_sizes` (known failure) |
+| 1- and 33-flit packets mixed at random (DR-20) | 0.95 to 1.05 of an equal share | 0.863 to 1.216, missed | `hotspot_mixed_lengths` (known failure) |
 | one row of 33-flit senders among 1-flit senders (DR-20) | 0.95 to 1.05 of an equal share | 0.998 to 1.019 | `hotspot_long_row` |
 | 31 inputs on two VCs, 32 on one (DR-21) | 0.95 to 1.05 of an equal share | 0.523 to 1.498, missed | `hotspot_two_vcs` (known failure) |
 | 1-flit packets at the reset threshold (DR-22) | 0.95 to 1.05 of an equal share | 1.000 to 1.000 | `hotspot_one_flit` |
-| longest head wait at the reset threshold 32,768, 8- and 33-flit packets | at most 32,832 cycles | 11,276 and 23,639 | `hotspot_age_default` |
-| longest head wait at the minimum threshold 2,176, 8- and 33-flit packets | at most 2,240 cycles | 497 and 2,080 | `hotspot_age_min` |
+| longest head wait at the reset threshold 32,768, 8- and 33-flit packets | at most 32,832 cycles | 14,472 and 25,256 | `hotspot_age_default` |
+| longest head wait at the minimum threshold 2,176, 8- and 33-flit packets | at most 2,240 cycles | 1,129 and 2,195 | `hotspot_age_min` |
 | head held at its input and then at its output, minimum threshold | at most 2,240 cycles | 2,198 | `age_two_points` |
 | head waiting for a link VC or a column VC held by a slow class-3 owner | at most 2,240 cycles | 2,200 and 2,204 | `age_slow_owner` |
 | escalated head behind a row-mate at a row-buffer front, ahead of any next owner not escalated | at most 2,240 cycles | 2,203 | `escalation_row_front` |
 | escalated head at an input behind a packet holding its row-buffer slots | at most 2,240 cycles | 2,208 | `escalation_row_slots` |
 | drain discards at a dead global port after `DRAIN_DONE`, UGAL followers queued behind ordered packets | 0 | 0 | `drain_adaptive` |
+
+Shorter share tests put a few senders on one output for 5,000 cycles:
+
+| figure | target | measured | test (`make test`) |
+|---|---|---|---|
+| class 0 on one input and class 3 on another, in one row and in two rows, 1- and 8-flit packets | 0.95 to 1.05 of each class's weight share | 0.997 to 1.001 | `share_class_pair` |
+| 63 inputs, input `p` in class `p % 4`, 1-flit packets | 0.95 to 1.05 of each class's weight share | 0.994 to 1.007 | `share_class_per_input` |
+| one input alone in its row against six in another row (DR-4) | 0.95 to 1.05 of an equal share | 1.000 to 1.001 | `share_lone_row` |
 
 ### Synthesis and timing
 
@@ -189,48 +203,56 @@ at 2,222 ps (450 MHz) with the budgets of `syn/klv.sdc`. The tile is
 synthesized as a whole with every unit kept and timed on its own, the
 register block alone, and the top with 64 tile and register-block models.
 
-The last complete `make synth` (81 minutes on a loaded machine) was of
-commit db459a6, which is this tree's RTL without three changes made since:
-the ready picks of the input are gone, the route unit registers the dead
-mask and the estimates with the head, and `klv_regs` and `klv_input_front`
-are split into parts with the same logic. The figures:
+The last complete `make synth` ran 69 minutes, on commit b7bf02b, which is
+this tree's RTL before five changes: the output port's drain mend, the
+watchdog's `LINK_DEAD` rule, the route unit's copy of the routing registers,
+and the next-owner choices of the subswitch and output allocators. Its
+figures, with recovery and removal of the synchronized reset timed by
+re-running the timing step of this tree's `syn/` on the same netlists:
 
 | block | cells | area (um2) | macros | worst slack (ps) | flop to flop (ps) |
 |---|---|---|---|---|---|
-| `klv_tile` (whole tile) | 749,489 | 114,415 | 218 | -983.3 | -983.3 |
-| `klv_input_port` | 205,169 | 32,782 | 26 | -983.3 | -983.3 |
-| `klv_input_front` | 14,518 | 2,181 | 0 | 162.3 | 673.9 |
-| `klv_route_unit` | 16,576 | 4,734 | 8 | -221.1 | -53.3 |
-| `klv_input_buffer` | 90,801 | 15,715 | 18 | 89.6 | 997.9 |
-| `klv_rowbus_arbiter` | 68,818 | 8,354 | 0 | -858.1 | -74.6 |
-| `klv_tile_switch` | 375,419 | 52,500 | 96 | -584.3 | -584.3 |
-| `klv_subswitch_alloc` | 139,160 | 15,256 | 0 | -737.1 | 91.0 |
+| `klv_tile` (whole tile) | 735,167 | 113,296 | 218 | -989.1 | -989.1 |
+| `klv_input_port` | 190,610 | 31,632 | 26 | -989.1 | -989.1 |
+| `klv_input_front` | 14,522 | 2,173 | 0 | 230.0 | 597.2 |
+| `klv_route_unit` | 18,305 | 5,015 | 8 | -64.7 | -64.7 |
+| `klv_input_buffer` | 75,034 | 14,291 | 18 | 66.0 | 1,056.0 |
+| `klv_rowbus_arbiter` | 68,300 | 8,366 | 0 | -842.6 | -7.2 |
+| `klv_tile_switch` | 375,369 | 52,478 | 96 | -567.0 | -567.0 |
+| `klv_subswitch_alloc` | 139,110 | 15,234 | 0 | -736.7 | 87.1 |
 | `klv_crossbar` | 67,959 | 8,133 | 0 | 702.5 | 1,752.9 |
 | `klv_vc_buffer` (row buffer) | 17,863 | 3,115 | 12 | 646.2 | 1,341.7 |
-| `klv_tile_output` | 149,679 | 26,373 | 96 | -88.3 | -80.5 |
-| `klv_output_alloc` | 35,093 | 4,349 | 0 | -48.5 | 250.0 |
+| `klv_tile_output` | 149,784 | 26,407 | 96 | -80.5 | -80.5 |
+| `klv_output_alloc` | 35,327 | 4,380 | 0 | -68.1 | 251.4 |
 | `klv_output_port` | 9,748 | 1,068 | 0 | 704.8 | 1,647.4 |
 | `klv_vc_buffer` (column buffer) | 10,673 | 2,251 | 12 | 735.5 | 1,181.5 |
-| `klv_regs` | 92,602 | 12,213 | 0 | 582.9 | 1,273.0 |
-| `klv_router` (top, with 64 tile and register-block models) | 19,792 | 7,322,427 | 0 | -307.4 | 1,272.9 |
+| `klv_regs` | 92,653 | 12,220 | 0 | 582.9 | 1,396.2 |
+| `klv_router` (top, with 64 tile and register-block models) | 20,032 | 7,250,572 | 0 | -298.2 | 1,342.0 |
+
+| block | reset recovery (ps) | reset removal (ps) |
+|---|---|---|
+| `klv_tile` and every unit in it | 151.5 | 7.2 |
+| `klv_regs` | 151.5 | 7.2 |
+| `klv_router` (its own flops and the blocks' reset pins) | 27.3 | 74.3 |
 
 The worst slack includes the paths from and to the unit's ports with their
 budgets, and the flop-to-flop slack leaves the ports out. The tile misses by
-983 ps in the input port, from the input front's write control into the
-input buffer's list heads, tails, read mark and read address, and the
-row-bus arbiter by 858 ps from the list valid bits into its pop. The top
-misses by 307 ps from the `partner_ready` pin into the tile. The switch
-slice misses by 584 ps from a row buffer's count into its RAM read enable,
-and the subswitch allocator by 737 ps from its row-front inputs.
+989 ps in the input port, from the input front's write control into the
+row-bus arbiter's error tails and the input buffer's list heads and tails,
+and the row-bus arbiter by 843 ps from its list inputs. The top misses by
+298 ps from the `partner_ready` pin into the tile. The switch slice misses
+by 567 ps from a row buffer's count into its RAM read enable, and the
+subswitch allocator by 737 ps from its row-front inputs. Before placement
+the reset tree is an ideal net with a budget of 700 ps for its buffers,
+taken from the layout run below (`doc/implementation.rst`, "Reset
+release").
 
-The three changes since were timed on their units alone (`yosys -c
-syn/synth.tcl` with the unit as top, then `sta syn/sta.tcl`; details in
-`doc/implementation.rst`). The input port without the ready picks gave
--915.1 ps against -865.4 ps with them in the same kind of run, both on the
-row-bus pick from the list valid bits and pair locks through the credit
-rule and the 64-pair arbiter into the list state, and its early reads miss
-by 199.8 ps into `early_list_q` and 769.4 ps into `early_valid_q`. The route
-unit went from -150.1 ps to +141.2 ps.
+Of the five changes, two were timed on their units alone (`yosys -c
+syn/synth.tcl` with the unit as top, then `sta syn/sta.tcl`): the route
+unit gave +60.1 ps (+141.2 ps before the change in the same kind of run,
+and ABC moves this unit by about 170 ps from run to run), and the output
+allocator -34.3 ps against -27.9 ps before it. The subswitch allocator, the
+output port and the fault controller were not timed after their changes.
 
 ### Formal
 
@@ -302,10 +324,23 @@ method is in `doc/verification.rst`.
 macros, because the reduced router is far past what routes here, and
 `scripts/pnr_report.py` fails the run on any missing report, unrouted net,
 DRC violation, corner without a timed path, or negative setup or hold
-slack at either corner. No run has completed; the last, on the input port
-of commit 7d350f9, was stopped in detailed routing after 2 hours with
-setup missed by 602.9 ps after global route. This tree's input port has
-not been laid out.
+slack at either corner, and on a missing or negative reset recovery or
+removal figure. No run has completed. The last ran the flow on the input
+port of commit b7bf02b through global route (clock tree and global route
+stages of the flow, `NUM_CORES=2`, with `syn/pnr/signoff.tcl` run by hand on
+each stage's database), and was not taken through detailed routing:
+
+| stage | setup, slow corner (ps) | hold, fast corner (ps) | reset recovery, slow / fast (ps) | reset removal, slow / fast (ps) |
+|---|---|---|---|---|
+| after the clock tree | -0.3 | +0.6 | 576.9 / 743.8 | 76.8 / 4.9 |
+| after global route | +1.6 | +0.0 | 513.2 / 683.5 | 110.5 / 29.7 |
+
+These figures have no routed parasitics, and about 217 ps of the recovery
+slack is clock insertion delay at the capturing flop, which the input
+delays of the layout constraints do not have. Removal at the fast corner
+holds only through the hold buffers that the flow put at the root of the
+reset net. This tree's input port, with its route unit change, has not been
+laid out.
 
 `make gate`, `make gate-x` and `make gate-rtl` synthesize the whole reduced
 router through the flow and run the netlist in Icarus with the ASAP7 cell
@@ -322,21 +357,20 @@ orders. Details are in `doc/implementation.rst`.
 
 | issue | figure and reason |
 |---|---|
-| Timing at 450 MHz (`make synth`) | missed. The last complete run (commit db459a6, see "Synthesis and timing") gave the tile -983.3 ps, in the input port from the input front's write control into the input buffer's list state; the row-bus arbiter -858.1, the subswitch allocator -737.1, the switch slice -584.3, the route unit -221.1, the tile output -88.3, the output allocator -48.5 and the top -307.4 ps (`partner_ready` into the tile). This tree has not been through a complete `make synth`. On their units alone, the input port without the ready picks gives -915.1 ps on the row-bus pick from the list valid bits into the list state, and the route unit now +141.2 ps. The pick path needs splitting into a pick and a grant cycle, which is not done |
+| Timing at 450 MHz (`make synth`) | missed. The last complete run (commit b7bf02b, see "Synthesis and timing") gave the tile -989.1 ps, in the input port from the input front's write control into the row-bus arbiter's error tails and the input buffer's list heads and tails; the row-bus arbiter -842.6, the subswitch allocator -736.7, the switch slice -567.0, the tile output -80.5, the output allocator -68.1, the route unit -64.7 and the top -298.2 ps (`partner_ready` into the tile). This tree's RTL has not been through a complete `make synth`: a run of it was started and had not finished when these figures were written. The subswitch allocator's class ranking in switch allocation adds logic on its row-front path, which already misses, and was not timed. The pick path of the input needs splitting into a pick and a grant cycle, which is not done |
 | Early reads of the input | the early read of a waiting open packet's front keeps the DR-2 follower at 34 cycles for 33 flits (35 without it, on `tb_ibuf_tile_stream`), but on the input port's unit synthesis it misses 450 MHz by 199.8 ps into `early_list_q` and 769.4 ps into `early_valid_q`, so it stands against the rule that a speculative read is kept only if it times |
-| DR-4, fair shares across rows, VCs and packet lengths | the requester-count weights of this tree miss: `hotspot_rows` 0.903 to 4.982, `hotspot_row_sizes` 0.838 to 2.388, `hotspot_mixed_lengths` 0.782 to 1.334 and `hotspot_two_vcs` 0.523 to 1.498 of an equal share against 0.95 to 1.05 (known failures). Ranking by virtual time is specified (the architecture's Arbitration section) and was built and run at full size beside this tree, not merged: it gave `hotspot_rows` 0.997 to 1.002, `hotspot_two_vcs` 0.993 to 1.003, `hotspot_mixed_lengths` 0.979 to 1.019 and `hotspot_fair` 0.998 to 1.003, but `hotspot_row_sizes` 0.685 to 1.031 (three level-0 inputs of one row sharing a column VC) and `uniform_random` with adaptive routing on 0.856, below the 0.87 target, so it did not land. `VTIME_SCALE` is stored and read back and has no effect in this tree |
+| DR-4, fair shares across rows, VCs and packet lengths | the next-owner choices now let the owner's own next head compete at the subswitch and the output, and switch allocation ranks by class, so the few-sender cases pass (`share_class_pair`, `share_class_per_input`, `share_lone_row`), but the 63-to-1 cases with uneven rows still miss: `hotspot_rows` 0.903 to 4.982, `hotspot_row_sizes` 0.806 to 1.615, `hotspot_mixed_lengths` 0.863 to 1.216 and `hotspot_two_vcs` 0.523 to 1.498 of an equal share against 0.95 to 1.05 (known failures). Ranking by virtual time (the architecture's Arbitration section) is not built, and `VTIME_SCALE` is stored and read back with no effect. At the output the head behind a streaming owner's tail is not visible while the owner streams, so it is ranked with the class of the packet that is ending; a row whose queue mixes classes can keep the link VC for a class with no deficit left, which the deficits pay back in later rounds |
 | DR-15 and DR-19, VC-1 past a stopped or slow VC-0 owner | `dr15_vc_past_stalled` 0.331, `dr15_stalled_column` 0.313, `dr15_slow_owner` 0.482 and `dr15_slow_column` 0.321 flits per cycle against 0.99 (known failures), and `tb_switch_stalled_owner` 0.333 on one switch slice (known failure). The stalled VC-0 packet owns its column VC, so it is not blocked and keeps every shared slot. The architecture's fix (shared slots only against downstream credits forwarded to the owner) is not built |
 | An owner that starts after a waiting packet of the same input | `tb_switch_waiting_first` streams 33 flits in 41 cycles against at most 37 (known failure), the price of letting whole waiting packets leave the input queue |
 | Row-front lift and stamp wrap | the stamps of heads behind a row-buffer front are compared, but not those behind a column-buffer front, and a head behind a front has no wait counter, so a wait past the 17-bit stamp's wrap (threshold plus 65,536 cycles) would read as not escalated there. Escalation is not sticky in this tree. `dr23_stamp_wrap` passes on it, so it does not show a wrap fault here, and at the pins it cannot tell a rank from an escalation. `escalation_row_slots` passes by 32 cycles on one seed |
 | Coverage | `make coverage` has not run at full size on this RTL, so there are no line, branch or cover-point figures for it; the last (99.7% of lines, 99.0% of branches, 4 of 39 cover points never hit) are from the tree before the column queues. It is not in CI: the coverage build's tile library is not profiled, and the list would take about 18,000 s of CPU on it |
-| Formal | the input buffer (depth 8), the switch slice (depth 12) and the reduced router (depth 20) are bounded checks, not proofs; the unbounded attempts were undecided. The router check from reset does not reach the pins, and the check from the configured state (outside CI) reached them only with two senders. "Exactly once" is checked as at most once, intact and in order |
+| Formal | the input buffer (depth 8), the switch slice (depth 12) and the reduced router (depth 20) are bounded checks, not proofs; the unbounded attempts were undecided. The router check from reset does not reach the pins, and the check from the configured state (outside CI) reached them only with two senders. "Exactly once" is checked as at most once, intact and in order. The output port's harnesses hold the fault controller's drain request at zero, so drain mode has no formal check; it is checked by the unit testbench `tb_output_drain` and the top-level tests |
 | Mutant rows | M43 (an extra generate pass that writes only past the end of an array) and M46 in `klv_output_alloc` survive and are not proved equivalent. M51 reads one element past the end of a packed array, which two-state simulation cannot see. M10, M13 and M42 are killed by the same two ordering errors of `tb_subswitch_age` |
-| Layout (`make pnr`) | no complete run. On the input port of commit 7d350f9, setup missed by 602.9 ps after global route (hold met), and the run was stopped in detailed routing; LVT cells reached -179.6 ps after the clock tree. The layout constraints give the input delays no clock insertion delay, which flatters the slack after the clock tree. This tree's input port has not been laid out |
+| Layout (`make pnr`) | no complete run. The input port of commit b7bf02b went through the clock tree and global route (setup +1.6 ps at the slow corner and hold +0.0 ps at the fast corner after global route, reset recovery and removal met, see "Layout and gate level") and was not taken through detailed routing, so there are no routed-parasitic figures, no router DRC count and no gate-level run of it. Removal at the fast corner holds by 29.7 ps only through the flow's hold buffers on the reset net. The layout constraints give the input delays no clock insertion delay, which flatters the slack after the clock tree |
 | Gate level | `make gate`, `make gate-x` and `make gate-rtl` passed on commit e9441ac, not on this tree, whose input buffer has lost its ready picks since. The gate test is the directed `dv/gate/klv_gate_tb.sv`, not a test of `dv/tests`, because Icarus does not take the package's unpacked array parameters |
 | Profiled testbench build | the tile library's profile comes from four short training lines; three lines outside the training were checked and gained 45 to 57%. `make mutants-top` copies also train and build the tile library twice |
 | Full-size lint and elaboration | Verilator and Yosys run on one full-size tile and on the whole reduced router, and slang reads the whole full-size router; Verilator and Yosys on the whole full-size router take over ten minutes and 9 GB |
 | `make regress-extra`, `make mutants-top` | not run on this tree |
 | Arrival order across service classes | packets of different service classes on one input VC may pass each other, as the interface specification states; `+ORDER_PER_VC` makes the scoreboard check the stricter order |
-| `LINK_DEAD` written as the watchdog fires | after a write of 1 that meets the firing of a starved output, the output sends flits that its partner never granted and its credit counter wraps to 511; `link_dead_write_sweep` fails there (known failure) |
-| `LINK_DEAD` written on a live port | a write of 1 to a live, starving port restarts its watchdog, so the port dies about `WATCHDOG` + 5 cycles after the write: `link_dead_write_live` saw 98 cycles from the last flit with `WATCHDOG` = 63, against 63 to 71 (known failure) |
-| `PORT_VALID` and output roles one cycle early | a head on `rx` in `P - 1` of the write is routed with the new `PORT_VALID` and the new role of its chosen output, against `P` for the other routing registers; `route_reg_port_valid` and `route_reg_port_role` fail there (known failures) |
+| `GROUP_COUNT` lowered under traffic | `route_reg_group_count` checks a raise only. An intermediate group drawn under the old count can stay held after a decrease, and the reference model's rule that the intermediate group is below `GROUP_COUNT` would then reject an exit that the draw rules allow, so the specification does not yet say which is meant |
+| CI on two cores | not run on this tree. The clean-clone run here used 14,948 s of CPU on 8 cores with a synthesis beside it, which inflates CPU time; the last idle 8-core run, of the tree before, used 12,213 s, and a two-core run of 7,069 s took 60 minutes. This tree adds the age probe on eight lines and 14 short lines, so a two-core run is expected to take about 115 minutes, close to the 120-minute limit. It has not been cut down yet |
