@@ -83,8 +83,8 @@ task automatic hs_queue_one(input int port, input int vc, input int sclass);
   sb_queue_packet(id);
 endtask
 
-// Keeps each offered partner queue a few packets deep
-task automatic hs_refill();
+// Keeps each offered partner queue a few packets deep, topped up every period cycles
+task automatic hs_refill(input int period);
   int vc;
   while (!hs_stop) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -100,20 +100,21 @@ task automatic hs_refill();
         end
       end
     end
-    tb_wait(8);
+    tb_wait(period);
   end
 endtask
 
 // Warm up, count for the window, then let everything drain
-task automatic hs_run(input string name, input int window = HotspotWindow);
+task automatic hs_run(input string name, input int window = HotspotWindow,
+                      input int warm_up = HotspotWarmUp, input int refill_period = 8);
   hs_stop = 1'b0;
   hs_flits_total = 0;
   for (int p = 0; p < NUM_PORTS; p++) hs_flits_from[p] = 0;
   for (int c = 0; c < NUM_SCLASSES; c++) hs_flits_class[c] = 0;
   fork
-    hs_refill();
+    hs_refill(refill_period);
   join_none
-  tb_wait(HotspotWarmUp);
+  tb_wait(warm_up);
   hs_measure = 1'b1;
 
   // A line every 10,000 cycles shows the pace of a long run in its log

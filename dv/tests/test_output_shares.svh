@@ -7,42 +7,7 @@ localparam int ShareRowSenders = 6;
 
 // Senders are topped up every cycle. An input with most of the output takes up to one
 // 1-flit packet a cycle, and the hotspot refill of every 8 cycles would starve it.
-task automatic share_refill();
-  int vc;
-  while (!hs_stop) begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (!hs_sender[p]) continue;
-      vc = hs_vc[p];
-      for (int c = 0; c < NUM_SCLASSES; c++) begin
-        if (!hs_offers[p][c]) continue;
-        while (queue_wr[p][vc][c] - queue_rd[p][vc][c] < HotspotQueued) hs_queue_one(p, vc, c);
-      end
-    end
-    tb_wait(1);
-  end
-endtask
-
-// Warm up, count for the window, then take back what the partners have not started
-task automatic share_run(input string name);
-  hs_stop = 1'b0;
-  hs_flits_total = 0;
-  for (int p = 0; p < NUM_PORTS; p++) hs_flits_from[p] = 0;
-  for (int c = 0; c < NUM_SCLASSES; c++) hs_flits_class[c] = 0;
-  fork
-    share_refill();
-  join_none
-
-  tb_wait(ShareWarmUp);
-  hs_measure = 1'b1;
-  tb_wait(ShareWindow);
-  hs_measure = 1'b0;
-  hs_stop = 1'b1;
-
-  for (int p = 0; p < NUM_PORTS; p++) sb_withdraw_queued(p);
-  $display("%s: output %0d moved %0d flits in %0d cycles after %0d of warm-up, from %0d inputs",
-           name, hs_output, hs_flits_total, ShareWindow, ShareWarmUp, hs_senders());
-  tb_drain();
-endtask
+localparam int ShareRefillPeriod = 1;
 
 // The weights of this test are the reset ones
 task automatic share_expect_reset_weights(output int weight[NUM_SCLASSES]);
@@ -159,7 +124,7 @@ task automatic share_pair_phase(input int rows, input int length,
   $display("%s: input %0d class 0 and input %0d class %0d to output %0d, %0d-flit packets", name,
            port_a, port_b, NUM_SCLASSES - 1, hs_output, length);
 
-  share_run(name);
+  hs_run(name, ShareWindow, ShareWarmUp, ShareRefillPeriod);
   share_check_classes(name, weight);
 endtask
 
@@ -207,7 +172,7 @@ task automatic test_share_class_per_input();
   $display("share_class_per_input: %0d inputs to output %0d, input p in class p %% %0d",
            hs_senders(), hs_output, NUM_SCLASSES);
 
-  share_run("share_class_per_input");
+  hs_run("share_class_per_input", ShareWindow, ShareWarmUp, ShareRefillPeriod);
   share_check_classes("share_class_per_input", weight);
   hs_finish();
 endtask
@@ -232,7 +197,7 @@ task automatic test_share_lone_row();
   end
   $display("share_lone_row: %s in row %0d, to output %0d", ports, busy_row, hs_output);
 
-  share_run("share_lone_row");
+  hs_run("share_lone_row", ShareWindow, ShareWarmUp, ShareRefillPeriod);
   hs_check_inputs("share_lone_row");
   hs_finish();
 endtask
