@@ -220,7 +220,8 @@ gave +60.1 ps with it. The same run with only the LFSR seed constant
 changed gave +96.8 ps, and the tree before the change gave +141.2 ps and,
 with that seed change, -23.7 ps, so ABC moves this unit's slack by about
 170 ps from run to run. In the ``make synth`` run of commit b7bf02b, before
-the change, the route unit's place in the tile gave -64.7 ps.
+the change, the route unit's place in the tile gave -64.7 ps, and in the
+run of commit def9d41, after it, +39.0 ps.
 
 The adaptive unit's worst path runs from ``cfg_global`` through
 the UGAL compare into ``write_take_q``, and the estimator's from

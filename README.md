@@ -203,31 +203,28 @@ at 2,222 ps (450 MHz) with the budgets of `syn/klv.sdc`. The tile is
 synthesized as a whole with every unit kept and timed on its own, the
 register block alone, and the top with 64 tile and register-block models.
 
-The last complete `make synth` ran 69 minutes, on commit b7bf02b, which is
-this tree's RTL before five changes: the output port's drain mend, the
-watchdog's `LINK_DEAD` rule, the route unit's copy of the routing registers,
-and the next-owner choices of the subswitch and output allocators. Its
-figures, with recovery and removal of the synchronized reset timed by
-re-running the timing step of this tree's `syn/` on the same netlists:
+The last complete `make synth` ran on commit def9d41, the RTL of this tree
+before the share changes described under "Known issues", in 120 minutes with
+three synthesis jobs on a loaded machine. Its figures:
 
 | block | cells | area (um2) | macros | worst slack (ps) | flop to flop (ps) |
 |---|---|---|---|---|---|
-| `klv_tile` (whole tile) | 735,167 | 113,296 | 218 | -989.1 | -989.1 |
-| `klv_input_port` | 190,610 | 31,632 | 26 | -989.1 | -989.1 |
-| `klv_input_front` | 14,522 | 2,173 | 0 | 230.0 | 597.2 |
-| `klv_route_unit` | 18,305 | 5,015 | 8 | -64.7 | -64.7 |
-| `klv_input_buffer` | 75,034 | 14,291 | 18 | 66.0 | 1,056.0 |
+| `klv_tile` (whole tile) | 760,480 | 115,447 | 218 | -2,223.8 | -2,223.8 |
+| `klv_input_port` | 190,524 | 31,575 | 26 | -1,084.7 | -1,084.7 |
+| `klv_input_front` | 14,565 | 2,175 | 0 | 158.1 | 539.2 |
+| `klv_route_unit` | 18,939 | 5,116 | 8 | 39.0 | 39.0 |
+| `klv_input_buffer` | 74,553 | 14,157 | 18 | -42.7 | 1,006.2 |
 | `klv_rowbus_arbiter` | 68,300 | 8,366 | 0 | -842.6 | -7.2 |
-| `klv_tile_switch` | 375,369 | 52,478 | 96 | -567.0 | -567.0 |
-| `klv_subswitch_alloc` | 139,110 | 15,234 | 0 | -736.7 | 87.1 |
+| `klv_tile_switch` | 399,409 | 54,466 | 96 | -2,223.8 | -2,223.8 |
+| `klv_subswitch_alloc` | 159,443 | 17,375 | 0 | -903.4 | -127.2 |
 | `klv_crossbar` | 67,959 | 8,133 | 0 | 702.5 | 1,752.9 |
-| `klv_vc_buffer` (row buffer) | 17,863 | 3,115 | 12 | 646.2 | 1,341.7 |
-| `klv_tile_output` | 149,784 | 26,407 | 96 | -80.5 | -80.5 |
-| `klv_output_alloc` | 35,327 | 4,380 | 0 | -68.1 | 251.4 |
-| `klv_output_port` | 9,748 | 1,068 | 0 | 704.8 | 1,647.4 |
-| `klv_vc_buffer` (column buffer) | 10,673 | 2,251 | 12 | 735.5 | 1,181.5 |
+| `klv_vc_buffer` (row buffer) | 18,035 | 3,096 | 12 | 603.5 | 1,163.3 |
+| `klv_tile_output` | 151,377 | 26,648 | 96 | -227.4 | -227.4 |
+| `klv_output_alloc` | 37,305 | 4,607 | 0 | -110.3 | 222.8 |
+| `klv_output_port` | 10,331 | 1,106 | 0 | 709.5 | 1,699.5 |
+| `klv_vc_buffer` (column buffer) | 10,751 | 2,257 | 12 | 723.8 | 1,155.1 |
 | `klv_regs` | 92,653 | 12,220 | 0 | 582.9 | 1,396.2 |
-| `klv_router` (top, with 64 tile and register-block models) | 20,032 | 7,250,572 | 0 | -298.2 | 1,342.0 |
+| `klv_router` (top, with 64 tile and register-block models) | 20,032 | 7,385,405 | 0 | -344.9 | 1,261.9 |
 
 | block | reset recovery (ps) | reset removal (ps) |
 |---|---|---|
@@ -236,23 +233,20 @@ re-running the timing step of this tree's `syn/` on the same netlists:
 | `klv_router` (its own flops and the blocks' reset pins) | 27.3 | 74.3 |
 
 The worst slack includes the paths from and to the unit's ports with their
-budgets, and the flop-to-flop slack leaves the ports out. The tile misses by
-989 ps in the input port, from the input front's write control into the
-row-bus arbiter's error tails and the input buffer's list heads and tails,
-and the row-bus arbiter by 843 ps from its list inputs. The top misses by
-298 ps from the `partner_ready` pin into the tile. The switch slice misses
-by 567 ps from a row buffer's count into its RAM read enable, and the
-subswitch allocator by 737 ps from its row-front inputs. Before placement
-the reset tree is an ideal net with a budget of 700 ps for its buffers,
-taken from the layout run below (`doc/implementation.rst`, "Reset
-release").
-
-Of the five changes, two were timed on their units alone (`yosys -c
-syn/synth.tcl` with the unit as top, then `sta syn/sta.tcl`): the route
-unit gave +60.1 ps (+141.2 ps before the change in the same kind of run,
-and ABC moves this unit by about 170 ps from run to run), and the output
-allocator -34.3 ps against -27.9 ps before it. The subswitch allocator, the
-output port and the fault controller were not timed after their changes.
+budgets, and the flop-to-flop slack leaves the ports out. The tile now misses
+by 2,224 ps in the switch slice, from a row buffer's count through the
+subswitch allocator's column-VC allocation into its round-robin pointers and
+reservations. On commit b7bf02b, before the next-owner change that lets the
+owner's own next head compete at the subswitch and ranks switch allocation
+by class, the switch slice missed by 567 ps and the subswitch allocator by
+737 ps, so that change cost about 1.7 ns on this path and must be pipelined
+or taken back. The input port misses by 1,085 ps from the input front's
+write control into the row-bus arbiter's error tails and the input buffer's
+list heads and tails, the row-bus arbiter by 843 ps from its list inputs,
+the tile output by 227 ps and the output allocator by 110 ps. The top misses
+by 345 ps from the `partner_ready` pin into the tile. Before placement the
+reset tree is an ideal net with a budget of 700 ps for its buffers, taken
+from the layout run below (`doc/implementation.rst`, "Reset release").
 
 ### Formal
 
@@ -357,7 +351,7 @@ orders. Details are in `doc/implementation.rst`.
 
 | issue | figure and reason |
 |---|---|
-| Timing at 450 MHz (`make synth`) | missed. The last complete run (commit b7bf02b, see "Synthesis and timing") gave the tile -989.1 ps, in the input port from the input front's write control into the row-bus arbiter's error tails and the input buffer's list heads and tails; the row-bus arbiter -842.6, the subswitch allocator -736.7, the switch slice -567.0, the tile output -80.5, the output allocator -68.1, the route unit -64.7 and the top -298.2 ps (`partner_ready` into the tile). This tree's RTL has not been through a complete `make synth`: a run of it was started and had not finished when these figures were written. The subswitch allocator's class ranking in switch allocation adds logic on its row-front path, which already misses, and was not timed. The pick path of the input needs splitting into a pick and a grant cycle, which is not done |
+| Timing at 450 MHz (`make synth`) | missed. The last complete run (commit def9d41, see "Synthesis and timing") gave the tile -2,223.8 ps in the switch slice, from a row buffer's count through the subswitch allocator's column-VC allocation, a path the next-owner change of the subswitch lengthened by about 1.7 ns (the switch slice was at -567.0 ps on commit b7bf02b); the input port -1,084.7, the row-bus arbiter -842.6, the subswitch allocator -903.4, the tile output -227.4, the output allocator -110.3 and the top -344.9 ps (`partner_ready` into the tile). The share changes after def9d41 were not taken through a complete `make synth`. The pick path of the input needs splitting into a pick and a grant cycle, which is not done |
 | Early reads of the input | the early read of a waiting open packet's front keeps the DR-2 follower at 34 cycles for 33 flits (35 without it, on `tb_ibuf_tile_stream`), but on the input port's unit synthesis it misses 450 MHz by 199.8 ps into `early_list_q` and 769.4 ps into `early_valid_q`, so it stands against the rule that a speculative read is kept only if it times |
 | DR-4, fair shares across rows, VCs and packet lengths | the next-owner choices now let the owner's own next head compete at the subswitch and the output, and switch allocation ranks by class, so the few-sender cases pass (`share_class_pair`, `share_class_per_input`, `share_lone_row`), but the 63-to-1 cases with uneven rows still miss: `hotspot_rows` 0.903 to 4.982, `hotspot_row_sizes` 0.806 to 1.615, `hotspot_mixed_lengths` 0.863 to 1.216 and `hotspot_two_vcs` 0.523 to 1.498 of an equal share against 0.95 to 1.05 (known failures). Ranking by virtual time (the architecture's Arbitration section) is not built, and `VTIME_SCALE` is stored and read back with no effect. At the output the head behind a streaming owner's tail is not visible while the owner streams, so it is ranked with the class of the packet that is ending; a row whose queue mixes classes can keep the link VC for a class with no deficit left, which the deficits pay back in later rounds |
 | DR-15 and DR-19, VC-1 past a stopped or slow VC-0 owner | `dr15_vc_past_stalled` 0.331, `dr15_stalled_column` 0.313, `dr15_slow_owner` 0.482 and `dr15_slow_column` 0.321 flits per cycle against 0.99 (known failures), and `tb_switch_stalled_owner` 0.333 on one switch slice (known failure). The stalled VC-0 packet owns its column VC, so it is not blocked and keeps every shared slot. The architecture's fix (shared slots only against downstream credits forwarded to the owner) is not built |
