@@ -1,0 +1,554 @@
+#!/usr/bin/env python3
+# Abstract cycle model of the shares one output gives, for comparing arbitration rules before RTL.
+
+import argparse
+import collections
+import sys
+
+WEIGHTS = [8, 4, 2, 1]
+ROWS = 8
+COLUMNS = 8
+
+ROW_BUFFER = 16
+COLUMN_BUFFER = 16
+INPUT_BUFFER = 64
+LINK_DELAY = 2
+INPUT_CREDIT_DELAY = 4
+ROW_BUS_DELAY = 2
+ROW_CREDIT_DELAY = 3
+COLUMN_DELAY = 2
+COLUMN_CREDIT_DELAY = 5
+WANT_DELAY = 6
+ROW_CAP = 2
+BROADCAST_DELAY = 8
+BROADCAST_STEP = 1
+
+# present  class deficits everywhere, one row deficit per row at the output
+# R1       row deficits per (row, class), a class stays active while a head of it is in a column buffer
+# R2       R1 and a want level per (row, class) fed back to the subswitch; R2pulse clears it at a grant
+# R3       stamps from the clock, advance length x scale / W; R3fan with the fan-in as scale
+# R4       self-clocked stamps, the input clamps to the output's last sent stamp; R4in keeps the
+#          input's class deficits for its own pick; R3out and R4out keep class deficits at the output
+VIRTUAL = ("R3", "R3fan", "R3out", "R4", "R4in", "R4out")
+RULES = ("present", "R1", "R2", "R2pulse", "R3", "R3fan", "R3out", "R4", "R4in", "R4out")
+
+
+class Flit:
+    __slots__ = ("source", "sclass", "head", "tail", "length", "stamp")
+
+    def __init__(self, source, sclass, head, tail, length, stamp=0):
+        self.source = source
+        self.sclass = sclass
+        self.head = head
+        self.tail = tail
+        self.length = length
+        self.stamp = stamp
+
+
+class Delay:
+    """Items that land a fixed number of cycles after they are sent."""
+
+    def __init__(self, cycles):
+        self.cycles = cycles
+        self.items = collections.deque()
+
+    def send(self, now, item):
+        self.items.append((now + self.cycles, item))
+
+    def landed(self, now):
+        out = []
+        while self.items and self.items[0][0] <= now:
+            out.append(self.items.popleft()[1])
+        return out
+
+
+class Deficits:
+    """Deficit rule of one point: charge per flit, refill when no active class is positive."""
+
+    def __init__(self, keys, weight, cap=None, floor=-32):
+        self.count = {k: 0 for k in keys}
+        self.weight = weight
+        self.cap = cap
+        self.floor = floor
+
+    def refill(self, active):
+        if not active or any(self.count[k] > 0 for k in active):
+            return
+        for k in self.count:
+            if k in active:
+                self.count[k] += self.weight(k)
+                if self.cap is not None:
+                    self.count[k] = min(self.count[k], self.cap(k))
+            elif self.count[k] > 0:
+                self.count[k] = 0
+
+    def positive(self, k):
+        return self.count[k] > 0
+
+    def charge(self, k):
+        self.count[k] = max(self.floor, self.count[k] - 1)
+
+
+def round_robin(candidates, pointer, size):
+    """candidates: (standing, index); highest standing, then first index after pointer."""
+    best = max(s for s, _ in candidates)
+    tied = [i for s, i in candidates if s == best]
+    return min(tied, key=lambda i: (i - pointer - 1) % size)
+
+
+class Partner:
+    """Link partner of one input: one queue per class, always two packets queued."""
+
+    def __init__(self, port, classes, length):
+        self.port = port
+        self.classes = classes
+        self.length = length
+        self.deficits = Deficits(classes, lambda c: WEIGHTS[c])
+        self.pointer = 0
+        self.current = None
+        self.left = 0
+        self.credits = INPUT_BUFFER
+
+    def step(self, now, link):
+        if self.credits == 0:
+            return
+        if self.left == 0:
+            self.deficits.refill(set(self.classes))
+            picks = [(self.deficits.positive(c), c) for c in self.classes]
+            self.current = round_robin(picks, self.pointer, 4)
+            self.pointer = self.current
+            self.left = self.length
+        c = self.current
+        flit = Flit(self.port, c, self.left == self.length, self.left == 1, self.length)
+        self.left -= 1
+        self.deficits.charge(c)
+        self.credits -= 1
+        link.send(now, flit)
+
+
+class Input:
+    """Input buffer with one list per class, and the row-bus packet and flit pick."""
+
+    def __init__(self, port, rule, virtual):
+        self.port = port
+        self.rule = rule
+        self.lists = [collections.deque() for _ in range(4)]
+        self.deficits = Deficits(range(4), lambda c: WEIGHTS[c])
+        self.pointer = 0
+        self.open = None
+        self.row_credits = ROW_BUFFER
+        self.virtual = virtual
+        self.stamp = [0] * 4
+
+    def take(self, flit):
+        self.lists[flit.sclass].append(flit)
+
+    def step(self, now, row_bus, partner_credit, system_time):
+        if self.open is None:
+            waiting = [c for c in range(4) if self.lists[c]]
+            if not waiting:
+                return
+            if self.virtual and self.rule != "R4in":
+                base = now if system_time is None else system_time
+                picks = [(-max(base, self.stamp[c]), c) for c in waiting]
+            else:
+                self.deficits.refill(set(waiting))
+                picks = [(self.deficits.positive(c), c) for c in waiting]
+            self.open = round_robin(picks, self.pointer, 4)
+            self.pointer = self.open
+            if self.virtual:
+                c = self.open
+                base = now if system_time is None else system_time
+                self.stamp[c] = max(base, self.stamp[c])
+                self.open_stamp = self.stamp[c]
+                self.stamp[c] += self.lists[c][0].length * self.virtual / WEIGHTS[c]
+        c = self.open
+        if not self.lists[c] or self.row_credits == 0:
+            return
+        flit = self.lists[c].popleft()
+        if self.virtual:
+            flit.stamp = self.open_stamp
+        if not self.virtual or self.rule == "R4in":
+            self.deficits.refill({c} | {k for k in range(4) if self.lists[k]})
+        self.deficits.charge(c)
+        self.row_credits -= 1
+        row_bus.send(now, flit)
+        partner_credit.send(now, 1)
+        if flit.tail:
+            self.open = None
+
+
+class Subswitch:
+    """Column VC allocation of one tile toward the output's row, one VC."""
+
+    def __init__(self, row, ports, rule):
+        self.ports = ports
+        self.rule = rule
+        self.queues = {p: collections.deque() for p in ports}
+        self.deficits = Deficits(range(4), lambda c: WEIGHTS[c])
+        self.pointer = 0
+        self.owner = None
+        self.column_credits = COLUMN_BUFFER
+        self.want = [False] * 4
+        self.owner_class = None
+
+    def requesters(self):
+        return sum(1 for p in self.ports if self.queues[p] and self.queues[p][0].head) + (
+            1 if self.owner is not None else 0)
+
+    def requesters_by_class(self):
+        counts = [0] * 4
+        for p in self.ports:
+            q = self.queues[p]
+            if q and q[0].head:
+                counts[q[0].sclass] += 1
+        if self.owner is not None:
+            counts[self.owner_class] += 1
+        return counts
+
+    def step(self, now, column, row_credit):
+        virtual = self.rule in VIRTUAL
+        if self.owner is None:
+            heads = [p for p in self.ports if self.queues[p] and self.queues[p][0].head]
+            if not heads:
+                return
+            if virtual:
+                picks = [(-self.queues[p][0].stamp, p) for p in heads]
+            else:
+                fronts = {self.queues[p][0].sclass for p in self.ports if self.queues[p]}
+                self.deficits.refill(fronts)
+                picks = []
+                for p in heads:
+                    c = self.queues[p][0].sclass
+                    wanted = self.want[c] if self.rule in ("R2", "R2pulse") else False
+                    picks.append(((wanted, self.deficits.positive(c)), p))
+            self.owner = round_robin(picks, self.pointer, COLUMNS)
+            self.owner_class = self.queues[self.owner][0].sclass
+            self.pointer = self.owner
+            if self.rule == "R2pulse":
+                self.want[self.owner_class] = False
+        p = self.owner
+        q = self.queues[p]
+        if not q or self.column_credits == 0:
+            return
+        flit = q.popleft()
+        if not virtual:
+            self.deficits.refill({flit.sclass} | {self.queues[k][0].sclass for k in self.ports if self.queues[k]})
+        self.deficits.charge(flit.sclass)
+        self.column_credits -= 1
+        column.send(now, flit)
+        row_credit[p].send(now, 1)
+        if flit.tail:
+            self.owner = None
+
+
+class Output:
+    """Output allocator for link VC 0 among the column buffers of the rows."""
+
+    def __init__(self, rows, rule):
+        self.rows = rows
+        self.rule = rule
+        self.buffers = {r: collections.deque() for r in rows}
+        per_class = rule in ("R1", "R2", "R2pulse")
+        cap = (lambda c: 2 * WEIGHTS[c]) if per_class else None
+        self.classes = Deficits(range(4), lambda c: WEIGHTS[c], cap=cap)
+        if per_class:
+            keys = [(r, c) for r in rows for c in range(4)]
+        else:
+            keys = list(rows)
+        self.row_deficits = Deficits(keys, lambda k: self.requester_count(k))
+        self.counts = {}
+        self.pointer = 0
+        self.owner = None
+        self.owner_class = None
+        self.last_stamp = 0
+
+    def requester_count(self, key):
+        return max(1, self.counts.get(key, 1))
+
+    def class_active(self):
+        if self.rule in ("R1", "R2", "R2pulse"):
+            active = {f.sclass for r in self.rows for f in self.buffers[r] if f.head}
+        else:
+            active = {self.buffers[r][0].sclass for r in self.rows if self.buffers[r] and self.buffers[r][0].head}
+        if self.owner is not None:
+            active.add(self.owner_class)
+        return active
+
+    def wants(self):
+        """Per row and class: the class is positive here and its heads in the row sit behind another class."""
+        out = {}
+        for r in self.rows:
+            q = self.buffers[r]
+            front = q[0].sclass if q else None
+            hidden = {f.sclass for f in q if f.head} - {front}
+            out[r] = [c in hidden and self.classes.positive(c) for c in range(4)]
+        return out
+
+    def step(self, now, column_credit, sent):
+        virtual = self.rule in VIRTUAL
+        if self.owner is None:
+            heads = [r for r in self.rows if self.buffers[r] and self.buffers[r][0].head]
+            if not heads:
+                return
+            per_class = self.rule in ("R1", "R2", "R2pulse")
+            if not virtual or self.rule in ("R3out", "R4out"):
+                self.classes.refill(self.class_active())
+            if virtual:
+                picks = []
+                for r in heads:
+                    f = self.buffers[r][0]
+                    standing = -f.stamp
+                    if self.rule in ("R3out", "R4out"):
+                        standing = (self.classes.positive(f.sclass), -f.stamp)
+                    picks.append((standing, r))
+            else:
+                if per_class:
+                    for c in range(4):
+                        live = {(r, c) for r in self.rows
+                                if any(f.head and f.sclass == c for f in self.buffers[r])}
+                        if self.owner is not None and self.owner_class == c:
+                            live.add((self.owner, c))
+                        self._refill_rows(live, c)
+                else:
+                    live = {r for r in self.rows if self.buffers[r]}
+                    if self.owner is not None:
+                        live.add(self.owner)
+                    self.row_deficits.refill(live)
+                picks = []
+                for r in heads:
+                    c = self.buffers[r][0].sclass
+                    key = (r, c) if per_class else r
+                    picks.append(((self.classes.positive(c), self.row_deficits.positive(key)), r))
+            self.owner = round_robin(picks, self.pointer, ROWS)
+            self.owner_class = self.buffers[self.owner][0].sclass
+            self.pointer = self.owner
+        r = self.owner
+        if not self.buffers[r]:
+            return
+        flit = self.buffers[r].popleft()
+        self.classes.charge(flit.sclass)
+        if self.rule in ("R1", "R2", "R2pulse"):
+            self.row_deficits.charge((r, flit.sclass))
+        elif not virtual:
+            self.row_deficits.charge(r)
+        self.last_stamp = flit.stamp
+        column_credit[r].send(now, 1)
+        sent.append(flit)
+        if flit.tail:
+            self.owner = None
+
+    def _refill_rows(self, live, c):
+        keys = [(r, c) for r in self.rows]
+        if not live or any(self.row_deficits.count[k] > 0 for k in live):
+            return
+        for k in keys:
+            if k in live:
+                self.row_deficits.count[k] = min(self.row_deficits.count[k] + self.requester_count(k),
+                                                 ROW_CAP * self.requester_count(k))
+            elif self.row_deficits.count[k] > 0:
+                self.row_deficits.count[k] = 0
+
+
+def run(senders, output_port, rule, length, cycles, warmup, scale=None, off=None):
+    """senders: {port: [classes]}. Returns flits sent per (port, class) over the window."""
+    virtual = None
+    if rule in ("R3", "R3out"):
+        virtual = scale
+    elif rule == "R3fan":
+        virtual = len(senders)
+    elif rule in ("R4", "R4in", "R4out"):
+        virtual = 16
+    partners = {p: Partner(p, cl, length) for p, cl in senders.items()}
+    inputs = {p: Input(p, rule, virtual) for p in senders}
+    links = {p: Delay(LINK_DELAY) for p in senders}
+    input_credits = {p: Delay(INPUT_CREDIT_DELAY) for p in senders}
+    row_buses = {p: Delay(ROW_BUS_DELAY) for p in senders}
+    row_credits = {p: Delay(ROW_CREDIT_DELAY) for p in senders}
+    rows = sorted({p // COLUMNS for p in senders})
+    switches = {r: Subswitch(r, [p for p in senders if p // COLUMNS == r], rule) for r in rows}
+    columns = {r: Delay(COLUMN_DELAY) for r in rows}
+    column_credits = {r: Delay(COLUMN_CREDIT_DELAY) for r in rows}
+    wants = Delay(WANT_DELAY)
+    broadcast = collections.deque()
+    output = Output(rows, rule)
+    counts = collections.Counter()
+    sent = []
+    metrics = {"busy": 0, "gap": 0, "spread": 0}
+    last_head = {}
+
+    for now in range(warmup + cycles):
+
+        # landings
+        for p in senders:
+            for f in links[p].landed(now):
+                inputs[p].take(f)
+            partners[p].credits += len(input_credits[p].landed(now))
+            for f in row_buses[p].landed(now):
+                switches[p // COLUMNS].queues[p].append(f)
+            inputs[p].row_credits += len(row_credits[p].landed(now))
+        for r in rows:
+            for f in columns[r].landed(now):
+                output.buffers[r].append(f)
+            switches[r].column_credits += len(column_credits[r].landed(now))
+        for w in wants.landed(now):
+            for r in rows:
+                if rule == "R2":
+                    switches[r].want = list(w[r])
+                else:
+                    switches[r].want = [a or b for a, b in zip(switches[r].want, w[r])]
+
+        # requester counts to the output
+        for r in rows:
+            if rule in ("R1", "R2", "R2pulse"):
+                by_class = switches[r].requesters_by_class()
+                for c in range(4):
+                    output.counts[(r, c)] = by_class[c]
+            else:
+                output.counts[r] = switches[r].requesters()
+
+        # output allocator
+        sent.clear()
+        output.step(now, column_credits, sent)
+        for f in sent:
+            if now >= warmup:
+                counts[(f.source, f.sclass)] += 1
+                metrics["busy"] += 1
+                if f.head:
+                    if f.source in last_head:
+                        metrics["gap"] = max(metrics["gap"], now - last_head[f.source])
+                    last_head[f.source] = now
+        if rule in VIRTUAL and now >= warmup:
+            fronts = [output.buffers[r][0].stamp for r in rows if output.buffers[r]]
+            if fronts:
+                metrics["spread"] = max(metrics["spread"], max(fronts) - min(fronts))
+        if rule in ("R2", "R2pulse"):
+            wants.send(now, output.wants())
+        broadcast.append(output.last_stamp // BROADCAST_STEP * BROADCAST_STEP)
+        system_time = broadcast.popleft() if len(broadcast) > BROADCAST_DELAY else 0
+        if rule not in ("R4", "R4in", "R4out"):
+            system_time = None
+
+        # subswitches, row buses, partners
+        for r in rows:
+            switches[r].step(now, columns[r], row_credits)
+        for p in senders:
+            inputs[p].step(now, row_buses[p], input_credits[p], system_time)
+            if off is None or p != off[0] or not off[1] <= now < off[2]:
+                partners[p].step(now, links[p])
+
+    metrics["busy"] /= cycles
+    return counts, metrics
+
+
+def shares(counts, senders):
+    """Class share over target, and per-input share over an equal share within each class."""
+    total = sum(counts.values())
+    classes = sorted({c for cl in senders.values() for c in cl})
+    weight_sum = sum(WEIGHTS[c] for c in classes)
+    class_ratio = {}
+    input_ratio = {}
+    for c in classes:
+        got = sum(v for (p, k), v in counts.items() if k == c)
+        class_ratio[c] = got / total / (WEIGHTS[c] / weight_sum)
+        members = [p for p, cl in senders.items() if c in cl]
+        for p in members:
+            input_ratio[(p, c)] = counts[(p, c)] / (got / len(members)) if got else 0.0
+    return class_ratio, input_ratio
+
+
+def case_senders(name):
+    if name == "case1":
+        return {2: [0, 3], 36: [0], 21: [3]}, 62
+    if name == "case1swap":
+        return {2: [0, 3], 21: [0], 36: [3]}, 62
+    if name == "case2":
+        return {48: [0, 3], 56: [0], 52: [3]}, 14
+    if name == "hotspot":
+        return {p: [0] for p in range(63)}, 63
+    if name == "rowsizes":
+        sizes = [3, 8, 1, 6, 2, 7, 5, 4]
+        return {r * COLUMNS + k: [0] for r, n in enumerate(sizes) for k in range(n)}, 63
+    if name == "hotspot4":
+        return {p: [0, 1, 2, 3] for p in range(63)}, 63
+    raise ValueError(name)
+
+
+def summary(rule, case, length, cycles, warmup, scale=None):
+    senders, output_port = case_senders(case)
+    if scale is None:
+        scale = sum(WEIGHTS[c] for cl in senders.values() for c in cl)
+    counts, metrics = run(senders, output_port, rule, length, cycles, warmup, scale)
+    class_ratio, input_ratio = shares(counts, senders)
+    worst = max(abs(v - 1) for v in list(class_ratio.values()) + list(input_ratio.values()))
+    return {"rule": rule, "case": case, "length": length, "classes": class_ratio,
+            "low": min(input_ratio.values()), "high": max(input_ratio.values()),
+            "pass": worst <= 0.05, **metrics}
+
+
+def table(rules, cases, lengths, cycles, warmup, jobs):
+    import multiprocessing
+    runs = [(r, c, n, cycles[c.startswith(("hotspot", "rowsizes"))], warmup)
+            for r in rules for c in cases for n in lengths]
+    with multiprocessing.Pool(jobs) as pool:
+        results = pool.starmap(summary, runs)
+    print("| rule | case | flits | class shares / target | inputs / equal share | link | head gap | stamp spread | verdict |")
+    print("|---|---|---|---|---|---|---|---|---|")
+    for s in results:
+        classes = " ".join(f"{v:.3f}" for v in s["classes"].values())
+        verdict = "pass" if s["pass"] else "miss"
+        print(f"| {s['rule']} | {s['case']} | {s['length']} | {classes} | {s['low']:.3f} to {s['high']:.3f}"
+              f" | {s['busy']:.3f} | {s['gap']} | {s['spread']:.0f} | {verdict} |")
+
+
+def main():
+    global BROADCAST_DELAY, BROADCAST_STEP, WANT_DELAY
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--rule", default="present", choices=RULES)
+    parser.add_argument("--case", default="case1")
+    parser.add_argument("--length", type=int, default=1)
+    parser.add_argument("--cycles", type=int, default=2400)
+    parser.add_argument("--warmup", type=int, default=300)
+    parser.add_argument("--scale", type=float, default=None, help="R3 scale, the sum of the weights of all flows if left out")
+    parser.add_argument("--want-delay", type=int, default=WANT_DELAY)
+    parser.add_argument("--detail", action="store_true")
+    parser.add_argument("--table", action="store_true")
+    parser.add_argument("--off", default=None, help="port:start:end, the partner sends nothing in between")
+    parser.add_argument("--broadcast-delay", type=int, default=BROADCAST_DELAY)
+    parser.add_argument("--broadcast-step", type=int, default=BROADCAST_STEP)
+    parser.add_argument("--rules", default=",".join(RULES))
+    parser.add_argument("--cases", default="case1,case1swap,case2,hotspot,hotspot4,rowsizes")
+    parser.add_argument("--hotspot-cycles", type=int, default=30000)
+    parser.add_argument("--jobs", type=int, default=3)
+    args = parser.parse_args()
+
+    BROADCAST_DELAY = args.broadcast_delay
+    BROADCAST_STEP = args.broadcast_step
+    WANT_DELAY = args.want_delay
+    off = tuple(int(x) for x in args.off.split(":")) if args.off else None
+
+    if args.table:
+        table(args.rules.split(","), args.cases.split(","), [1, 4],
+              {False: args.cycles, True: args.hotspot_cycles}, args.warmup, args.jobs)
+        return 0
+
+    senders, output_port = case_senders(args.case)
+    scale = args.scale
+    if scale is None:
+        scale = sum(WEIGHTS[c] for cl in senders.values() for c in cl)
+    counts, metrics = run(senders, output_port, args.rule, args.length, args.cycles, args.warmup, scale, off)
+    class_ratio, input_ratio = shares(counts, senders)
+    low = min(input_ratio.values())
+    high = max(input_ratio.values())
+    classes = " ".join(f"c{c}={v:.3f}" for c, v in class_ratio.items())
+    worst = max(abs(v - 1) for v in list(class_ratio.values()) + list(input_ratio.values()))
+    verdict = "pass" if worst <= 0.05 else "miss"
+    print(f"{args.rule:8s} {args.case:9s} len={args.length} classes {classes} inputs {low:.3f}..{high:.3f} {verdict}"
+          f" link {metrics['busy']:.3f} gap {metrics['gap']} spread {metrics['spread']:.0f}")
+    if args.detail:
+        for (p, c), v in sorted(input_ratio.items()):
+            print(f"  input {p} class {c}: {counts[(p, c)]} flits, {v:.3f}")
+
+
+if __name__ == "__main__":
+    sys.exit(main())
