@@ -29,8 +29,42 @@ BROADCAST_STEP = 1
 # R3       stamps from the clock, advance length x scale / W; R3fan with the fan-in as scale
 # R4       self-clocked stamps, the input clamps to the output's last sent stamp; R4in keeps the
 #          input's class deficits for its own pick; R3out and R4out keep class deficits at the output
+# R1b      R1 with banking: live counts take their quantum at every refill, a refill comes when no
+#          count that can be served now is positive, counts held within +-B (R1b2W, R1b64, R1b256),
+#          at the output and at the subswitch; -out and -sub bank at one point only
+# subfix   subswitch class active while a head of it is in any row-buffer queue, capped at W,
+#          round-robin kept per class; R1+subfix and R1b64-out+subfix add the output rule
 VIRTUAL = ("R3", "R3fan", "R3out", "R4", "R4in", "R4out")
-RULES = ("present", "R1", "R2", "R2pulse", "R3", "R3fan", "R3out", "R4", "R4in", "R4out")
+BANKED = tuple(f"R1b{b}{point}" for b in ("2W", "64", "256") for point in ("", "-out", "-sub"))
+RULES = ("present", "R1", "R2", "R2pulse", "R3", "R3fan", "R3out", "R4", "R4in", "R4out") + BANKED + (
+    "subfix", "R1+subfix", "R1b64-out+subfix", "R1b256-out+subfix", "R1b64-sub+R1")
+RULES += tuple(r + "L" for r in ("R1", "R1b64", "R1b256", "R1b64-out", "R1+subfix", "R1b64-out+subfix"))
+
+
+def output_mode(rule):
+    rule = rule.rstrip("L")
+    if rule.startswith("R1b") and "-sub" not in rule:
+        return "bank"
+    if rule in ("R1", "R2", "R2pulse", "R1+subfix", "R1b64-sub+R1"):
+        return "R1"
+    return "present"
+
+
+def switch_mode(rule):
+    rule = rule.rstrip("L")
+    if rule.endswith("subfix"):
+        return "fix"
+    if rule.startswith("R1b") and "-out" not in rule:
+        return "bank"
+    return "present"
+
+
+def bound(rule):
+    rule = rule.rstrip("L")
+    if not rule.startswith("R1b"):
+        return None
+    size = rule[3:].split("-")[0].split("+")[0]
+    return None if size == "2W" else int(size)
 
 
 class Flit:
@@ -81,6 +115,14 @@ class Deficits:
                     self.count[k] = min(self.count[k], self.cap(k))
             elif self.count[k] > 0:
                 self.count[k] = 0
+
+    def bank(self, live, ready, limit):
+        """Live keys take their quantum whenever no key that can be served now is positive."""
+        if not ready or any(self.count[k] > 0 for k in ready):
+            return
+        for k in live:
+            top = limit(k)
+            self.count[k] = min(self.count[k] + self.weight(k), top)
 
     def positive(self, k):
         return self.count[k] > 0
@@ -191,19 +233,45 @@ class Subswitch:
         self.column_credits = COLUMN_BUFFER
         self.want = [False] * 4
         self.owner_class = None
+        self.mode = switch_mode(rule)
+        self.limit = bound(rule) if self.mode == "bank" else None
+        self.class_pointer = [0] * 4
+        self.pointer_class = 0
+        if self.mode == "fix":
+            self.deficits.cap = lambda c: WEIGHTS[c]
+
+    def live(self):
+        out = {f.sclass for p in self.ports for f in self.queues[p] if f.head}
+        if self.owner is not None:
+            out.add(self.owner_class)
+        return out
+
+    def ready(self):
+        return {self.queues[p][0].sclass for p in self.ports if self.queues[p] and self.queues[p][0].head}
+
+    def refill(self, extra=()):
+        if self.mode == "bank":
+            limit = (lambda c: 2 * WEIGHTS[c]) if self.limit is None else (lambda c: self.limit)
+            self.deficits.floor = -(2 * max(WEIGHTS) if self.limit is None else self.limit)
+            self.deficits.bank(self.live() | set(extra), self.ready() | set(extra), limit)
+        elif self.mode == "fix":
+            self.deficits.refill(self.live() | set(extra))
 
     def requesters(self):
-        return sum(1 for p in self.ports if self.queues[p] and self.queues[p][0].head) + (
-            1 if self.owner is not None else 0)
+        return sum(1 for p in self.ports if (self.queues[p] and self.queues[p][0].head) or p == self.owner)
 
-    def requesters_by_class(self):
-        counts = [0] * 4
+    def requesters_by_class(self, hidden=False):
+        """Each input counts once per class, as the RTL ORs its heads per column."""
+        pairs = set()
         for p in self.ports:
             q = self.queues[p]
-            if q and q[0].head:
-                counts[q[0].sclass] += 1
+            heads = [f for f in q if f.head] if hidden else [q[0]] if q and q[0].head else []
+            pairs |= {(p, f.sclass) for f in heads}
         if self.owner is not None:
-            counts[self.owner_class] += 1
+            pairs.add((self.owner, self.owner_class))
+        counts = [0] * 4
+        for _, c in pairs:
+            counts[c] += 1
         return counts
 
     def step(self, now, column, row_credit):
@@ -215,14 +283,26 @@ class Subswitch:
             if virtual:
                 picks = [(-self.queues[p][0].stamp, p) for p in heads]
             else:
-                fronts = {self.queues[p][0].sclass for p in self.ports if self.queues[p]}
-                self.deficits.refill(fronts)
+                if self.mode == "present":
+                    fronts = {self.queues[p][0].sclass for p in self.ports if self.queues[p]}
+                    self.deficits.refill(fronts)
+                else:
+                    self.refill()
                 picks = []
                 for p in heads:
                     c = self.queues[p][0].sclass
                     wanted = self.want[c] if self.rule in ("R2", "R2pulse") else False
                     picks.append(((wanted, self.deficits.positive(c)), p))
-            self.owner = round_robin(picks, self.pointer, COLUMNS)
+            if self.mode == "fix":
+                best = max(s for s, _ in picks)
+                classes = sorted({self.queues[p][0].sclass for s, p in picks if s == best})
+                c = min(classes, key=lambda k: (k - self.pointer_class - 1) % 4)
+                tied = [(s, p) for s, p in picks if s == best and self.queues[p][0].sclass == c]
+                self.owner = round_robin(tied, self.class_pointer[c], COLUMNS)
+                self.class_pointer[c] = self.owner
+                self.pointer_class = c
+            else:
+                self.owner = round_robin(picks, self.pointer, COLUMNS)
             self.owner_class = self.queues[self.owner][0].sclass
             self.pointer = self.owner
             if self.rule == "R2pulse":
@@ -232,7 +312,9 @@ class Subswitch:
         if not q or self.column_credits == 0:
             return
         flit = q.popleft()
-        if not virtual:
+        if self.mode != "present":
+            self.refill([flit.sclass])
+        elif not virtual:
             self.deficits.refill({flit.sclass} | {self.queues[k][0].sclass for k in self.ports if self.queues[k]})
         self.deficits.charge(flit.sclass)
         self.column_credits -= 1
@@ -249,7 +331,9 @@ class Output:
         self.rows = rows
         self.rule = rule
         self.buffers = {r: collections.deque() for r in rows}
-        per_class = rule in ("R1", "R2", "R2pulse")
+        self.mode = output_mode(rule)
+        self.limit = bound(rule)
+        per_class = self.mode != "present"
         cap = (lambda c: 2 * WEIGHTS[c]) if per_class else None
         self.classes = Deficits(range(4), lambda c: WEIGHTS[c], cap=cap)
         if per_class:
@@ -267,7 +351,7 @@ class Output:
         return max(1, self.counts.get(key, 1))
 
     def class_active(self):
-        if self.rule in ("R1", "R2", "R2pulse"):
+        if self.mode != "present":
             active = {f.sclass for r in self.rows for f in self.buffers[r] if f.head}
         else:
             active = {self.buffers[r][0].sclass for r in self.rows if self.buffers[r] and self.buffers[r][0].head}
@@ -291,8 +375,10 @@ class Output:
             heads = [r for r in self.rows if self.buffers[r] and self.buffers[r][0].head]
             if not heads:
                 return
-            per_class = self.rule in ("R1", "R2", "R2pulse")
-            if not virtual or self.rule in ("R3out", "R4out"):
+            per_class = self.mode != "present"
+            if self.mode == "bank":
+                self._bank(heads)
+            elif not virtual or self.rule in ("R3out", "R4out"):
                 self.classes.refill(self.class_active())
             if virtual:
                 picks = []
@@ -303,7 +389,9 @@ class Output:
                         standing = (self.classes.positive(f.sclass), -f.stamp)
                     picks.append((standing, r))
             else:
-                if per_class:
+                if self.mode == "bank":
+                    pass
+                elif per_class:
                     for c in range(4):
                         live = {(r, c) for r in self.rows
                                 if any(f.head and f.sclass == c for f in self.buffers[r])}
@@ -328,7 +416,7 @@ class Output:
             return
         flit = self.buffers[r].popleft()
         self.classes.charge(flit.sclass)
-        if self.rule in ("R1", "R2", "R2pulse"):
+        if self.mode != "present":
             self.row_deficits.charge((r, flit.sclass))
         elif not virtual:
             self.row_deficits.charge(r)
@@ -337,6 +425,22 @@ class Output:
         sent.append(flit)
         if flit.tail:
             self.owner = None
+
+    def _bank(self, heads):
+        if self.limit is None:
+            class_limit = lambda c: 2 * WEIGHTS[c]
+            row_limit = lambda k: 2 * self.requester_count(k)
+            self.classes.floor = -2 * max(WEIGHTS)
+            self.row_deficits.floor = -2 * 8
+        else:
+            class_limit = row_limit = lambda k: self.limit
+            self.classes.floor = self.row_deficits.floor = -self.limit
+        ready = {self.buffers[r][0].sclass for r in heads}
+        self.classes.bank(self.class_active(), ready, class_limit)
+        for c in range(4):
+            live = {(r, c) for r in self.rows if any(f.head and f.sclass == c for f in self.buffers[r])}
+            ready = {(r, c) for r in heads if self.buffers[r][0].sclass == c}
+            self.row_deficits.bank(live, ready, row_limit)
 
     def _refill_rows(self, live, c):
         keys = [(r, c) for r in self.rows]
@@ -400,8 +504,8 @@ def run(senders, output_port, rule, length, cycles, warmup, scale=None, off=None
 
         # requester counts to the output
         for r in rows:
-            if rule in ("R1", "R2", "R2pulse"):
-                by_class = switches[r].requesters_by_class()
+            if output_mode(rule) != "present":
+                by_class = switches[r].requesters_by_class(hidden=rule.endswith("L"))
                 for c in range(4):
                     output.counts[(r, c)] = by_class[c]
             else:
