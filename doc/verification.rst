@@ -1125,6 +1125,70 @@ Their lines, run by ``bash .ci/run`` in a clean clone of this tree as
      - 0.95 to 1.05 of an equal share
      - 1.000 to 1.001
 
+Two classes in one column-buffer queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three more tests put two classes into one column-buffer queue. Input a
+sends classes 0 and 3 on VC 0, and its partner picks between the two class
+queues by the deficit rule, so it offers them 8:1. Input b sends class 0
+only and input c class 3 only. The test takes the expected shares from the
+weights and from the classes each sender offers. Here class 0 should get
+8/9 of the output and class 3 1/9, a and b 4/9 each and a and c 1/18 each.
+Each class must be within 5% of its share, and so must each input in every
+class it sends.
+
+The setup is that of the tests above, except that the output's partner
+grants 256 credits per VC and the flits are counted for 18,000 cycles after
+2,000 cycles of warm-up. The smallest count, a's class 3, is then about
+1,000 flits, so a 4-flit packet cut at either edge of the window moves it by
+0.4%. Each test has a line with 1-flit and a line with 4-flit packets
+(``+SHARE_FLITS``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - output (row)
+     - a, b and c (row)
+   * - ``share_mixed_column_c_row_first``
+     - 62 (7)
+     - 2 (0), 36 (4), 21 (2)
+   * - ``share_mixed_column_b_row_first``
+     - 62 (7)
+     - 2 (0), 21 (2), 36 (4)
+   * - ``share_mixed_column_shared_row``
+     - 14 (1)
+     - 48 (6), 56 (7), 52 (6)
+
+Counting rows upward from the row of a, the row of c comes before the row
+of b in the first test and after it in the second. In the third, a and c
+share a row. Each line was run once by ``scripts/run_tests.sh`` on the
+64-port testbench of this tree, which gave these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - classes, of their weight share
+     - inputs, of their share
+     - result
+   * - ``share_mixed_column_c_row_first``, 1- and 4-flit packets
+     - 1.000
+     - a 0.200 in both classes, b and c 1.800
+     - fails (known failure)
+   * - ``share_mixed_column_b_row_first``, 1- and 4-flit packets
+     - 1.000
+     - 1.000
+     - passes
+   * - ``share_mixed_column_shared_row``, 1-flit packets
+     - class 0 1.029, class 3 0.771
+     - a 0.514 in both classes, b 1.543, c 1.028
+     - fails (known failure)
+   * - ``share_mixed_column_shared_row``, 4-flit packets
+     - class 0 1.047, class 3 0.627
+     - a 0.419 and 0.418, b 1.675, c 0.836
+     - fails (known failure)
+
 Register writes and heads in chosen cycles
 ------------------------------------------
 

@@ -22,6 +22,7 @@ string hs_failures[$];
 // Counts over the window
 bit hs_measure = 1'b0;
 longint hs_flits_from[NUM_PORTS];
+longint hs_flits_from_class[NUM_PORTS][NUM_SCLASSES];
 longint hs_flits_class[NUM_SCLASSES];
 longint hs_flits_total;
 
@@ -31,6 +32,7 @@ always @(posedge clk) begin
     id = flit_id(tx_data[hs_output]);
     if (id > 0 && id < next_id) begin
       hs_flits_from[pkt_src[id]]++;
+      hs_flits_from_class[pkt_src[id]][int'(pkt_header[id][48:47])]++;
       hs_flits_class[int'(pkt_header[id][48:47])]++;
     end
     hs_flits_total++;
@@ -109,7 +111,10 @@ task automatic hs_run(input string name, input int window = HotspotWindow,
                       input int warm_up = HotspotWarmUp, input int refill_period = 8);
   hs_stop = 1'b0;
   hs_flits_total = 0;
-  for (int p = 0; p < NUM_PORTS; p++) hs_flits_from[p] = 0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    hs_flits_from[p] = 0;
+    for (int c = 0; c < NUM_SCLASSES; c++) hs_flits_from_class[p][c] = 0;
+  end
   for (int c = 0; c < NUM_SCLASSES; c++) hs_flits_class[c] = 0;
   fork
     hs_refill(refill_period);

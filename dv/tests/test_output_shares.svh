@@ -19,6 +19,17 @@ task automatic share_expect_reset_weights(output int weight[NUM_SCLASSES]);
   reg_expect(REG_CLASS_WEIGHT, data);
 endtask
 
+// A port that is neither the output nor a sender yet becomes a sender of the classes set in
+// sclasses
+task automatic share_add_port(input int port, input logic [NUM_SCLASSES-1:0] sclasses);
+  if (port < 0 || port >= NUM_PORTS || port == hs_output || hs_sender[port]) begin
+    tb_fail($sformatf("port %0d cannot be a sender to output %0d", port, hs_output));
+    return;
+  end
+  hs_sender[port] = 1'b1;
+  for (int c = 0; c < NUM_SCLASSES; c++) hs_offers[port][c] = sclasses[c];
+endtask
+
 // A random port of a row that is neither the output nor a sender yet becomes a sender of
 // one class
 task automatic share_add_sender(input int row, input int sclass, output int port);
@@ -34,13 +45,12 @@ task automatic share_add_sender(input int row, input int sclass, output int port
     return;
   end
   port = ports[rand_range(0, ports.size() - 1)];
-  hs_sender[port] = 1'b1;
-  for (int c = 0; c < NUM_SCLASSES; c++) hs_offers[port][c] = c == sclass;
+  share_add_port(port, NUM_SCLASSES'(1) << sclass);
 endtask
 
-// A random output and no sender yet
-function automatic void share_setup(input int length);
-  hs_setup(rand_range(0, NUM_PORTS - 1));
+// The given output, or a random one, and no sender yet
+function automatic void share_setup(input int length, input int output_port = -1);
+  hs_setup((output_port < 0) ? rand_range(0, NUM_PORTS - 1) : output_port);
   for (int p = 0; p < NUM_PORTS; p++) hs_sender[p] = 1'b0;
   hs_length = '{length, length};
 endfunction
@@ -88,7 +98,7 @@ function automatic void share_check_classes(input string name, input int weight[
     member_high = 0.0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (!hs_sender[p] || !hs_offers[p][c]) continue;
-      ratio = real'(hs_flits_from[p]) * real'(members[c]) / real'(hs_flits_class[c]);
+      ratio = real'(hs_flits_from_class[p][c]) * real'(members[c]) / real'(hs_flits_class[c]);
       if (ratio < member_low) member_low = ratio;
       if (ratio > member_high) member_high = ratio;
     end
@@ -101,6 +111,69 @@ function automatic void share_check_classes(input string name, input int weight[
   if (hs_flits_total == 0 || low < 1.0 - HotspotTolerance || high > 1.0 + HotspotTolerance) begin
     hs_failures.push_back($sformatf("%s: class shares %0.3f to %0.3f of their weights", name, low,
                                     high));
+  end
+endfunction
+
+// Each input of each class it sends against an equal part of that class's share, W[c] over
+// the weights that wait, split among the inputs that send class c
+function automatic void share_check_members(input string name, input int weight[NUM_SCLASSES]);
+  int members[NUM_SCLASSES];
+  int weight_sum;
+  real share;
+  real expected;
+  real ratio;
+  real low;
+  real high;
+  int low_port;
+  int low_class;
+  int high_port;
+  int high_class;
+  string line;
+
+  weight_sum = 0;
+  for (int c = 0; c < NUM_SCLASSES; c++) begin
+    members[c] = 0;
+    for (int p = 0; p < NUM_PORTS; p++) members[c] += int'(hs_sender[p] && hs_offers[p][c]);
+    if (members[c] != 0) weight_sum += weight[c];
+  end
+
+  low = 1.0e9;
+  high = 0.0;
+  low_port = -1;
+  low_class = -1;
+  high_port = -1;
+  high_class = -1;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (!hs_sender[p]) continue;
+    line = $sformatf("%s: input %0d shares", name, p);
+    for (int c = 0; c < NUM_SCLASSES; c++) begin
+      if (!hs_offers[p][c]) continue;
+      share = (hs_flits_total == 0) ? 0.0 :
+              real'(hs_flits_from_class[p][c]) / real'(hs_flits_total);
+      expected = real'(weight[c]) / (real'(weight_sum) * real'(members[c]));
+      ratio = share / expected;
+      line = {line, $sformatf(" %0d: %0.4f of %0.4f (%0.3f, %0d flits),", c, share, expected,
+                              ratio, hs_flits_from_class[p][c])};
+      if (ratio < low) begin
+        low = ratio;
+        low_port = p;
+        low_class = c;
+      end
+      if (ratio > high) begin
+        high = ratio;
+        high_port = p;
+        high_class = c;
+      end
+    end
+    $display("%s", line.substr(0, line.len() - 2));
+  end
+
+  tb_figure({name, "_min_input_share_per_weight"}, low, ">=", 1.0 - HotspotTolerance);
+  tb_figure({name, "_max_input_share_per_weight"}, high, "<=", 1.0 + HotspotTolerance);
+  if (hs_flits_total == 0 || low < 1.0 - HotspotTolerance || high > 1.0 + HotspotTolerance) begin
+    hs_failures.push_back($sformatf(
+        "%s: input %0d class %0d has %0.3f and input %0d class %0d %0.3f of its share", name,
+        low_port, low_class, low, high_port, high_class, high));
   end
 endfunction
 
@@ -200,4 +273,78 @@ task automatic test_share_lone_row();
   hs_run("share_lone_row", ShareWindow, ShareWarmUp, ShareRefillPeriod);
   hs_check_inputs("share_lone_row");
   hs_finish();
+endtask
+
+// The warm-up and window of the mixed-column tests. Input a's class 3, the smallest expected
+// count, gets 1/18 of about 18,000 flits, so a 4-flit packet cut at either edge of the window
+// is 0.4% of it.
+localparam int ShareMixedWarmUp = 2_000;
+localparam int ShareMixedWindow = 18_000;
+localparam int ShareMixedCredits = 256;
+
+// Input a sends classes 0 and 3 on VC 0 and its partner picks the class by the deficit rule,
+// so one column-buffer queue carries both. Input b sends class 0 and input c class 3.
+task automatic share_mixed_phase(input string name, input int output_port, input int port_a,
+                                 input int port_b, input int port_c, input int length,
+                                 input int weight[NUM_SCLASSES]);
+  string line;
+
+  share_setup(length, output_port);
+  share_add_port(port_a, NUM_SCLASSES'(1) | (NUM_SCLASSES'(1) << (NUM_SCLASSES - 1)));
+  share_add_port(port_b, NUM_SCLASSES'(1));
+  share_add_port(port_c, NUM_SCLASSES'(1) << (NUM_SCLASSES - 1));
+  for (int v = 0; v < NUM_VCS; v++) bfm_set_allotment(hs_output, v, ShareMixedCredits);
+  line = $sformatf("%s: input %0d (row %0d) classes 0 and %0d, input %0d (row %0d) class 0,",
+                   name, port_a, port_a / TILE_COLS, NUM_SCLASSES - 1, port_b, port_b / TILE_COLS);
+  $display("%s input %0d (row %0d) class %0d to output %0d (row %0d), %0d-flit packets", line,
+           port_c, port_c / TILE_COLS, NUM_SCLASSES - 1, hs_output, hs_output / TILE_COLS, length);
+
+  hs_run(name, ShareMixedWindow, ShareMixedWarmUp, ShareRefillPeriod);
+  share_check_classes(name, weight);
+  share_check_members(name, weight);
+endtask
+
+// +SHARE_FLITS=1 or 4 picks one length; without it both run
+task automatic share_mixed_test(input string name, input int output_port, input int port_a,
+                                input int port_b, input int port_c);
+  int weight[NUM_SCLASSES];
+  int lengths[2];
+  int length;
+
+  lengths = '{1, 4};
+  length = 0;
+  void'($value$plusargs("SHARE_FLITS=%d", length));
+  if (!(length inside {0, 1, 4})) begin
+    tb_fail($sformatf("%s: no phase of %0d-flit packets", name, length));
+    return;
+  end
+  if (output_port >= NUM_PORTS) begin
+    tb_fail($sformatf("%s: no port %0d in this build", name, output_port));
+    return;
+  end
+  cfg_terminal_fabric();
+  share_expect_reset_weights(weight);
+
+  foreach (lengths[k]) begin
+    if (length == 0 || length == lengths[k]) begin
+      share_mixed_phase($sformatf("%s_%0dflit", name, lengths[k]), output_port, port_a, port_b,
+                        port_c, lengths[k], weight);
+    end
+  end
+  hs_finish();
+endtask
+
+// Output 62 in row 7 and a in row 0. Counting rows upward from a's row, c's row comes before
+// b's in the first test and after it in the second.
+task automatic test_share_mixed_column_c_row_first();
+  share_mixed_test("share_mixed_column_c_row_first", 62, 2, 36, 21);
+endtask
+
+task automatic test_share_mixed_column_b_row_first();
+  share_mixed_test("share_mixed_column_b_row_first", 62, 2, 21, 36);
+endtask
+
+// Output 14 in row 1, a and c in row 6 and b in row 7
+task automatic test_share_mixed_column_shared_row();
+  share_mixed_test("share_mixed_column_shared_row", 14, 48, 56, 52);
 endtask
