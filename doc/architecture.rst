@@ -1088,8 +1088,13 @@ still at the front, so the allocator already looks at the flit behind it
 (the tail), and the head behind the tail is not visible. We then rank that
 head with the class of the packet that ends and leave its escalation to its
 own front. A row whose column-buffer queue mixes classes can therefore keep
-the VC for a packet whose class has no deficit left, and the class deficits
-pay that back in later rounds. At full size (``make test``) the two-row
+the VC for a packet whose class has no deficit left. The deficits do not
+pay that back when one column-buffer queue carries two classes: the row
+deficits are charged for flits of every class, and a class whose heads wait
+behind another class's flit is not active at a refill, so
+``share_mixed_column_c_row_first`` and ``share_mixed_column_shared_row``
+miss (see the verification document, "Two classes in one column-buffer
+queue"). At full size (``make test``) the two-row
 phases of ``share_class_pair`` give the classes 0.997 to 1.000 of their
 weights, and ``share_lone_row`` gives every input 1.000 to 1.001 of an
 equal share.
