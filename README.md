@@ -109,7 +109,7 @@ line's measured CPU time plus 120 s.
 
 | run (clean clone, empty `HOME`, 23 December 2026) | wall time | CPU time (user and system) | result |
 |---|---|---|---|
-| `bash .ci/run`, all 8 cores of the development machine, this tree, with a synthesis running beside it | 38 min 22 s | 14,948 s | `161 passed, 0 failed`, 13 known failures run |
+| `bash .ci/run`, all 8 cores of the development machine, commit 4e293d6 (this tree's RTL, before the six mixed-column share lines were added), with a synthesis running beside it | 38 min 22 s | 14,948 s | `161 passed, 0 failed`, 13 known failures run |
 
 The CPU time of its steps, from the `ci: cpu` lines: testbench build with
 an empty ccache 2,525 s, `make formal` 731 s, `make lint` 45 s, `make elab`
@@ -117,8 +117,10 @@ an empty ccache 2,525 s, `make formal` 731 s, `make lint` 45 s, `make elab`
 reduced build and its list 304 s, and the regression of 88 lines 9,055 s,
 of which the nine 63-to-1 share lines took 470 to 660 s each. The
 synthesis beside it inflates these figures: the same share lines took
-about 400 s in the idle run of the tree before. A two-core run of this tree
-has not been made (see the known issues).
+about 400 s in the idle run of the tree before. The six mixed-column lines added after that run took 119 to 172 s of CPU
+each when measured alone. A `bash .ci/run` of this tree was started on a
+loaded machine and had not finished when these figures were written. A
+two-core run of this tree has not been made (see the known issues).
 
 The second seeds and adaptive-on copies of
 `dv/tests/cases/regression_extra.list` (`make regress-extra`) and the
