@@ -370,4 +370,4 @@ orders. Details are in `doc/implementation.rst`.
 | `make regress-extra`, `make mutants-top` | not run on this tree |
 | Arrival order across service classes | packets of different service classes on one input VC may pass each other, as the interface specification states; `+ORDER_PER_VC` makes the scoreboard check the stricter order |
 | `GROUP_COUNT` lowered under traffic | `route_reg_group_count` checks a raise only. An intermediate group drawn under the old count can stay held after a decrease, and the reference model's rule that the intermediate group is below `GROUP_COUNT` would then reject an exit that the draw rules allow, so the specification does not yet say which is meant |
-| CI on two cores | not run on this tree. The clean-clone run here used 14,948 s of CPU on 8 cores with a synthesis beside it, which inflates CPU time; the last idle 8-core run, of the tree before, used 12,213 s, and a two-core run of 7,069 s took 60 minutes. This tree adds the age probe on eight lines and 14 short lines, so a two-core run is expected to take about 115 minutes, close to the 120-minute limit. It has not been cut down yet |
+| CI on two cores | not run on this tree. The clean-clone run here used 14,948 s of CPU on 8 cores with a synthesis beside it, which inflates CPU time; the last idle 8-core run, of the tree before, used 12,213 s, and a two-core run of 7,069 s took 60 minutes. This tree adds the age probe on eight lines and 14 short lines, so a two-core run was expected to take about 115 minutes, and the six mixed-column share lines add about 800 s of CPU, which puts a two-core run near or over the 120-minute limit. It has not been cut down yet |
