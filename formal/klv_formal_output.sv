@@ -11,7 +11,8 @@
 // and only the ownership checks apply. Packets keep one service class and
 // are at most MAX_LEN flits long, and the age threshold is AGE_THRESHOLD, so
 // that a body flit with a credit has a bound, BODY_WAIT_MAX, on the cycles it
-// can be passed over; the requester counts are free.
+// can be passed over; the requester counts and the classes queued behind
+// each front are free.
 module klv_formal_output
   import klv_pkg::*;
 #(
@@ -21,15 +22,16 @@ module klv_formal_output
     parameter int AGE_THRESHOLD = 6,
     parameter int BODY_WAIT_MAX = 24
 ) (
-    input logic                                                 clk,
-    input logic                                                 rst_n,
-    input logic                                                 link_request,
-    input logic    [TILE_ROWS-1:0][NUM_VCS-1:0]                 arrive,
-    input logic    [TILE_ROWS-1:0][NUM_VCS-1:0]                 arrive_tail,
-    input logic    [  NUM_VCS-1:0]                              drain,
-    input logic    [  NUM_VCS-1:0]                              return_credit,
-    input sclass_t [TILE_ROWS-1:0][NUM_VCS-1:0]                 arrive_class,
-    input logic    [TILE_ROWS-1:0][NUM_VCS-1:0][REQCOUNT_W-1:0] reqcount
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input logic                                                   link_request,
+    input logic    [TILE_ROWS-1:0][NUM_VCS-1:0]                   arrive,
+    input logic    [TILE_ROWS-1:0][NUM_VCS-1:0]                   arrive_tail,
+    input logic    [  NUM_VCS-1:0]                                drain,
+    input logic    [  NUM_VCS-1:0]                                return_credit,
+    input sclass_t [TILE_ROWS-1:0][NUM_VCS-1:0]                   arrive_class,
+    input logic    [TILE_ROWS-1:0][NUM_VCS-1:0][  REQCOUNT_W-1:0] reqcount,
+    input logic    [TILE_ROWS-1:0][NUM_VCS-1:0][NUM_SCLASSES-1:0] queued
 );
 
   localparam int HOLD_W = $clog2(ALLOT + 1);
@@ -185,6 +187,7 @@ module klv_formal_output
       .buffer_alloc_second_tail    ('0),
       .buffer_alloc_second_class   ('0),
       .buffer_alloc_second_stamp   ({TILE_ROWS * NUM_VCS{stamp_t'(1)}}),
+      .buffer_alloc_queued         (queued),
       .colch_alloc_reqcount        (reqcount),
       .colch_alloc_lifted          ('0),
       .cfg_class_weight            (class_weight),

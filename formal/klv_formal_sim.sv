@@ -63,6 +63,7 @@ module klv_formal_sim;
   logic output_link_request;
   klv_pkg::sclass_t [klv_pkg::TILE_ROWS-1:0][klv_pkg::NUM_VCS-1:0] output_arrive_class;
   logic [klv_pkg::TILE_ROWS-1:0][klv_pkg::NUM_VCS-1:0][klv_pkg::REQCOUNT_W-1:0] output_reqcount;
+  logic [klv_pkg::TILE_ROWS-1:0][klv_pkg::NUM_VCS-1:0][klv_pkg::NUM_SCLASSES-1:0] output_queued;
 
   logic [klv_pkg::TILE_COLS-1:0] switch_send_request;
   logic [klv_pkg::TILE_COLS-1:0] switch_send_elsewhere;
@@ -178,6 +179,7 @@ module klv_formal_sim;
     output_return_credit <= $bits(output_return_credit)'($urandom);
     output_link_request <= ($urandom % 64) != 0;
     output_arrive_class <= $bits(output_arrive_class)'($urandom);
+    output_queued <= $bits(output_queued)'($urandom);
     for (int k = 0; k < klv_pkg::TILE_ROWS; k++) begin
       for (int w = 0; w < klv_pkg::NUM_VCS; w++) begin
         output_reqcount[k][w] <= klv_pkg::REQCOUNT_W'($urandom % (klv_pkg::TILE_COLS + 1));
@@ -308,7 +310,8 @@ module klv_formal_sim;
       .drain        (output_drain),
       .return_credit(output_return_credit),
       .arrive_class (output_arrive_class),
-      .reqcount     (output_reqcount)
+      .reqcount     (output_reqcount),
+      .queued       (output_queued)
   );
 
   klv_formal_output #(
@@ -322,7 +325,8 @@ module klv_formal_sim;
       .drain        (output_drain),
       .return_credit(output_return_credit),
       .arrive_class (output_arrive_class),
-      .reqcount     (output_reqcount)
+      .reqcount     (output_reqcount),
+      .queued       (output_queued)
   );
 
   klv_formal_switch u_switch (

@@ -5,20 +5,19 @@
 // streams we already choose the next owner, so a head from another row goes
 // out on the cycle after the tail, and with nobody waiting the last owner
 // stays parked on the VC for its own next head. The next owner is chosen by
-// escalation first, then by class deficit, then by a per-row deficit refilled
-// with the row's requester count, so every input of a hotspot gets the same
-// share whatever its row. At the owner's tail the head queued behind it
-// competes against that choice by the same rule, and keeps the VC if it
-// ranks higher. Escalated heads go in the order they escalated and
-// take the place of a next owner that is not escalated. A head escalates by
-// its stamp, by its wait here, or when its subswitch reports its column VC
-// lifted, and once that lift ends the row takes the link VC at the next tail
-// for the escalated head on its way. Every cycle
-// one flit is picked among the link VCs whose owner has a flit and a credit,
-// by escalation, class deficit and tokens loaded from the requester count of
-// the VC summed over all rows. When the link drops with a
-// packet open on the wire, the owner keeps its VC until the rest of that
-// packet has been thrown away.
+// escalation first, then by class deficit, then by a deficit per row and
+// class refilled with the row's requester count, so every input of a hotspot
+// gets the same share of its class whatever its row. At the owner's tail the
+// head queued behind it competes against that choice by the same rule, and
+// keeps the VC if it ranks higher. Escalated heads go in the order they
+// escalated and take the place of a next owner that is not escalated. A head
+// escalates by its stamp, by its wait here, or when its subswitch reports its
+// column VC lifted, and once that lift ends the row takes the link VC at the
+// next tail for the escalated head on its way. Every cycle one flit is picked
+// among the link VCs whose owner has a flit and a credit, by escalation,
+// class deficit and tokens loaded from the requester count of the VC summed
+// over all rows. When the link drops with a packet open on the wire, the
+// owner keeps its VC until the rest of that packet has been thrown away.
 //
 // The pick is registered and the column buffer reads the flit in the next
 // cycle, so no buffer state waits for the arbiters. For that one cycle the
@@ -26,35 +25,36 @@
 module klv_output_alloc
   import klv_pkg::*;
 (
-    input  logic                                                     clk,
-    input  logic                                                     rst_n,
-    input  logic                                                     link_up,
-    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_front_valid,
-    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_front_head,
-    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_front_tail,
-    input  sclass_t [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_front_class,
-    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0][CBUF_CNT_W-1:0] buffer_alloc_occupancy,
-    input  stamp_t  [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_front_stamp,
-    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_second_valid,
-    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_second_head,
-    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_second_tail,
-    input  sclass_t [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_second_class,
-    input  stamp_t  [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 buffer_alloc_second_stamp,
-    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0][REQCOUNT_W-1:0] colch_alloc_reqcount,
-    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 colch_alloc_lifted,
-    input  logic    [NUM_SCLASSES-1:0][WEIGHT_W-1:0]                 cfg_class_weight,
-    input  logic    [       AGE_W-1:0]                               cfg_age_threshold,
-    input  stamp_t                                                   age_cutoff,
-    input  logic    [     NUM_VCS-1:0]                               port_alloc_credit_ok,
-    output logic    [   TILE_ROWS-1:0]                               alloc_buffer_read_valid,
-    output vc_t                                                      alloc_buffer_read_vc,
-    output logic                                                     alloc_port_grant_valid_s11,
-    output logic    [       ROW_W-1:0]                               alloc_port_grant_row_s11,
-    output vc_t                                                      alloc_port_grant_vc_s11,
-    output logic                                                     alloc_port_grant_tail_s11,
-    output logic                                                     alloc_port_grant_discard_s11,
-    output logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 alloc_colbuf_credit,
-    output logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                 alloc_colbuf_blocked
+    input  logic                                                       clk,
+    input  logic                                                       rst_n,
+    input  logic                                                       link_up,
+    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                   buffer_alloc_front_valid,
+    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                   buffer_alloc_front_head,
+    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                   buffer_alloc_front_tail,
+    input  sclass_t [   TILE_ROWS-1:0][ NUM_VCS-1:0]                   buffer_alloc_front_class,
+    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0][  CBUF_CNT_W-1:0] buffer_alloc_occupancy,
+    input  stamp_t  [   TILE_ROWS-1:0][ NUM_VCS-1:0]                   buffer_alloc_front_stamp,
+    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                   buffer_alloc_second_valid,
+    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                   buffer_alloc_second_head,
+    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                   buffer_alloc_second_tail,
+    input  sclass_t [   TILE_ROWS-1:0][ NUM_VCS-1:0]                   buffer_alloc_second_class,
+    input  stamp_t  [   TILE_ROWS-1:0][ NUM_VCS-1:0]                   buffer_alloc_second_stamp,
+    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0][NUM_SCLASSES-1:0] buffer_alloc_queued,
+    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0][  REQCOUNT_W-1:0] colch_alloc_reqcount,
+    input  logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                   colch_alloc_lifted,
+    input  logic    [NUM_SCLASSES-1:0][WEIGHT_W-1:0]                   cfg_class_weight,
+    input  logic    [       AGE_W-1:0]                                 cfg_age_threshold,
+    input  stamp_t                                                     age_cutoff,
+    input  logic    [     NUM_VCS-1:0]                                 port_alloc_credit_ok,
+    output logic    [   TILE_ROWS-1:0]                                 alloc_buffer_read_valid,
+    output vc_t                                                        alloc_buffer_read_vc,
+    output logic                                                       alloc_port_grant_valid_s11,
+    output logic    [       ROW_W-1:0]                                 alloc_port_grant_row_s11,
+    output vc_t                                                        alloc_port_grant_vc_s11,
+    output logic                                                       alloc_port_grant_tail_s11,
+    output logic                                                       alloc_port_grant_discard_s11,
+    output logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                   alloc_colbuf_credit,
+    output logic    [   TILE_ROWS-1:0][ NUM_VCS-1:0]                   alloc_colbuf_blocked
 );
 
   typedef logic [ROW_W-1:0] row_t;
@@ -93,6 +93,8 @@ module klv_output_alloc
   logic     [     NUM_VCS-1:0]                               send_request;
   logic     [     NUM_VCS-1:0]                               discard_request;
   sclass_t  [     NUM_VCS-1:0]                               owner_class;
+  sclass_t  [     NUM_VCS-1:0]                               owner_class_q;
+  sclass_t  [     NUM_VCS-1:0]                               owner_packet_class;
 
   // Requester counts, escalation and class deficits
   logic     [   TILE_ROWS-1:0][ NUM_VCS-1:0][REQCOUNT_W-1:0] reqcount_q;
@@ -112,6 +114,7 @@ module klv_output_alloc
   logic     [     NUM_VCS-1:0]                               owner_lifted_q;
   logic     [   TILE_ROWS-1:0]                               row_streaming;
   logic     [NUM_SCLASSES-1:0]                               class_waiting;
+  logic     [NUM_SCLASSES-1:0]                               class_queued;
   logic     [NUM_SCLASSES-1:0]                               class_positive;
   logic                                                      charge_valid;
   sclass_t                                                   charge_class;
@@ -171,6 +174,17 @@ module klv_output_alloc
 
     assign send_request[w] = link_up && held[w] && owner_front_valid[w] && port_alloc_credit_ok[w];
     assign discard_request[w] = (link_vc_q[w].state == VC_DISCARD) && owner_front_valid[w];
+
+    // Class of the owner's packet, kept over the cycles its queue is empty
+    assign owner_packet_class[w] = owner_front_valid[w] ? owner_class[w] : owner_class_q[w];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owner_class_q[w] <= '0;
+      end else begin
+        owner_class_q[w] <= owner_packet_class[w];
+      end
+    end
   end
 
   // Requester counts and lifted column VCs from the subswitches, registered
@@ -295,6 +309,7 @@ module klv_output_alloc
 
   // Class deficits, charged per flit sent. An owner with a flit to send
   // keeps its class active, so a body that lost a cycle is still refilled.
+  // A class whose heads sit behind a flit of another class keeps its count.
   always_comb begin
     class_waiting = '0;
     for (int k = 0; k < TILE_ROWS; k++) begin
@@ -307,6 +322,15 @@ module klv_output_alloc
     for (int w = 0; w < NUM_VCS; w++) begin
       if (send_request[w]) begin
         class_waiting[owner_class[w]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    class_queued = '0;
+    for (int k = 0; k < TILE_ROWS; k++) begin
+      for (int w = 0; w < NUM_VCS; w++) begin
+        class_queued = class_queued | buffer_alloc_queued[k][w];
       end
     end
   end
@@ -326,13 +350,14 @@ module klv_output_alloc
   assign charge_valid = switch_valid && !discard_request[switch_vc];
   assign charge_class = owner_class[switch_vc];
 
-  klv_deficit_counters #(
+  klv_queued_deficits #(
       .NUM_CLASSES(NUM_SCLASSES),
       .WEIGHT_W   (WEIGHT_W)
   ) u_class_deficit (
       .clk           (clk),
       .rst_n         (rst_n),
       .class_waiting (class_waiting),
+      .class_queued  (class_queued),
       .weight        (class_weight_q),
       .charge_valid  (charge_valid),
       .charge_class  (charge_class),
@@ -411,38 +436,41 @@ module klv_output_alloc
 
   // Link VC allocation and ownership
   for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
-    logic     [TILE_ROWS-1:0]                 head_request;
-    logic     [TILE_ROWS-1:0]                 owner_onehot;
-    logic     [TILE_ROWS-1:0]                 next_onehot;
-    logic     [TILE_ROWS-1:0]                 escalated_rows;
-    logic     [TILE_ROWS-1:0]                 escalated_rows_q;
-    logic     [TILE_ROWS-1:0]                 newly_escalated;
-    logic     [TILE_ROWS-1:0][ TILE_ROWS-1:0] before_q;
-    logic     [TILE_ROWS-1:0]                 escalated_request;
-    logic     [TILE_ROWS-1:0]                 first_escalated;
-    logic     [TILE_ROWS-1:0]                 vc_request;
-    logic     [TILE_ROWS-1:0][REQCOUNT_W-1:0] row_weight;
-    logic     [TILE_ROWS-1:0]                 row_positive;
-    logic     [TILE_ROWS-1:0]                 row_positive_charged;
-    logic     [TILE_ROWS-1:0][           2:0] standing;
-    logic                                     pick_enable;
-    logic                                     displace;
-    logic                                     pick_valid;
-    row_t                                     pick_row;
-    logic                                     granted_tail;
-    logic                                     update;
-    link_vc_t                                 link_vc_next;
-    logic     [TILE_ROWS-1:0]                 coming_rows;
-    logic                                     owner_coming;
-    logic                                     next_escalated;
-    logic                                     coming_valid;
-    row_t                                     coming_row;
-    logic                                     behind_valid;
-    sclass_t                                  behind_class;
-    logic     [TILE_ROWS-1:0]                 behind_onehot;
-    logic     [          1:0]                 behind_standing;
-    logic     [TILE_ROWS-1:0]                 behind_beats;
-    logic                                     owner_again;
+    logic     [   TILE_ROWS-1:0]                 head_request;
+    logic     [   TILE_ROWS-1:0]                 owner_onehot;
+    logic     [   TILE_ROWS-1:0]                 next_onehot;
+    logic     [   TILE_ROWS-1:0]                 escalated_rows;
+    logic     [   TILE_ROWS-1:0]                 escalated_rows_q;
+    logic     [   TILE_ROWS-1:0]                 newly_escalated;
+    logic     [   TILE_ROWS-1:0][ TILE_ROWS-1:0] before_q;
+    logic     [   TILE_ROWS-1:0]                 escalated_request;
+    logic     [   TILE_ROWS-1:0]                 first_escalated;
+    logic     [   TILE_ROWS-1:0]                 vc_request;
+    logic     [   TILE_ROWS-1:0][REQCOUNT_W-1:0] row_weight;
+    logic     [NUM_SCLASSES-1:0][ TILE_ROWS-1:0] class_row_positive;
+    logic     [NUM_SCLASSES-1:0][ TILE_ROWS-1:0] class_row_positive_charged;
+    logic     [   TILE_ROWS-1:0]                 row_positive;
+    logic     [   TILE_ROWS-1:0][           2:0] standing;
+    logic                                        pick_enable;
+    logic                                        displace;
+    logic                                        pick_valid;
+    row_t                                        pick_row;
+    logic                                        granted_tail;
+    logic                                        update;
+    link_vc_t                                    link_vc_next;
+    logic     [   TILE_ROWS-1:0]                 coming_rows;
+    logic                                        owner_coming;
+    logic                                        next_escalated;
+    logic                                        coming_valid;
+    row_t                                        coming_row;
+    logic                                        behind_valid;
+    sclass_t                                     behind_class;
+    logic     [NUM_SCLASSES-1:0]                 behind_classes;
+    logic     [NUM_SCLASSES-1:0]                 owner_row_charged;
+    logic     [   TILE_ROWS-1:0]                 behind_onehot;
+    logic     [             1:0]                 behind_standing;
+    logic     [   TILE_ROWS-1:0]                 behind_beats;
+    logic                                        owner_again;
 
     // The owner and the chosen next owner no longer compete
     for (genvar k = 0; k < TILE_ROWS; k++) begin : g_row
@@ -465,43 +493,76 @@ module klv_output_alloc
                                      || (held[w] && !next_valid[w]) || displace);
 
     // Head queued behind the owner's tail. Right after a pick of the owner
-    // the flit behind its tail is not visible yet, so we take the class of
-    // the packet that ends and leave the head's escalation to its own front.
+    // the flit behind its tail is not visible yet. We then count it among
+    // the requesters of the class of the packet that ends, and rank it as
+    // the lowest of that class and the classes queued behind the owner's
+    // front, so a head of a spent class never keeps the VC unseen. Its
+    // escalation is left to its own front.
     assign behind_valid = held[w] && owner_front_tail[w] && (int'(occupancy[owner[w]][w]) > 1);
     assign behind_class = pending[owner[w]][w] ? owner_class[w]
                                                : buffer_alloc_second_class[owner[w]][w];
     assign behind_onehot = owner_onehot & {TILE_ROWS{behind_valid}};
+    assign behind_classes = pending[owner[w]][w]
+        ? (buffer_alloc_queued[owner[w]][w] | (NUM_SCLASSES'(1) << owner_class[w]))
+        : (NUM_SCLASSES'(1) << behind_class);
 
-    // Row deficits, refilled by the rows' requester counts and charged per
-    // flit the row sends on this VC. The chosen next owner stays active, or a
-    // refill while it waits would drop its count to zero and it would miss
-    // its quantum in every round. It also ranks as a requester, with the
-    // owner's next head, for the choice at the tail.
+    // Row deficits per class, refilled by the rows' requester counts and
+    // charged per flit of that class the row sends on this VC, so what a row
+    // sends in one class costs it no turn in another. The chosen next owner
+    // stays active, or a refill while it waits would drop its count to zero
+    // and it would miss its quantum in every round. It also ranks as a
+    // requester, with the owner's next head, for the choice at the tail.
     for (genvar k = 0; k < TILE_ROWS; k++) begin : g_standing
       assign row_weight[k] = reqcount_q[k][w];
-      assign standing[k]   = {escalated[k][w], class_positive[front_class[k][w]], row_positive[k]};
+      assign row_positive[k] = class_row_positive[front_class[k][w]][k];
+      assign standing[k] = {escalated[k][w], class_positive[front_class[k][w]], row_positive[k]};
     end
 
-    klv_share_deficits #(
-        .N        (TILE_ROWS),
-        .WEIGHT_W (REQCOUNT_W),
-        .DEFICIT_W(ROW_DEFICIT_W)
-    ) u_row_deficit (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .active          (head_request | ({TILE_ROWS{held[w]}} & owner_onehot) | next_onehot),
-        .requesting      (head_request | next_onehot | behind_onehot),
-        .weight          (row_weight),
-        .charge_valid    (switch_grant[w] && !discard_request[w]),
-        .charge_index    (owner[w]),
-        .positive        (row_positive),
-        .positive_charged(row_positive_charged)
-    );
+    for (genvar c = 0; c < NUM_SCLASSES; c++) begin : g_class
+      logic [TILE_ROWS-1:0] class_rows;
+      logic [TILE_ROWS-1:0] class_heads;
+      logic [TILE_ROWS-1:0] class_queued_rows;
+      logic                 owner_in_class;
+      logic                 behind_in_class;
+
+      for (genvar k = 0; k < TILE_ROWS; k++) begin : g_row
+        assign class_rows[k] = (front_class[k][w] == sclass_t'(c));
+        assign class_queued_rows[k] = buffer_alloc_queued[k][w][c];
+      end
+
+      assign class_heads = (head_request | next_onehot) & class_rows;
+      assign owner_in_class = held[w] && (owner_packet_class[w] == sclass_t'(c));
+      assign behind_in_class = (behind_class == sclass_t'(c));
+
+      klv_share_deficits #(
+          .N        (TILE_ROWS),
+          .WEIGHT_W (REQCOUNT_W),
+          .DEFICIT_W(ROW_DEFICIT_W)
+      ) u_row_deficit (
+          .clk(clk),
+          .rst_n(rst_n),
+          .active(class_heads | ({TILE_ROWS{owner_in_class}} & owner_onehot)),
+          .queued(class_queued_rows),
+          .requesting(class_heads | ({TILE_ROWS{behind_in_class}} & behind_onehot)),
+          .weight(row_weight),
+          .charge_valid(switch_grant[w] && !discard_request[w] && (owner_class[w] == sclass_t'(c))),
+          .charge_index(owner[w]),
+          .positive(class_row_positive[c]),
+          .positive_charged(class_row_positive_charged[c])
+      );
+    end
 
     // The head behind the tail keeps the VC only if it ranks above the next
-    // owner, or above every head this cycle's pick chooses from. On equal
-    // standing the VC goes to the other row, as round robin would.
-    assign behind_standing = {class_positive[behind_class], row_positive_charged[owner[w]]};
+    // owner, or above every head this cycle's pick chooses from, all ranked
+    // with the tail already charged. On equal standing the VC goes to the
+    // other row, as round robin would.
+    for (genvar c = 0; c < NUM_SCLASSES; c++) begin : g_owner_charged
+      assign owner_row_charged[c] = class_row_positive_charged[c][owner[w]];
+    end
+
+    assign behind_standing = {
+      &(class_positive | ~behind_classes), &(owner_row_charged | ~behind_classes)
+    };
 
     for (genvar k = 0; k < TILE_ROWS; k++) begin : g_behind
       assign behind_beats[k] = !head_request[k] || (behind_standing > standing[k][1:0]);

@@ -3,7 +3,9 @@ rtl/klv_prio_arbiter.sv
 rtl/klv_wrr_arbiter.sv
 rtl/klv_deficit_counters.sv
 rtl/klv_share_deficits.sv
+rtl/klv_queued_deficits.sv
 rtl/klv_deficit_counters_checker.sv
+rtl/klv_queued_deficits_checker.sv
 rtl/klv_dwrr_arbiter.sv
 rtl/klv_arbiter_checker.sv
 rtl/klv_wait_counter.sv

@@ -51,48 +51,51 @@ module klv_tile_output
 
   localparam int META_W = $bits(column_meta_t);
 
-  logic         [TILE_ROWS-1:0]                              colch_valid_s9_q;
-  vc_t          [TILE_ROWS-1:0]                              colch_vc_s9_q;
-  logic         [TILE_ROWS-1:0]                              colch_head_s9_q;
-  logic         [TILE_ROWS-1:0]                              colch_tail_s9_q;
-  logic         [TILE_ROWS-1:0]                              colch_poison_s9_q;
-  sclass_t      [TILE_ROWS-1:0]                              colch_class_s9_q;
-  stamp_t       [TILE_ROWS-1:0]                              colch_stamp_s9_q;
-  column_meta_t [TILE_ROWS-1:0]                              write_meta;
-  logic         [TILE_ROWS-1:0][ FLIT_W-1:0]                 colch_data_s9_q;
+  logic         [TILE_ROWS-1:0]                                   colch_valid_s9_q;
+  vc_t          [TILE_ROWS-1:0]                                   colch_vc_s9_q;
+  logic         [TILE_ROWS-1:0]                                   colch_head_s9_q;
+  logic         [TILE_ROWS-1:0]                                   colch_tail_s9_q;
+  logic         [TILE_ROWS-1:0]                                   colch_poison_s9_q;
+  sclass_t      [TILE_ROWS-1:0]                                   colch_class_s9_q;
+  stamp_t       [TILE_ROWS-1:0]                                   colch_stamp_s9_q;
+  column_meta_t [TILE_ROWS-1:0]                                   write_meta;
+  logic         [TILE_ROWS-1:0][    FLIT_W-1:0]                   colch_data_s9_q;
 
-  logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_valid;
-  column_meta_t [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_meta;
-  logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_valid;
-  column_meta_t [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_meta;
-  logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_head;
-  logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_tail;
-  sclass_t      [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_class;
-  stamp_t       [TILE_ROWS-1:0][NUM_VCS-1:0]                 second_stamp;
-  logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_head;
-  logic         [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_tail;
-  sclass_t      [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_class;
-  stamp_t       [TILE_ROWS-1:0][NUM_VCS-1:0]                 front_stamp;
-  logic         [TILE_ROWS-1:0][NUM_VCS-1:0][CBUF_CNT_W-1:0] occupancy;
-  logic         [  NUM_VCS-1:0][ALLOT_W-1:0]                 port_estimator_credit;
+  logic         [TILE_ROWS-1:0][   NUM_VCS-1:0]                   front_valid;
+  column_meta_t [TILE_ROWS-1:0][   NUM_VCS-1:0]                   front_meta;
+  logic         [TILE_ROWS-1:0][   NUM_VCS-1:0]                   second_valid;
+  column_meta_t [TILE_ROWS-1:0][   NUM_VCS-1:0]                   second_meta;
+  logic         [TILE_ROWS-1:0][   NUM_VCS-1:0]                   second_head;
+  logic         [TILE_ROWS-1:0][   NUM_VCS-1:0]                   second_tail;
+  sclass_t      [TILE_ROWS-1:0][   NUM_VCS-1:0]                   second_class;
+  stamp_t       [TILE_ROWS-1:0][   NUM_VCS-1:0]                   second_stamp;
+  logic         [TILE_ROWS-1:0][   NUM_VCS-1:0]                   front_head;
+  logic         [TILE_ROWS-1:0][   NUM_VCS-1:0]                   front_tail;
+  sclass_t      [TILE_ROWS-1:0][   NUM_VCS-1:0]                   front_class;
+  stamp_t       [TILE_ROWS-1:0][   NUM_VCS-1:0]                   front_stamp;
+  logic         [TILE_ROWS-1:0][   NUM_VCS-1:0][  CBUF_CNT_W-1:0] occupancy;
+  logic         [  NUM_VCS-1:0][   ALLOT_W-1:0]                   port_estimator_credit;
+  logic         [TILE_ROWS-1:0][   NUM_VCS-1:0][  CBUF_DEPTH-1:0] slot_behind;
+  column_meta_t [TILE_ROWS-1:0][CBUF_DEPTH-1:0]                   slot_meta;
+  logic         [TILE_ROWS-1:0][   NUM_VCS-1:0][NUM_SCLASSES-1:0] heads_queued_q;
 
-  logic         [TILE_ROWS-1:0]                              read_valid;
-  vc_t                                                       read_vc;
-  logic         [TILE_ROWS-1:0][ FLIT_W-1:0]                 read_data;
-  column_meta_t [TILE_ROWS-1:0]                              read_meta;
-  logic         [TILE_ROWS-1:0]                              read_head;
-  logic         [TILE_ROWS-1:0]                              read_tail;
-  logic         [TILE_ROWS-1:0]                              read_poison;
+  logic         [TILE_ROWS-1:0]                                   read_valid;
+  vc_t                                                            read_vc;
+  logic         [TILE_ROWS-1:0][    FLIT_W-1:0]                   read_data;
+  column_meta_t [TILE_ROWS-1:0]                                   read_meta;
+  logic         [TILE_ROWS-1:0]                                   read_head;
+  logic         [TILE_ROWS-1:0]                                   read_tail;
+  logic         [TILE_ROWS-1:0]                                   read_poison;
 
-  logic                                                      grant_valid_s11;
-  logic         [    ROW_W-1:0]                              grant_row_s11;
-  vc_t                                                       grant_vc_s11;
-  logic                                                      grant_tail_s11;
-  logic                                                      grant_discard_s11;
-  logic         [  NUM_VCS-1:0]                              credit_ok;
-  logic                                                      alloc_link_up;
-  logic         [  NUM_VCS-1:0]                              vc_waiting;
-  logic                                                      buffer_busy;
+  logic                                                           grant_valid_s11;
+  logic         [    ROW_W-1:0]                                   grant_row_s11;
+  vc_t                                                            grant_vc_s11;
+  logic                                                           grant_tail_s11;
+  logic                                                           grant_discard_s11;
+  logic         [  NUM_VCS-1:0]                                   credit_ok;
+  logic                                                           alloc_link_up;
+  logic         [  NUM_VCS-1:0]                                   vc_waiting;
+  logic                                                           buffer_busy;
 
   // Column channel registers, edge 9
   always_ff @(posedge clk or negedge rst_n) begin
@@ -139,7 +142,6 @@ module klv_tile_output
             sclass: colch_class_s9_q[k]
         };
 
-    /* verilator lint_off PINCONNECTEMPTY */  // the output judges only its fronts
     klv_vc_buffer #(
         .DEPTH      (CBUF_DEPTH),
         .NUM_QUEUES (NUM_VCS),
@@ -162,10 +164,9 @@ module klv_tile_output
         .read_data   (read_data[k]),
         .read_meta   (read_meta[k]),
         .occupancy   (occupancy[k]),
-        .slot_behind (),
-        .slot_meta   ()
+        .slot_behind (slot_behind[k]),
+        .slot_meta   (slot_meta[k])
     );
-    /* verilator lint_on PINCONNECTEMPTY */
 
     assign read_head[k]   = read_meta[k].head;
     assign read_tail[k]   = read_meta[k].tail;
@@ -180,6 +181,30 @@ module klv_tile_output
       assign second_tail[k][w]  = second_meta[k][w].tail;
       assign second_class[k][w] = second_meta[k][w].sclass;
       assign second_stamp[k][w] = second_meta[k][w].stamp;
+    end
+  end
+
+  // Heads of each class queued behind a front, registered. The allocator
+  // sees only the fronts, so this tells it which rows and classes wait
+  // behind a flit of another class.
+  for (genvar k = 0; k < TILE_ROWS; k++) begin : g_queued
+    for (genvar w = 0; w < NUM_VCS; w++) begin : g_vc
+      for (genvar c = 0; c < NUM_SCLASSES; c++) begin : g_class
+        logic [CBUF_DEPTH-1:0] heads;
+
+        for (genvar slot = 0; slot < CBUF_DEPTH; slot++) begin : g_slot
+          assign heads[slot] = slot_behind[k][w][slot] && slot_meta[k][slot].head
+              && (slot_meta[k][slot].sclass == sclass_t'(c));
+        end
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            heads_queued_q[k][w][c] <= 1'b0;
+          end else begin
+            heads_queued_q[k][w][c] <= |heads;
+          end
+        end
+      end
     end
   end
 
@@ -210,6 +235,7 @@ module klv_tile_output
       .buffer_alloc_second_tail    (second_tail),
       .buffer_alloc_second_class   (second_class),
       .buffer_alloc_second_stamp   (second_stamp),
+      .buffer_alloc_queued         (heads_queued_q),
       .colch_alloc_reqcount        (colch_reqcount),
       .colch_alloc_lifted          (colch_lifted),
       .cfg_class_weight            (cfg_global.class_weight),

@@ -52,6 +52,7 @@ module tb_output_alloc_age;
       .buffer_alloc_second_tail    (second_tail),
       .buffer_alloc_second_class   ('0),
       .buffer_alloc_second_stamp   (second_stamp),
+      .buffer_alloc_queued         ('0),
       .colch_alloc_reqcount        (reqcount),
       .colch_alloc_lifted          (lifted),
       .cfg_class_weight            ({NUM_SCLASSES{WEIGHT_W'(1)}}),

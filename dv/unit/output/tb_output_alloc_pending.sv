@@ -57,6 +57,7 @@ module tb_output_alloc_pending;
       .buffer_alloc_second_tail    (second_tail),
       .buffer_alloc_second_class   (second_class),
       .buffer_alloc_second_stamp   (second_stamp),
+      .buffer_alloc_queued         ('0),
       .colch_alloc_reqcount        (reqcount),
       .colch_alloc_lifted          (lifted),
       .cfg_class_weight            (CFG_GLOBAL_RESET.class_weight),

@@ -53,6 +53,7 @@ module tb_output_alloc_shares;
       .buffer_alloc_second_tail    (second_tail),
       .buffer_alloc_second_class   (second_class),
       .buffer_alloc_second_stamp   (front_stamp),
+      .buffer_alloc_queued         ('0),
       .colch_alloc_reqcount        (reqcount),
       .colch_alloc_lifted          ('0),
       .cfg_class_weight            (CFG_GLOBAL_RESET.class_weight),
