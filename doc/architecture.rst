@@ -103,7 +103,8 @@ Units and files
        there, registered one cycle ahead
    * - primitives
      - ``klv_rr_arbiter``, ``klv_prio_arbiter``, ``klv_wrr_arbiter``,
-       ``klv_deficit_counters``, ``klv_dwrr_arbiter``,
+       ``klv_deficit_counters``, ``klv_queued_deficits``,
+       ``klv_share_deficits``, ``klv_dwrr_arbiter``,
        ``klv_wait_counter``, ``klv_fifo``, ``klv_ram_1r1w``,
        ``klv_ram_1rw``, ``klv_reset_sync``, ``klv_lfsr``, ``klv_popcount``
 
@@ -1029,9 +1030,23 @@ the count stops at its floor rather than wrap.
      - every flit sent to that column output
      - the next owner of each column VC and switch allocation
    * - output
-     - one set per output
+     - one set per output (``klv_queued_deficits``)
      - every flit sent on the link
      - the next owner of each link VC and the pick among link VCs
+
+A column-buffer queue is one FIFO per row and link VC, so at the output a
+head can sit behind a flit of another class, where nothing can serve it.
+The output slice registers, per row, link VC and class, whether a head of
+that class is stored behind the queue's front (``buffer_alloc_queued``,
+formed from the column buffer's ``slot_behind`` and ``slot_meta``), and the
+output's counters (``klv_queued_deficits``) keep such a class in the rounds.
+The refill still comes when no active class is positive, so nothing waits
+for a class that cannot be served. At the refill a class with a head
+anywhere at the output takes ``min(D + W, W)``, and a class with none drops
+a positive count to zero and pays back a negative one at its weight, to
+zero at most. In ``tb_tile_output_hidden_class`` (``make unit``), with row
+6 sending classes 0, 0, 0 and 3 in turn and row 7 class 0, class 3 gets
+1.000 of its weight with 1- and with 4-flit packets.
 
 Fair shares across inputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1053,51 +1068,73 @@ VCs 1 and 2 get one each. With tokens from the owner row's count alone, as
 before, each of the two lone inputs got about a tenth of the link
 (``tb_output_alloc_shares`` measured 6.61 of an equal share).
 
-Within a link VC, the output keeps one deficit per row, refilled with the
-row's count and charged per flit the row sends on that VC, and ranks the
-heads that ask for the VC by it. A row of eight senders therefore gets 8/63
-of a 63-to-1 hotspot and a row of seven 7/63, which is 1/63 per input. These
-deficits sit in ``klv_share_deficits`` rather than ``klv_deficit_counters``
-for two reasons. The next owner is chosen one packet ahead, while the last
-owner of a round still holds a positive count, so the round's refill comes
-after the choice. When no waiting row is positive, the rows are therefore
-ranked by the count the next refill will give them. Without that the choice
-fell back to round robin, and a row of six got as many packets as a row of
-eight (1.06 against 0.79 of an equal share in the same testbench). The
-chosen next owner also stays in the rounds while it waits, or a refill in
-that time would zero its count. With both, ``tb_output_alloc_shares`` gives
-every (row, VC) queue exactly its share.
+Within a link VC, the output keeps one deficit per row and class, refilled
+with the row's count and charged per flit of that class the row sends on
+that VC, and ranks a head of class ``c`` by its row's class-``c`` count. A
+row of eight senders therefore gets 8/63 of a 63-to-1 hotspot and a row of
+seven 7/63, which is 1/63 per input, and what a row sends in one class
+costs it no turn in another. These deficits sit in ``klv_share_deficits``
+rather than ``klv_deficit_counters`` for two reasons. The next owner is
+chosen one packet ahead, while the last owner of a round still holds a
+positive count, so the round's refill comes after the choice. When no
+waiting row is positive, the rows are therefore ranked by the count the
+next refill will give them. Without that the choice fell back to round
+robin, and a row of six got as many packets as a row of eight (1.06 against
+0.79 of an equal share in ``tb_output_alloc_shares``). The chosen next
+owner also stays in the rounds while it waits, or a refill in that time
+would zero its count.
+
+A row whose class-``c`` heads sit behind a flit of another class stays in
+class ``c``'s rounds too (``buffer_alloc_queued``), and the row refill waits
+for its count as well. The rows of one class are served whatever their
+counts, so a late refill only ranks them. For example, while the class-3
+head of input ``a`` stands at its front, ``a``'s class-0 heads wait behind
+it and ``b`` sends class 0 alone. ``b``'s count falls and ``a``'s does
+not, so ``a`` goes first once its class-0 heads come forward, until the two
+are level. The count stops at its floor of -128, which bounds what a row
+can take back. A row with no head at the output pays back a negative count
+at its weight per refill, as the classes do. The sets of rows in the
+rounds reach ``klv_share_deficits`` a cycle late, through flops, so the
+standing comes from flops alone and the allocator only selects it by the
+class at each front.
 
 The owner's row takes part in the choice too. The next owner is chosen among
 the other rows while the owner streams, and when the owner's tail is picked
 we rank the head queued right behind that tail against it by the same rule:
-class deficit, then row deficit, the latter with the tail already charged
-(``positive_charged`` of ``klv_share_deficits``). If that head ranks higher,
-the owner's row keeps the VC and the head follows the tail on the next
-cycle, and otherwise the chosen next owner takes over as before. On equal
-standing the VC goes to the other row, as round robin would. If no next
-owner has been chosen yet, as with 1-flit packets, the head behind the tail
-has to rank above every head that the pick of that cycle chooses from. An
-escalated head of another row, or one on its way, always goes first.
-Without the owner's row in the choice, two backlogged rows would share the
-link one to one whatever their classes and counts.
+class deficit, then row deficit. For this choice every row is ranked as it
+will stand once the tail is charged (``positive_charged`` of
+``klv_share_deficits``), the owner's row and the others alike, so a row far
+below zero does not tie with an owner that the tail has just brought to
+zero. If that head ranks higher, the owner's row keeps the VC and the head
+follows the tail on the next cycle, and otherwise the chosen next owner
+takes over as before. On equal standing the VC goes to the other row, as
+round robin would. If no next owner has been chosen yet, as with 1-flit
+packets, the head behind the tail has to rank above every head that the
+pick of that cycle chooses from. An escalated head of another row, or one
+on its way, always goes first. Without the owner's row in the choice, two
+backlogged rows would share the link one to one whatever their classes and
+counts.
 
 The allocator sees only a queue's front and the flit behind it. While the
 owner streams at one flit per cycle, the flit picked in the cycle before is
 still at the front, so the allocator already looks at the flit behind it
 (the tail), and the head behind the tail is not visible. We then rank that
-head with the class of the packet that ends and leave its escalation to its
-own front. A row whose column-buffer queue mixes classes can therefore keep
-the VC for a packet whose class has no deficit left. The deficits do not
-pay that back when one column-buffer queue carries two classes: the row
-deficits are charged for flits of every class, and a class whose heads wait
-behind another class's flit is not active at a refill, so
-``share_mixed_column_c_row_first`` and ``share_mixed_column_shared_row``
-miss (see the verification document, "Two classes in one column-buffer
-queue"). At full size (``make test``) the two-row
-phases of ``share_class_pair`` give the classes 0.997 to 1.000 of their
-weights, and ``share_lone_row`` gives every input 1.000 to 1.001 of an
-equal share.
+head as the lowest of the class of the packet that ends and every class
+queued behind the owner's front, so a row whose queue mixes classes does
+not keep the VC for a class with no deficit left. Its escalation is left to
+its own front.
+
+``tb_output_alloc_mixed_row`` (``make unit``) measures three inputs on one
+link VC. Input ``a`` sends classes 0 and 3 in row 0 (one class-3 packet in
+nine, as its partner's deficit rule gives), ``b`` sends class 0 and ``c``
+class 3, in rows 2 and 4 in both orders, with 8 flits queued behind each
+front. With
+1-flit packets every sender gets 1.000 of its share in both orders, and
+with 4-flit packets too when ``b``'s row comes first counting upward from
+``a``'s. When ``c``'s row comes first, ``a`` gets 0.666 of its share in
+each class and ``b`` and ``c`` 1.334, a known failure. With 4-flit packets
+only two packets queue behind ``a``'s front, so ``a``'s class-3 head is in
+view for three of its nine packets.
 
 .. list-table:: ``tb_output_alloc_two_rows`` (``make unit``), two backlogged rows on one link VC
    :header-rows: 1

@@ -743,6 +743,20 @@ in the next rounds. For example, with weights 8 and 1 and 8-flit packets on
 both classes, class 0 starts one packet per round and class 1 one packet in
 eight rounds, which is 8:1 over time.
 
+At the output, a column buffer queue can hold heads of several classes, and
+only its front can be served. Rule 3 therefore reads as follows there. The
+refill still comes when no active class has ``D[c] > 0``, but every class
+with a head anywhere in a column buffer queue, at its front or behind
+another flit, takes part in it. Its ``D[c]`` becomes the smaller of
+``D[c] + W[c]`` and ``W[c]``. A class with no head at the output
+drops a positive ``D[c]`` to 0, and a negative ``D[c]`` rises by ``W[c]``
+at each refill, to 0 at most. For example, with weights 8 and 1, a class-1
+head queued behind two class-0 packets of its row keeps ``D[1] = 1`` over
+the refills that class 0 takes meanwhile and goes first once it reaches the
+front. A class-1 packet of 4 flits leaves ``D[1] = -3``, which three
+refills pay back even while the next class-1 packet has not reached the
+output.
+
 The result at an output is this. While flits of a set ``S`` of classes are
 waiting for the output, class ``c`` in ``S`` receives ``W[c] / (sum of W
 over S)`` of the flits the output sends. Within a class, every input that
