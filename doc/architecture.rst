@@ -1085,27 +1085,24 @@ owner also stays in the rounds while it waits, or a refill in that time
 would zero its count.
 
 A row whose class-``c`` heads sit behind a flit of another class stays in
-class ``c``'s rounds too (``buffer_alloc_queued``), and the row refill waits
-for its count as well. The rows of one class are served whatever their
-counts, so a late refill only ranks them. For example, while the class-3
-head of input ``a`` stands at its front, ``a``'s class-0 heads wait behind
-it and ``b`` sends class 0 alone. ``b``'s count falls and ``a``'s does
-not, so ``a`` goes first once its class-0 heads come forward, until the two
-are level. The count stops at its floor of -128, which bounds what a row
-can take back. A row with no head at the output pays back a negative count
-at its weight per refill, as the classes do. The sets of rows in the
-rounds reach ``klv_share_deficits`` a cycle late, through flops, so the
-standing comes from flops alone and the allocator only selects it by the
-class at each front.
+class ``c``'s rounds too, and the row refill waits for its count as well.
+The output slice tells the allocator which classes have a head stored
+behind each queue's front (``buffer_alloc_queued``), and a row counts as
+hidden in class ``c`` when it has such a head while its front belongs to
+another class. The rows of one class are served whatever their counts, so
+a late refill only ranks them. For example, while the class-3 head of
+input ``a`` stands at its front, ``a``'s class-0 heads wait behind it and
+``b`` sends class 0 alone. ``b``'s count falls and ``a``'s does not, so
+``a`` goes first once its class-0 heads come forward, until the two are
+level. The count stops at its floor of -128, which bounds what a row can
+take back. With one class at the output no row is ever hidden, and the
+row deficits behave as a single set per link VC.
 
 The owner's row takes part in the choice too. The next owner is chosen among
 the other rows while the owner streams, and when the owner's tail is picked
 we rank the head queued right behind that tail against it by the same rule:
-class deficit, then row deficit. For this choice every row is ranked as it
-will stand once the tail is charged (``positive_charged`` of
-``klv_share_deficits``), the owner's row and the others alike, so a row far
-below zero does not tie with an owner that the tail has just brought to
-zero. If that head ranks higher, the owner's row keeps the VC and the head
+class deficit, then row deficit, the latter with the tail already charged
+(``positive_charged`` of ``klv_share_deficits``). If that head ranks higher, the owner's row keeps the VC and the head
 follows the tail on the next cycle, and otherwise the chosen next owner
 takes over as before. On equal standing the VC goes to the other row, as
 round robin would. If no next owner has been chosen yet, as with 1-flit
@@ -1128,13 +1125,8 @@ its own front.
 link VC. Input ``a`` sends classes 0 and 3 in row 0 (one class-3 packet in
 nine, as its partner's deficit rule gives), ``b`` sends class 0 and ``c``
 class 3, in rows 2 and 4 in both orders, with 8 flits queued behind each
-front. With
-1-flit packets every sender gets 1.000 of its share in both orders, and
-with 4-flit packets too when ``b``'s row comes first counting upward from
-``a``'s. When ``c``'s row comes first, ``a`` gets 0.666 of its share in
-each class and ``b`` and ``c`` 1.334, a known failure. With 4-flit packets
-only two packets queue behind ``a``'s front, so ``a``'s class-3 head is in
-view for three of its nine packets.
+front. With 1- and 4-flit packets every sender gets 1.000 of its share in
+both orders.
 
 .. list-table:: ``tb_output_alloc_two_rows`` (``make unit``), two backlogged rows on one link VC
    :header-rows: 1

@@ -521,13 +521,13 @@ module klv_output_alloc
     for (genvar c = 0; c < NUM_SCLASSES; c++) begin : g_class
       logic [TILE_ROWS-1:0] class_rows;
       logic [TILE_ROWS-1:0] class_heads;
-      logic [TILE_ROWS-1:0] class_queued_rows;
+      logic [TILE_ROWS-1:0] class_hidden_rows;
       logic                 owner_in_class;
       logic                 behind_in_class;
 
       for (genvar k = 0; k < TILE_ROWS; k++) begin : g_row
         assign class_rows[k] = (front_class[k][w] == sclass_t'(c));
-        assign class_queued_rows[k] = buffer_alloc_queued[k][w][c];
+        assign class_hidden_rows[k] = buffer_alloc_queued[k][w][c] && !class_rows[k];
       end
 
       assign class_heads = (head_request | next_onehot) & class_rows;
@@ -542,7 +542,7 @@ module klv_output_alloc
           .clk(clk),
           .rst_n(rst_n),
           .active(class_heads | ({TILE_ROWS{owner_in_class}} & owner_onehot)),
-          .queued(class_queued_rows),
+          .hidden(class_hidden_rows),
           .requesting(class_heads | ({TILE_ROWS{behind_in_class}} & behind_onehot)),
           .weight(row_weight),
           .charge_valid(switch_grant[w] && !discard_request[w] && (owner_class[w] == sclass_t'(c))),
@@ -553,9 +553,8 @@ module klv_output_alloc
     end
 
     // The head behind the tail keeps the VC only if it ranks above the next
-    // owner, or above every head this cycle's pick chooses from, all ranked
-    // with the tail already charged. On equal standing the VC goes to the
-    // other row, as round robin would.
+    // owner, or above every head this cycle's pick chooses from. On equal
+    // standing the VC goes to the other row, as round robin would.
     for (genvar c = 0; c < NUM_SCLASSES; c++) begin : g_owner_charged
       assign owner_row_charged[c] = class_row_positive_charged[c][owner[w]];
     end

@@ -5,12 +5,11 @@
 // next owner one packet ahead, while the last owner of a round still holds a
 // positive count, so the refill comes after the pick. When no requester is
 // positive we therefore rank by the count the next refill will give, or a
-// requester whose share is spent would win its turn by round robin. For the
-// choice at a tail every requester is also ranked as it will stand once the
-// flit charged in this cycle is counted (positive_charged). A requester whose
-// heads wait out of sight, behind a flit of another class, stays in the
-// rounds, and the refill waits for its count too, so it takes its turns back
-// once its heads come to the front.
+// requester whose share is spent would win its turn by round robin. The
+// owner that sends its tail is ranked with that flit already counted
+// (positive_charged). A requester whose heads wait out of sight, behind a
+// flit that belongs to another set of counts, stays in the rounds, so it
+// keeps its turns until its heads come to the front.
 module klv_share_deficits #(
     parameter  int N         = 8,
     parameter  int WEIGHT_W  = 4,
@@ -20,7 +19,7 @@ module klv_share_deficits #(
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic [      N-1:0]               active,
-    input  logic [      N-1:0]               queued,
+    input  logic [      N-1:0]               hidden,
     input  logic [      N-1:0]               requesting,
     input  logic [      N-1:0][WEIGHT_W-1:0] weight,
     input  logic                             charge_valid,
@@ -39,44 +38,30 @@ module klv_share_deficits #(
   logic     [N-1:0] count_spare;
   logic     [N-1:0] refill_spare;
   logic     [N-1:0] charged_q;
-  logic     [N-1:0] active_q;
-  logic     [N-1:0] queued_q;
-  logic     [N-1:0] requesting_q;
   logic     [N-1:0] live;
   logic             refill;
   logic             ahead;
 
-  // Requesters that take part in the rounds. The sets are registered, a
-  // cycle late, so that the standing comes from flops alone and the
-  // allocator only selects it by the class at each front.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      charged_q    <= '0;
-      active_q     <= '0;
-      queued_q     <= '0;
-      requesting_q <= '0;
-    end else begin
-      for (int i = 0; i < N; i++) begin
+  // Requesters that take part in the rounds
+  for (genvar i = 0; i < N; i++) begin : g_live
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        charged_q[i] <= 1'b0;
+      end else begin
         charged_q[i] <= charge_valid && (charge_index == INDEX_W'(i));
       end
-      active_q     <= active;
-      queued_q     <= queued;
-      requesting_q <= requesting;
     end
+
+    assign live[i] = active[i] || hidden[i] || charged_q[i];
   end
 
-  assign live   = active_q | queued_q | charged_q;
   assign refill = (|live) && !(|(live & count_positive));
-  assign ahead  = !(|(requesting_q & count_positive));
+  assign ahead  = !(|(requesting & count_positive));
 
   // Standing, after the refill to come when no requester is positive
   for (genvar i = 0; i < N; i++) begin : g_positive
     assign count_positive[i] = (deficit_q[i] > deficit_t'(0));
     assign positive[i] = (refill || ahead) ? refill_positive[i] : count_positive[i];
-  end
-
-  // The same with this requester's flit already counted
-  for (genvar i = 0; i < N; i++) begin : g_charged
     assign count_spare[i] = (deficit_q[i] > deficit_t'(1));
     assign positive_charged[i] = (refill || ahead) ? refill_spare[i] : count_spare[i];
   end
@@ -84,7 +69,6 @@ module klv_share_deficits #(
   // A weight of 0 is served as 1
   for (genvar i = 0; i < N; i++) begin : g_deficit
     deficit_t quantum;
-    deficit_t sum;
     deficit_t base;
     logic     charge;
 
@@ -94,18 +78,15 @@ module klv_share_deficits #(
     // floor instead of wrapping
     assign charge = charge_valid && (charge_index == INDEX_W'(i)) && (deficit_q[i] != DEFICIT_FLOOR);
 
-    assign sum = deficit_q[i] + quantum;
-    assign refill_positive[i] = live[i] && (sum > deficit_t'(0));
-    assign refill_spare[i] = live[i] && (sum > deficit_t'(1));
+    assign refill_positive[i] = live[i] && ((deficit_q[i] + quantum) > deficit_t'(0));
+    assign refill_spare[i] = live[i] && ((deficit_q[i] + quantum) > deficit_t'(1));
 
-    // A requester out of the rounds saves nothing, and pays back what it
-    // overdrew at its weight per round as if it were still in them
     always_comb begin
       base = deficit_q[i];
       if (refill && live[i]) begin
-        base = sum;
-      end else if (refill) begin
-        base = (sum > deficit_t'(0)) ? deficit_t'(0) : sum;
+        base = deficit_q[i] + quantum;
+      end else if (refill && count_positive[i]) begin
+        base = '0;
       end
     end
 
