@@ -7,7 +7,9 @@
 // positive we therefore rank by the count the next refill will give, or a
 // requester whose share is spent would win its turn by round robin. The
 // owner that sends its tail is ranked with that flit already counted
-// (positive_charged).
+// (positive_charged). A requester whose heads wait out of sight, behind a
+// flit that belongs to another set of counts, stays in the rounds, so it
+// keeps its turns until its heads come to the front.
 module klv_share_deficits #(
     parameter  int N         = 8,
     parameter  int WEIGHT_W  = 4,
@@ -17,6 +19,7 @@ module klv_share_deficits #(
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic [      N-1:0]               active,
+    input  logic [      N-1:0]               hidden,
     input  logic [      N-1:0]               requesting,
     input  logic [      N-1:0][WEIGHT_W-1:0] weight,
     input  logic                             charge_valid,
@@ -49,7 +52,7 @@ module klv_share_deficits #(
       end
     end
 
-    assign live[i] = active[i] || charged_q[i];
+    assign live[i] = active[i] || hidden[i] || charged_q[i];
   end
 
   assign refill = (|live) && !(|(live & count_positive));
