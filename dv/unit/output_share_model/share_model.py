@@ -561,7 +561,39 @@ def shares(counts, senders):
     return class_ratio, input_ratio
 
 
+PLACEMENTS = {}
+
+
+def placement_senders(spec):
+    """OUT:A:B:C puts a (classes 0 and 3), b (class 0) and c (class 3) on ports p = 8 x row + column."""
+    ports = [int(x) for x in spec.split(":")]
+    if len(ports) != 4 or len(set(ports)) != 4 or not all(0 <= p < ROWS * COLUMNS for p in ports):
+        raise ValueError(f"placement {spec}: want OUT:A:B:C, four different ports below {ROWS * COLUMNS}")
+    output_port, a, b, c = ports
+
+    # The model has no output row or column, so OUT only names the run.
+    return {a: [0, 3], b: [0], c: [3]}, output_port
+
+
+def load_placements(path):
+    """One placement a line, name then output, a, b and c; # starts a comment."""
+    names = []
+    for line in open(path):
+        fields = line.split("#")[0].split()
+        if not fields:
+            continue
+        name, ports = fields[0], fields[1:]
+        PLACEMENTS[name] = ":".join(ports)
+        placement_senders(PLACEMENTS[name])
+        names.append(name)
+    return names
+
+
 def case_senders(name):
+    if name in PLACEMENTS:
+        return placement_senders(PLACEMENTS[name])
+    if ":" in name:
+        return placement_senders(name)
     if name == "case1":
         return {2: [0, 3], 36: [0], 21: [3]}, 62
     if name == "case1swap":
@@ -609,7 +641,7 @@ def main():
     global BROADCAST_DELAY, BROADCAST_STEP, WANT_DELAY
     parser = argparse.ArgumentParser()
     parser.add_argument("--rule", default="present", choices=RULES)
-    parser.add_argument("--case", default="case1")
+    parser.add_argument("--case", default="case1", help="a named case, a name from --placements, or OUT:A:B:C")
     parser.add_argument("--length", type=int, default=1)
     parser.add_argument("--cycles", type=int, default=2400)
     parser.add_argument("--warmup", type=int, default=300)
@@ -621,7 +653,8 @@ def main():
     parser.add_argument("--broadcast-delay", type=int, default=BROADCAST_DELAY)
     parser.add_argument("--broadcast-step", type=int, default=BROADCAST_STEP)
     parser.add_argument("--rules", default=",".join(RULES))
-    parser.add_argument("--cases", default="case1,case1swap,case2,hotspot,hotspot4,rowsizes")
+    parser.add_argument("--cases", default=None, help="the six named cases, or the placements' names if given")
+    parser.add_argument("--placements", default=None, help="file of named placements, as OUT:A:B:C")
     parser.add_argument("--hotspot-cycles", type=int, default=30000)
     parser.add_argument("--jobs", type=int, default=3)
     args = parser.parse_args()
@@ -630,9 +663,14 @@ def main():
     BROADCAST_STEP = args.broadcast_step
     WANT_DELAY = args.want_delay
     off = tuple(int(x) for x in args.off.split(":")) if args.off else None
+    cases = "case1,case1swap,case2,hotspot,hotspot4,rowsizes"
+    if args.placements:
+        cases = ",".join(load_placements(args.placements))
+    if args.cases:
+        cases = args.cases
 
     if args.table:
-        table(args.rules.split(","), args.cases.split(","), [1, 4],
+        table(args.rules.split(","), cases.split(","), [1, 4],
               {False: args.cycles, True: args.hotspot_cycles}, args.warmup, args.jobs)
         return 0
 
