@@ -34,11 +34,31 @@ BROADCAST_STEP = 1
 #          at the output and at the subswitch; -out and -sub bank at one point only
 # subfix   subswitch class active while a head of it is in any row-buffer queue, capped at W,
 #          round-robin kept per class; R1+subfix and R1b64-out+subfix add the output rule
-VIRTUAL = ("R3", "R3fan", "R3out", "R4", "R4in", "R4out")
+# R4cls    R4in with the class deficits above the stamp at the subswitch and the output, a class
+#          active while a head of it is anywhere in a row- or column-buffer queue
+# V1       one stamp per input and output, advance length x K, class deficits above the stamp at
+#          the subswitch and the output, a class active while a head of it is at a queue front;
+#          V1h keeps a class active while a head of it is anywhere in the queue
+# VC       stamps per input and class, advance length x K, a clock per class (the output's last
+#          sent stamp of that class), class deficits above the stamp, hidden heads active
+# R4n      R4in with the advance length x K x n[c] / W[c], n[c] the inputs that hold class-c
+#          packets for the output anywhere from the input buffer to the column buffer, summed over
+#          the rows and sent back with the clock; R4nq counts only packets still at the input,
+#          R4ns also an input whose stamp for the class is ahead of the clock, R4nv only the latter;
+#          the stamp compare is swept over the 64 outputs, so each bit is refreshed every 64 cycles
+RANKED = ("R4cls", "V1", "V1h", "VC")
+HIDDEN = ("R4cls", "V1h", "VC")
+COUNTED = ("R4n", "R4nq", "R4ns", "R4nv")
+SWEEP = 64
+VIRTUAL = ("R3", "R3fan", "R3out", "R4", "R4in", "R4out") + COUNTED + RANKED
+SELF_CLOCKED = ("R4", "R4in", "R4out") + COUNTED + RANKED
+DEFICIT_PICK = ("R4in",) + COUNTED + RANKED
+COUNT_DELAY = 6
 BANKED = tuple(f"R1b{b}{point}" for b in ("2W", "64", "256") for point in ("", "-out", "-sub"))
 RULES = ("present", "R1", "R2", "R2pulse", "R3", "R3fan", "R3out", "R4", "R4in", "R4out") + BANKED + (
     "subfix", "R1+subfix", "R1b64-out+subfix", "R1b256-out+subfix", "R1b64-sub+R1")
 RULES += tuple(r + "L" for r in ("R1", "R1b64", "R1b256", "R1b64-out", "R1+subfix", "R1b64-out+subfix"))
+RULES += COUNTED + RANKED
 
 
 def output_mode(rule):
@@ -181,16 +201,44 @@ class Input:
         self.row_credits = ROW_BUFFER
         self.virtual = virtual
         self.stamp = [0] * 4
+        self.ahead = set()
 
     def take(self, flit):
         self.lists[flit.sclass].append(flit)
 
-    def step(self, now, row_bus, partner_credit, system_time):
+    def clock(self, now, system_time, c):
+        if system_time is None:
+            return now
+        if isinstance(system_time, tuple):
+            return system_time[c]
+        return system_time
+
+    def advance(self, c, holders):
+        if self.rule in COUNTED:
+            return self.virtual * max(1, holders[c]) / WEIGHTS[c]
+        if self.rule in ("V1", "V1h", "VC"):
+            return self.virtual
+        return self.virtual / WEIGHTS[c]
+
+    def holds(self):
+        if self.rule == "R4nv":
+            return set(self.ahead)
+        out = {c for c in range(4) if self.lists[c]}
+        if self.open is not None:
+            out.add(self.open)
+        if self.rule == "R4ns":
+            out |= self.ahead
+        return out
+
+    def step(self, now, row_bus, partner_credit, system_time, holders=None):
+        if (now + self.port) % SWEEP == 0 and system_time is not None:
+            clock = self.clock(now, system_time, 0)
+            self.ahead = {c for c in range(4) if self.stamp[c] > clock}
         if self.open is None:
             waiting = [c for c in range(4) if self.lists[c]]
             if not waiting:
                 return
-            if self.virtual and self.rule != "R4in":
+            if self.virtual and self.rule not in DEFICIT_PICK:
                 base = now if system_time is None else system_time
                 picks = [(-max(base, self.stamp[c]), c) for c in waiting]
             else:
@@ -200,17 +248,17 @@ class Input:
             self.pointer = self.open
             if self.virtual:
                 c = self.open
-                base = now if system_time is None else system_time
-                self.stamp[c] = max(base, self.stamp[c])
-                self.open_stamp = self.stamp[c]
-                self.stamp[c] += self.lists[c][0].length * self.virtual / WEIGHTS[c]
+                key = 0 if self.rule in ("V1", "V1h") else c
+                self.stamp[key] = max(self.clock(now, system_time, c), self.stamp[key])
+                self.open_stamp = self.stamp[key]
+                self.stamp[key] += self.lists[c][0].length * self.advance(c, holders)
         c = self.open
         if not self.lists[c] or self.row_credits == 0:
             return
         flit = self.lists[c].popleft()
         if self.virtual:
             flit.stamp = self.open_stamp
-        if not self.virtual or self.rule == "R4in":
+        if not self.virtual or self.rule in DEFICIT_PICK:
             self.deficits.refill({c} | {k for k in range(4) if self.lists[k]})
         self.deficits.charge(c)
         self.row_credits -= 1
@@ -257,6 +305,14 @@ class Subswitch:
         elif self.mode == "fix":
             self.deficits.refill(self.live() | set(extra))
 
+    def ranked_active(self):
+        if self.rule in HIDDEN:
+            return self.live()
+        out = {self.queues[p][0].sclass for p in self.ports if self.queues[p]}
+        if self.owner is not None:
+            out.add(self.owner_class)
+        return out
+
     def requesters(self):
         return sum(1 for p in self.ports if (self.queues[p] and self.queues[p][0].head) or p == self.owner)
 
@@ -280,7 +336,11 @@ class Subswitch:
             heads = [p for p in self.ports if self.queues[p] and self.queues[p][0].head]
             if not heads:
                 return
-            if virtual:
+            if self.rule in RANKED:
+                self.deficits.refill(self.ranked_active())
+                picks = [((self.deficits.positive(self.queues[p][0].sclass), -self.queues[p][0].stamp), p)
+                         for p in heads]
+            elif virtual:
                 picks = [(-self.queues[p][0].stamp, p) for p in heads]
             else:
                 if self.mode == "present":
@@ -312,7 +372,9 @@ class Subswitch:
         if not q or self.column_credits == 0:
             return
         flit = q.popleft()
-        if self.mode != "present":
+        if self.rule in RANKED:
+            self.deficits.refill(self.ranked_active() | {flit.sclass})
+        elif self.mode != "present":
             self.refill([flit.sclass])
         elif not virtual:
             self.deficits.refill({flit.sclass} | {self.queues[k][0].sclass for k in self.ports if self.queues[k]})
@@ -346,12 +408,14 @@ class Output:
         self.owner = None
         self.owner_class = None
         self.last_stamp = 0
+        self.class_stamp = [0] * 4
+        self.hidden = self.mode != "present" or rule in HIDDEN
 
     def requester_count(self, key):
         return max(1, self.counts.get(key, 1))
 
     def class_active(self):
-        if self.mode != "present":
+        if self.hidden:
             active = {f.sclass for r in self.rows for f in self.buffers[r] if f.head}
         else:
             active = {self.buffers[r][0].sclass for r in self.rows if self.buffers[r] and self.buffers[r][0].head}
@@ -378,14 +442,14 @@ class Output:
             per_class = self.mode != "present"
             if self.mode == "bank":
                 self._bank(heads)
-            elif not virtual or self.rule in ("R3out", "R4out"):
+            elif not virtual or self.rule in ("R3out", "R4out") + RANKED:
                 self.classes.refill(self.class_active())
             if virtual:
                 picks = []
                 for r in heads:
                     f = self.buffers[r][0]
                     standing = -f.stamp
-                    if self.rule in ("R3out", "R4out"):
+                    if self.rule in ("R3out", "R4out") + RANKED:
                         standing = (self.classes.positive(f.sclass), -f.stamp)
                     picks.append((standing, r))
             else:
@@ -421,6 +485,7 @@ class Output:
         elif not virtual:
             self.row_deficits.charge(r)
         self.last_stamp = flit.stamp
+        self.class_stamp[flit.sclass] = flit.stamp
         column_credit[r].send(now, 1)
         sent.append(flit)
         if flit.tail:
@@ -461,7 +526,7 @@ def run(senders, output_port, rule, length, cycles, warmup, scale=None, off=None
         virtual = scale
     elif rule == "R3fan":
         virtual = len(senders)
-    elif rule in ("R4", "R4in", "R4out"):
+    elif rule in SELF_CLOCKED:
         virtual = 16
     partners = {p: Partner(p, cl, length) for p, cl in senders.items()}
     inputs = {p: Input(p, rule, virtual) for p in senders}
@@ -475,6 +540,7 @@ def run(senders, output_port, rule, length, cycles, warmup, scale=None, off=None
     column_credits = {r: Delay(COLUMN_CREDIT_DELAY) for r in rows}
     wants = Delay(WANT_DELAY)
     broadcast = collections.deque()
+    holder_counts = collections.deque()
     output = Output(rows, rule)
     counts = collections.Counter()
     sent = []
@@ -522,22 +588,39 @@ def run(senders, output_port, rule, length, cycles, warmup, scale=None, off=None
                     if f.source in last_head:
                         metrics["gap"] = max(metrics["gap"], now - last_head[f.source])
                     last_head[f.source] = now
-        if rule in VIRTUAL and now >= warmup:
+        if rule in VIRTUAL and rule != "VC" and now >= warmup:
             fronts = [output.buffers[r][0].stamp for r in rows if output.buffers[r]]
             if fronts:
                 metrics["spread"] = max(metrics["spread"], max(fronts) - min(fronts))
         if rule in ("R2", "R2pulse"):
             wants.send(now, output.wants())
-        broadcast.append(output.last_stamp // BROADCAST_STEP * BROADCAST_STEP)
-        system_time = broadcast.popleft() if len(broadcast) > BROADCAST_DELAY else 0
-        if rule not in ("R4", "R4in", "R4out"):
+        if rule == "VC":
+            broadcast.append(tuple(s // BROADCAST_STEP * BROADCAST_STEP for s in output.class_stamp))
+            system_time = broadcast.popleft() if len(broadcast) > BROADCAST_DELAY else (0,) * 4
+        else:
+            broadcast.append(output.last_stamp // BROADCAST_STEP * BROADCAST_STEP)
+            system_time = broadcast.popleft() if len(broadcast) > BROADCAST_DELAY else 0
+        if rule not in SELF_CLOCKED:
             system_time = None
+
+        # inputs holding each class, gathered per row and sent back with the clock
+        holders = None
+        if rule in COUNTED:
+            pairs = {(p, c) for p in senders for c in inputs[p].holds()}
+            for r in rows if rule == "R4n" else ():
+                pairs |= {(f.source, f.sclass) for q in switches[r].queues.values() for f in q}
+                pairs |= {(f.source, f.sclass) for f in output.buffers[r]}
+            held = [0] * 4
+            for _, c in pairs:
+                held[c] += 1
+            holder_counts.append(held)
+            holders = holder_counts.popleft() if len(holder_counts) > COUNT_DELAY + BROADCAST_DELAY else [1] * 4
 
         # subswitches, row buses, partners
         for r in rows:
             switches[r].step(now, columns[r], row_credits)
         for p in senders:
-            inputs[p].step(now, row_buses[p], input_credits[p], system_time)
+            inputs[p].step(now, row_buses[p], input_credits[p], system_time, holders)
             if off is None or p != off[0] or not off[1] <= now < off[2]:
                 partners[p].step(now, links[p])
 
@@ -545,7 +628,7 @@ def run(senders, output_port, rule, length, cycles, warmup, scale=None, off=None
     return counts, metrics
 
 
-def shares(counts, senders):
+def shares(counts, senders, expect=None):
     """Class share over target, and per-input share over an equal share within each class."""
     total = sum(counts.values())
     classes = sorted({c for cl in senders.values() for c in cl})
@@ -554,7 +637,8 @@ def shares(counts, senders):
     input_ratio = {}
     for c in classes:
         got = sum(v for (p, k), v in counts.items() if k == c)
-        class_ratio[c] = got / total / (WEIGHTS[c] / weight_sum)
+        target = expect[c] if expect else WEIGHTS[c] / weight_sum
+        class_ratio[c] = got / total / target
         members = [p for p, cl in senders.items() if c in cl]
         for p in members:
             input_ratio[(p, c)] = counts[(p, c)] / (got / len(members)) if got else 0.0
@@ -562,6 +646,8 @@ def shares(counts, senders):
 
 
 PLACEMENTS = {}
+SENDER_SETS = {}
+EXPECTED = {}
 
 
 def placement_senders(spec):
@@ -576,22 +662,44 @@ def placement_senders(spec):
 
 
 def load_placements(path):
-    """One placement a line, name then output, a, b and c; # starts a comment."""
+    """One case a line, # starts a comment. Either name, output, a, b and c, or name, output
+    and PORT/CLASSES for every sender (2/03 sends classes 0 and 3 from port 2), then
+    optionally expect=CLASS:FRACTION,... to replace the class shares by weight."""
     names = []
     for line in open(path):
         fields = line.split("#")[0].split()
         if not fields:
             continue
         name, ports = fields[0], fields[1:]
-        PLACEMENTS[name] = ":".join(ports)
-        placement_senders(PLACEMENTS[name])
+        if all(f.isdigit() for f in ports):
+            PLACEMENTS[name] = ":".join(ports)
+            placement_senders(PLACEMENTS[name])
+        else:
+            senders = {}
+            for field in ports[1:]:
+                if field.startswith("expect="):
+                    pairs = (item.split(":") for item in field[len("expect="):].split(","))
+                    EXPECTED[name] = {int(c): eval_fraction(f) for c, f in pairs}
+                    continue
+                port, classes = field.split("/")
+                senders[int(port)] = [int(c) for c in classes]
+            if len(senders) < 2 or not all(0 <= p < ROWS * COLUMNS for p in senders):
+                raise ValueError(f"case {name}: want OUTPUT then two or more PORT/CLASSES")
+            SENDER_SETS[name] = (senders, int(ports[0]))
         names.append(name)
     return names
+
+
+def eval_fraction(text):
+    top, _, bottom = text.partition("/")
+    return int(top) / int(bottom or 1)
 
 
 def case_senders(name):
     if name in PLACEMENTS:
         return placement_senders(PLACEMENTS[name])
+    if name in SENDER_SETS:
+        return SENDER_SETS[name]
     if ":" in name:
         return placement_senders(name)
     if name == "case1":
@@ -615,7 +723,7 @@ def summary(rule, case, length, cycles, warmup, scale=None):
     if scale is None:
         scale = sum(WEIGHTS[c] for cl in senders.values() for c in cl)
     counts, metrics = run(senders, output_port, rule, length, cycles, warmup, scale)
-    class_ratio, input_ratio = shares(counts, senders)
+    class_ratio, input_ratio = shares(counts, senders, EXPECTED.get(case))
     worst = max(abs(v - 1) for v in list(class_ratio.values()) + list(input_ratio.values()))
     return {"rule": rule, "case": case, "length": length, "classes": class_ratio,
             "low": min(input_ratio.values()), "high": max(input_ratio.values()),
@@ -638,7 +746,7 @@ def table(rules, cases, lengths, cycles, warmup, jobs):
 
 
 def main():
-    global BROADCAST_DELAY, BROADCAST_STEP, WANT_DELAY
+    global BROADCAST_DELAY, BROADCAST_STEP, WANT_DELAY, COUNT_DELAY, SWEEP
     parser = argparse.ArgumentParser()
     parser.add_argument("--rule", default="present", choices=RULES)
     parser.add_argument("--case", default="case1", help="a named case, a name from --placements, or OUT:A:B:C")
@@ -652,9 +760,13 @@ def main():
     parser.add_argument("--off", default=None, help="port:start:end, the partner sends nothing in between")
     parser.add_argument("--broadcast-delay", type=int, default=BROADCAST_DELAY)
     parser.add_argument("--broadcast-step", type=int, default=BROADCAST_STEP)
+    parser.add_argument("--count-delay", type=int, default=COUNT_DELAY,
+                        help="cycles from an input's class bits to the output's count, before the broadcast")
+    parser.add_argument("--sweep", type=int, default=SWEEP, help="cycles between two stamp compares of one input")
     parser.add_argument("--rules", default=",".join(RULES))
     parser.add_argument("--cases", default=None, help="the six named cases, or the placements' names if given")
-    parser.add_argument("--placements", default=None, help="file of named placements, as OUT:A:B:C")
+    parser.add_argument("--placements", default=None,
+                        help="comma-separated files of named cases, as OUT:A:B:C or OUTPUT PORT/CLASSES ...")
     parser.add_argument("--hotspot-cycles", type=int, default=30000)
     parser.add_argument("--jobs", type=int, default=3)
     args = parser.parse_args()
@@ -662,10 +774,12 @@ def main():
     BROADCAST_DELAY = args.broadcast_delay
     BROADCAST_STEP = args.broadcast_step
     WANT_DELAY = args.want_delay
+    COUNT_DELAY = args.count_delay
+    SWEEP = args.sweep
     off = tuple(int(x) for x in args.off.split(":")) if args.off else None
     cases = "case1,case1swap,case2,hotspot,hotspot4,rowsizes"
     if args.placements:
-        cases = ",".join(load_placements(args.placements))
+        cases = ",".join(name for path in args.placements.split(",") for name in load_placements(path))
     if args.cases:
         cases = args.cases
 
@@ -679,7 +793,7 @@ def main():
     if scale is None:
         scale = sum(WEIGHTS[c] for cl in senders.values() for c in cl)
     counts, metrics = run(senders, output_port, args.rule, args.length, args.cycles, args.warmup, scale, off)
-    class_ratio, input_ratio = shares(counts, senders)
+    class_ratio, input_ratio = shares(counts, senders, EXPECTED.get(args.case))
     low = min(input_ratio.values())
     high = max(input_ratio.values())
     classes = " ".join(f"c{c}={v:.3f}" for c, v in class_ratio.items())
