@@ -1174,19 +1174,19 @@ share a row. Each line was run once by ``scripts/run_tests.sh`` on the
      - result
    * - ``share_mixed_column_c_row_first``, 1- and 4-flit packets
      - 1.000
-     - a 0.200 in both classes, b and c 1.800
-     - fails (known failure)
+     - 1.000
+     - passes
    * - ``share_mixed_column_b_row_first``, 1- and 4-flit packets
      - 1.000
      - 1.000
      - passes
    * - ``share_mixed_column_shared_row``, 1-flit packets
-     - class 0 1.029, class 3 0.771
-     - a 0.514 in both classes, b 1.543, c 1.028
+     - class 0 1.016, class 3 0.871
+     - a 0.581 in both classes, b 1.451, c 1.161
      - fails (known failure)
    * - ``share_mixed_column_shared_row``, 4-flit packets
-     - class 0 1.047, class 3 0.627
-     - a 0.419 and 0.418, b 1.675, c 0.836
+     - class 0 1.029, class 3 0.772
+     - a 0.514 and 0.516, b 1.543, c 1.028
      - fails (known failure)
 
 Register writes and heads in chosen cycles

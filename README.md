@@ -356,8 +356,7 @@ orders. Details are in `doc/implementation.rst`.
 | Timing at 450 MHz (`make synth`) | missed. The last complete run (commit def9d41, see "Synthesis and timing") gave the tile -2,223.8 ps in the switch slice, from a row buffer's count through the subswitch allocator's column-VC allocation, a path the next-owner change of the subswitch lengthened by about 1.7 ns (the switch slice was at -567.0 ps on commit b7bf02b); the input port -1,084.7, the row-bus arbiter -842.6, the subswitch allocator -903.4, the tile output -227.4, the output allocator -110.3 and the top -344.9 ps (`partner_ready` into the tile). The pick path of the input needs splitting into a pick and a grant cycle, which is not done |
 | Early reads of the input | the early read of a waiting open packet's front keeps the DR-2 follower at 34 cycles for 33 flits (35 without it, on `tb_ibuf_tile_stream`), but on the input port's unit synthesis it misses 450 MHz by 199.8 ps into `early_list_q` and 769.4 ps into `early_valid_q`, so it stands against the rule that a speculative read is kept only if it times |
 | DR-4, fair shares across rows, VCs and packet lengths | the next-owner choices now let the owner's own next head compete at the subswitch and the output, and switch allocation ranks by class, so the few-sender cases pass (`share_class_pair`, `share_class_per_input`, `share_lone_row`), but the 63-to-1 cases with uneven rows still miss: `hotspot_rows` 0.903 to 4.982, `hotspot_row_sizes` 0.806 to 1.615, `hotspot_mixed_lengths` 0.863 to 1.216 and `hotspot_two_vcs` 0.523 to 1.498 of an equal share against 0.95 to 1.05 (known failures). Ranking by virtual time (the architecture's Arbitration section) is not built, and `VTIME_SCALE` is stored and read back with no effect. |
-| Shares with two classes in one column-buffer queue | input a sends classes 0 and 3 on one VC, b class 0 and c class 3. With the row of c before the row of b, counting upward from the row of a, `share_mixed_column_c_row_first` gives a 0.200 of its share in each class and b and c 1.800, with exact class shares. With a and c in one row, `share_mixed_column_shared_row` gives class 3 0.771 (1-flit) and 0.627 (4-flit packets) of its weight share, and the inputs 0.514 to 1.543 and 0.418 to 1.675 of theirs. The target is 0.95 to 1.05 (known failures). With the rows of b and c swapped, `share_mixed_column_b_row_first` gives 1.000. Two causes were traced: the output's row deficits are one count per row and link VC, charged for flits of every class, and a class whose heads wait behind a flit of another class in a row or column buffer is not active, so it loses its quantum at a refill; the subswitch's switch tokens and round-robin pointers are also blind to class. The mend is not in this tree. An abstract cycle model of one output, `dv/unit/output_share_model/share_model.py` (run by hand, `--table`; not in CI), puts the class mix of a shared column-buffer queue at the subswitch, out of the output's reach. In it, per-class row deficits at the output, classes kept active while a head waits anywhere in a buffer, banked deficits and per-class requester counts each pass some of the 1-flit cases but leave case `c_row_first` at 0.667 and the shared row at 0.616 of a share with 4-flit packets, and some widen the four-class hotspot. Only ranking by a virtual stamp per input, output and class, advanced by length over the class weight and clamped to the last stamp the output sent, gave every case, the hotspots and rows of uneven size within 5% there; it is the rework of the architecture's ranking by virtual time, not yet built |
-| Output allocator with two classes in one column-buffer queue | `tb_output_alloc_mixed_row` (input a sends classes 0 and 3 in one row, b class 0 and c class 3, 8 flits queued behind each front) gives every sender 1.000 of its share with 1-flit packets in both row orders, and with 4-flit packets when the row of b comes first counting upward from the row of a. With 4-flit packets and the row of c first, a gets 0.666 of its share in each class and b and c 1.334 (known failure). Only two packets then queue behind the front of a, so its class-3 head is in view for three of its nine packets |
+| Shares with two classes in one column-buffer queue | input a sends classes 0 and 3 on one VC, b class 0 and c class 3. The output keeps its row deficits per row, link VC and class, and keeps a row in a class's rounds while its heads of that class wait behind a flit of another class, so with a, b and c in three rows `share_mixed_column_c_row_first` and `share_mixed_column_b_row_first` give every input 1.000 of its share with 1- and 4-flit packets. With a and c in one row, `share_mixed_column_shared_row` still misses: class 3 gets 0.871 (1-flit) and 0.772 (4-flit packets) of its weight share, and the inputs 0.581 to 1.451 and 0.514 to 1.543 of theirs, against 0.95 to 1.05 (known failure). There the class mix is set at the subswitch, where a and c share one column output. A subswitch change that keeps class activity, switch tokens and round robin per class (kept on its own branch, not in this tree) made the 1-flit line pass but left the 4-flit line at the same figures, failed its own 4- and 8-flit unit test, and took `hotspot_mixed_lengths` from 0.863 to 0.723 at its low end, so it was not merged. In the abstract cycle model of one output, `dv/unit/output_share_model/share_model.py` (run by hand, `--table`, `--placements`; not in CI), the deficit rules miss every 4-flit shared-row placement. Self-clocked stamps per input, output and class pass the 20 placements of `dv/tests/cases/share_mixed_placements.txt` but weight a class by its number of inputs, against the rule, in the cases of `dv/tests/cases/share_unequal_counts.txt`; only such stamps advanced by the class's count of waiting inputs over its weight (rule `R4ns`) passed every model case, and they need per-class counts fed back to every input. None of this is built |
 | DR-15 and DR-19, VC-1 past a stopped or slow VC-0 owner | `dr15_vc_past_stalled` 0.331, `dr15_stalled_column` 0.313, `dr15_slow_owner` 0.482 and `dr15_slow_column` 0.321 flits per cycle against 0.99 (known failures), and `tb_switch_stalled_owner` 0.333 on one switch slice (known failure). The stalled VC-0 packet owns its column VC, so it is not blocked and keeps every shared slot. The architecture's fix (shared slots only against downstream credits forwarded to the owner) is not built |
 | An owner that starts after a waiting packet of the same input | `tb_switch_waiting_first` streams 33 flits in 41 cycles against at most 37 (known failure), the price of letting whole waiting packets leave the input queue |
 | Row-front lift and stamp wrap | the stamps of heads behind a row-buffer front are compared, but not those behind a column-buffer front, and a head behind a front has no wait counter, so a wait past the 17-bit stamp's wrap (threshold plus 65,536 cycles) would read as not escalated there. Escalation is not sticky in this tree. `dr23_stamp_wrap` passes on it, so it does not show a wrap fault here, and at the pins it cannot tell a rank from an escalation. `escalation_row_slots` passes by 32 cycles on one seed |
