@@ -205,9 +205,11 @@ at 2,222 ps (450 MHz) with the budgets of `syn/klv.sdc`. The tile is
 synthesized as a whole with every unit kept and timed on its own, the
 register block alone, and the top with 64 tile and register-block models.
 
-The last complete `make synth` ran on commit def9d41, whose RTL is this
-tree's, in 120 minutes with three synthesis jobs on a loaded machine. Its
-figures:
+The last complete `make synth` ran on commit 0e34740, in 76 minutes with
+two synthesis jobs, and gave the same figures as the run before it on
+def9d41, whose RTL is the same. The output allocator and the tile output
+have changed since (per-class row deficits), and this tree has not been
+through a complete `make synth`. Its figures:
 
 | block | cells | area (um2) | macros | worst slack (ps) | flop to flop (ps) |
 |---|---|---|---|---|---|
@@ -245,7 +247,12 @@ by class, the switch slice missed by 567 ps and the subswitch allocator by
 or taken back. The input port misses by 1,085 ps from the input front's
 write control into the row-bus arbiter's error tails and the input buffer's
 list heads and tails, the row-bus arbiter by 843 ps from its list inputs,
-the tile output by 227 ps and the output allocator by 110 ps. The top misses
+the tile output by 227 ps and the output allocator by 110 ps. The output
+allocator of this tree, synthesized alone (`doc/implementation.rst`, "A unit
+alone"), has 63,436 cells, a worst slack of -14.8 ps from the
+`buffer_alloc_second_class` port and +312.2 ps flop to flop. The allocator
+before the change gave -34.3 ps and 37,323 cells in the same kind of run,
+so the per-class row deficits add about 70% to its cells. The top misses
 by 345 ps from the `partner_ready` pin into the tile. Before placement the
 reset tree is an ideal net with a budget of 700 ps for its buffers, taken
 from the layout run below (`doc/implementation.rst`, "Reset release").
@@ -353,10 +360,11 @@ orders. Details are in `doc/implementation.rst`.
 
 | issue | figure and reason |
 |---|---|
-| Timing at 450 MHz (`make synth`) | missed. The last complete run (commit def9d41, see "Synthesis and timing") gave the tile -2,223.8 ps in the switch slice, from a row buffer's count through the subswitch allocator's column-VC allocation, a path the next-owner change of the subswitch lengthened by about 1.7 ns (the switch slice was at -567.0 ps on commit b7bf02b); the input port -1,084.7, the row-bus arbiter -842.6, the subswitch allocator -903.4, the tile output -227.4, the output allocator -110.3 and the top -344.9 ps (`partner_ready` into the tile). The pick path of the input needs splitting into a pick and a grant cycle, which is not done |
+| Timing at 450 MHz (`make synth`) | missed. The last complete run (commit 0e34740, the RTL before the per-class row deficits, see "Synthesis and timing") gave the tile -2,223.8 ps in the switch slice, from a row buffer's count through the subswitch allocator's column-VC allocation, a path the next-owner change of the subswitch lengthened by about 1.7 ns (the switch slice was at -567.0 ps on commit b7bf02b); the input port -1,084.7, the row-bus arbiter -842.6, the subswitch allocator -903.4, the tile output -227.4, the output allocator -110.3 and the top -344.9 ps (`partner_ready` into the tile). The pick path of the input needs splitting into a pick and a grant cycle, which is not done |
 | Early reads of the input | the early read of a waiting open packet's front keeps the DR-2 follower at 34 cycles for 33 flits (35 without it, on `tb_ibuf_tile_stream`), but on the input port's unit synthesis it misses 450 MHz by 199.8 ps into `early_list_q` and 769.4 ps into `early_valid_q`, so it stands against the rule that a speculative read is kept only if it times |
 | DR-4, fair shares across rows, VCs and packet lengths | the next-owner choices now let the owner's own next head compete at the subswitch and the output, and switch allocation ranks by class, so the few-sender cases pass (`share_class_pair`, `share_class_per_input`, `share_lone_row`), but the 63-to-1 cases with uneven rows still miss: `hotspot_rows` 0.903 to 4.982, `hotspot_row_sizes` 0.806 to 1.615, `hotspot_mixed_lengths` 0.863 to 1.216 and `hotspot_two_vcs` 0.523 to 1.498 of an equal share against 0.95 to 1.05 (known failures). Ranking by virtual time (the architecture's Arbitration section) is not built, and `VTIME_SCALE` is stored and read back with no effect. |
 | Shares with two classes in one column-buffer queue | input a sends classes 0 and 3 on one VC, b class 0 and c class 3. The output keeps its row deficits per row, link VC and class, and keeps a row in a class's rounds while its heads of that class wait behind a flit of another class, so with a, b and c in three rows `share_mixed_column_c_row_first` and `share_mixed_column_b_row_first` give every input 1.000 of its share with 1- and 4-flit packets. With a and c in one row, `share_mixed_column_shared_row` still misses: class 3 gets 0.871 (1-flit) and 0.772 (4-flit packets) of its weight share, and the inputs 0.581 to 1.451 and 0.514 to 1.543 of theirs, against 0.95 to 1.05 (known failure). There the class mix is set at the subswitch, where a and c share one column output. A subswitch change that keeps class activity, switch tokens and round robin per class (kept on its own branch, not in this tree) made the 1-flit line pass but left the 4-flit line at the same figures, failed its own 4- and 8-flit unit test, and took `hotspot_mixed_lengths` from 0.863 to 0.723 at its low end, so it was not merged. In the abstract cycle model of one output, `dv/unit/output_share_model/share_model.py` (run by hand, `--table`, `--placements`; not in CI), the deficit rules miss every 4-flit shared-row placement. Self-clocked stamps per input, output and class pass the 20 placements of `dv/tests/cases/share_mixed_placements.txt` but weight a class by its number of inputs, against the rule, in the cases of `dv/tests/cases/share_unequal_counts.txt`; only such stamps advanced by the class's count of waiting inputs over its weight (rule `R4ns`) passed every model case, and they need per-class counts fed back to every input. None of this is built |
+| Inputs within a class in `hotspot_classes_split` | the test checks the class shares (1.000 of their weights) but prints the inputs' shares within each class without checking them. On this tree they are 0.922 to 1.028 of an equal share in classes 0 to 2 and 0.936 to 1.727 in class 3 (15 inputs), where the requirements' equal share within a class would need 0.95 to 1.05; the tree before gave 0.936 to 1.693 in class 3. Found while reading the logs, not traced, and no check was added |
 | DR-15 and DR-19, VC-1 past a stopped or slow VC-0 owner | `dr15_vc_past_stalled` 0.331, `dr15_stalled_column` 0.313, `dr15_slow_owner` 0.482 and `dr15_slow_column` 0.321 flits per cycle against 0.99 (known failures), and `tb_switch_stalled_owner` 0.333 on one switch slice (known failure). The stalled VC-0 packet owns its column VC, so it is not blocked and keeps every shared slot. The architecture's fix (shared slots only against downstream credits forwarded to the owner) is not built |
 | An owner that starts after a waiting packet of the same input | `tb_switch_waiting_first` streams 33 flits in 41 cycles against at most 37 (known failure), the price of letting whole waiting packets leave the input queue |
 | Row-front lift and stamp wrap | the stamps of heads behind a row-buffer front are compared, but not those behind a column-buffer front, and a head behind a front has no wait counter, so a wait past the 17-bit stamp's wrap (threshold plus 65,536 cycles) would read as not escalated there. Escalation is not sticky in this tree. `dr23_stamp_wrap` passes on it, so it does not show a wrap fault here, and at the pins it cannot tell a rank from an escalation. `escalation_row_slots` passes by 32 cycles on one seed |
