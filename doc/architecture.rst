@@ -7,7 +7,7 @@ from input ``i`` (row ``ri``, column ``ci``) to output ``o`` (row ``ro``,
 column ``co``) takes this path:
 
 #. the input buffer of ``i``,
-#. the row bus of row ``ri``, which reaches every tile of the row,
+#. the row bus of ``i``, one of eight in row ``ri``, which reaches every tile of the row,
 #. row buffer ``ci`` in tile ``(ri, co)``,
 #. the subswitch of tile ``(ri, co)``, to its column output ``ro``,
 #. the column channel down column ``co``,
