@@ -109,18 +109,13 @@ line's measured CPU time plus 120 s.
 
 | run (clean clone, empty `HOME`, 23 December 2026) | wall time | CPU time (user and system) | result |
 |---|---|---|---|
-| `bash .ci/run`, all 8 cores of the development machine, commit 4e293d6 (this tree's RTL, before the six mixed-column share lines were added), with a synthesis running beside it | 38 min 22 s | 14,948 s | `161 passed, 0 failed`, 13 known failures run |
+| `bash .ci/run`, all 8 cores of the development machine, commit dfb7743 (this tree's RTL; later commits change only README.md and doc/) | 37 min 58 s | 14,963 s | `167 passed, 0 failed`, 15 known failures run |
 
 The CPU time of its steps, from the `ci: cpu` lines: testbench build with
-an empty ccache 2,525 s, `make formal` 731 s, `make lint` 45 s, `make elab`
-38 s, unit testbenches 1,386 s, unit mutant rows 861 s, the narrow-stamp
-reduced build and its list 304 s, and the regression of 88 lines 9,055 s,
-of which the nine 63-to-1 share lines took 470 to 660 s each. The
-synthesis beside it inflates these figures: the same share lines took
-about 400 s in the idle run of the tree before. The six mixed-column lines added after that run took 119 to 172 s of CPU
-each when measured alone. A `bash .ci/run` of this tree was started on a
-loaded machine and had not finished when these figures were written. A
-two-core run of this tree has not been made (see the known issues).
+an empty ccache 2,361 s, `make formal` 659 s, `make lint` 47 s, `make elab`
+37 s, unit testbenches 1,296 s, unit mutant rows 914 s, the narrow-stamp
+reduced build and its list 212 s, and the regression of 94 lines 9,433 s.
+A two-core run of this tree has not been made (see the known issues).
 
 The second seeds and adaptive-on copies of
 `dv/tests/cases/regression_extra.list` (`make regress-extra`) and the
@@ -141,8 +136,8 @@ another target.
 | zero-load head latency, worst port pair, adaptive off and on (DR-16) | at most 16 cycles | 13 cycles in both | `latency`, `dr13_latency` |
 | zero-load latency of the pairs where a UGAL decision is taken | at most 16 cycles | 13 cycles | `adaptive_latency` |
 | uniform random 8-flit traffic, accepted flits per port per cycle, adaptive off and on | at least 0.87 | 0.905 and 0.904 | `uniform_random`; lost cycles in `make probe` |
-| 16 terminals to one remote group, minimal link at quarter-rate credits, adaptive on over off | at least 4 times | 42.3 times | `adaptive_target` |
-| the same with 4 groups programmed (DR-18) | at least 4 times | 7.11 times | `adaptive_target_4groups` |
+| 16 terminals to one remote group, minimal link at quarter-rate credits, adaptive on over off | at least 4 times | 35.1 times | `adaptive_target` |
+| the same with 4 groups programmed (DR-18) | at least 4 times | 7.29 times | `adaptive_target_4groups` |
 | progressive switch to non-minimal at the first local hop | every eligible packet | all of them | `adaptive_progressive` |
 | intra-group packets sent non-minimally under a terminal hotspot (DR-3) | 0 | 0 | `dr3_terminal_hotspot` |
 | ordered flows moved with adaptive routing on (DR-6) | 0 | 0 | `dr6_adaptive` |
@@ -173,7 +168,7 @@ waits"):
 | figure | target | measured | test (`make test`) |
 |---|---|---|---|
 | each input's share, one VC | 0.95 to 1.05 of an equal share | 0.998 to 1.003 | `hotspot_fair` |
-| each class's share, four classes on every input, weights 8:4:2:1 | 0.95 to 1.05 of its weight | 0.972 to 1.006 | `hotspot_classes` |
+| each class's share, four classes on every input, weights 8:4:2:1 | 0.95 to 1.05 of its weight | 0.974 to 1.006 | `hotspot_classes` |
 | the same with one class per input | 0.95 to 1.05 of its weight | 1.000 to 1.000 | `hotspot_classes_split` |
 | each input's share with inputs alone on their VC in their row (DR-4) | 0.95 to 1.05 of an equal share | 0.903 to 4.982, missed | `hotspot_rows` (known failure) |
 | rows of 1 to 8 senders on random levels, 36 inputs (DR-4) | 0.95 to 1.05 of an equal share | 0.806 to 1.615, missed | `hotspot_row_sizes` (known failure) |
@@ -181,7 +176,7 @@ waits"):
 | one row of 33-flit senders among 1-flit senders (DR-20) | 0.95 to 1.05 of an equal share | 0.998 to 1.019 | `hotspot_long_row` |
 | 31 inputs on two VCs, 32 on one (DR-21) | 0.95 to 1.05 of an equal share | 0.523 to 1.498, missed | `hotspot_two_vcs` (known failure) |
 | 1-flit packets at the reset threshold (DR-22) | 0.95 to 1.05 of an equal share | 1.000 to 1.000 | `hotspot_one_flit` |
-| longest head wait at the reset threshold 32,768, 8- and 33-flit packets | at most 32,832 cycles | 14,472 and 25,256 | `hotspot_age_default` |
+| longest head wait at the reset threshold 32,768, 8- and 33-flit packets | at most 32,832 cycles | 13,824 and 28,391 | `hotspot_age_default` |
 | longest head wait at the minimum threshold 2,176, 8- and 33-flit packets | at most 2,240 cycles | 1,129 and 2,195 | `hotspot_age_min` |
 | head held at its input and then at its output, minimum threshold | at most 2,240 cycles | 2,198 | `age_two_points` |
 | head waiting for a link VC or a column VC held by a slow class-3 owner | at most 2,240 cycles | 2,200 and 2,204 | `age_slow_owner` |
@@ -194,7 +189,7 @@ Shorter share tests put a few senders on one output for 5,000 cycles:
 | figure | target | measured | test (`make test`) |
 |---|---|---|---|
 | class 0 on one input and class 3 on another, in one row and in two rows, 1- and 8-flit packets | 0.95 to 1.05 of each class's weight share | 0.997 to 1.001 | `share_class_pair` |
-| 63 inputs, input `p` in class `p % 4`, 1-flit packets | 0.95 to 1.05 of each class's weight share | 0.994 to 1.007 | `share_class_per_input` |
+| 63 inputs, input `p` in class `p % 4`, 1-flit packets | 0.95 to 1.05 of each class's weight share | 0.994 to 1.003 | `share_class_per_input` |
 | one input alone in its row against six in another row (DR-4) | 0.95 to 1.05 of an equal share | 1.000 to 1.001 | `share_lone_row` |
 
 ### Synthesis and timing
@@ -378,4 +373,4 @@ orders. Details are in `doc/implementation.rst`.
 | `make regress-extra`, `make mutants-top` | not run on this tree |
 | Arrival order across service classes | packets of different service classes on one input VC may pass each other, as the interface specification states; `+ORDER_PER_VC` makes the scoreboard check the stricter order |
 | `GROUP_COUNT` lowered under traffic | `route_reg_group_count` checks a raise only. An intermediate group drawn under the old count can stay held after a decrease, and the reference model's rule that the intermediate group is below `GROUP_COUNT` would then reject an exit that the draw rules allow, so the specification does not yet say which is meant |
-| CI on two cores | not run on this tree. The clean-clone run here used 14,948 s of CPU on 8 cores with a synthesis beside it, which inflates CPU time; the last idle 8-core run, of the tree before, used 12,213 s, and a two-core run of 7,069 s took 60 minutes. This tree adds the age probe on eight lines and 14 short lines, so a two-core run was expected to take about 115 minutes, and the six mixed-column share lines add about 800 s of CPU, which puts a two-core run near or over the 120-minute limit. It has not been cut down yet |
+| CI on two cores | not run on this tree. The clean-clone run here used 14,963 s of CPU on 8 cores; a two-core run of the tree of 7,069 s took 60 minutes. At that rate this tree's CPU time puts a two-core run near or over the 120-minute limit. It has not been cut down yet |
