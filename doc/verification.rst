@@ -1189,6 +1189,70 @@ share a row. Each line was run once by ``scripts/run_tests.sh`` on the
      - a 0.514 and 0.516, b 1.543, c 1.028
      - fails (known failure)
 
+Equal shares within a class
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four more tests check that every input of one class gets an equal part of
+that class's flits at the output, whatever its row, the population of its
+row, its VCs and its packet lengths. Each test writes ``VTIME_SCALE`` with
+the number of senders over APB and reads it back before the traffic starts.
+The setup is that of ``share_class_pair``. The output is a random port, and the
+rows of the senders are drawn from the seed and differ from each other. The
+flits are counted for 10,000 cycles after 1,000 cycles of warm-up, and for
+20,000 cycles after 2,000 where one sender has 33-flit packets, so that a
+33-flit packet cut at either edge of the window moves a count by 0.3%.
+Each share must be within 0.95 to 1.05 of the value below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - senders, class 0 on VC 0 unless given
+     - expected share
+   * - ``share_vtime_lengths``
+     - input a sends 1-flit and input b 33-flit packets, in one row or in
+       two rows (a line each, picked by ``+SHARE_ROWS``)
+     - a and b 1/2 each
+   * - ``share_vtime_rows``
+     - one input alone in its row and three in another, 8-flit packets
+     - each 1/4
+   * - ``share_vtime_two_vcs``
+     - a and b are local ports in two rows. Input a sends on arrival levels 0
+       and 3 at once, which stay its output VCs at the terminal output, and
+       b on level 0. 8-flit packets.
+     - a and b 1/2 each
+   * - ``share_vtime_classes``
+     - class 0 from inputs a and b, class 3 from inputs c and d, with a and
+       c in one row and b and d in two others, 1-flit packets
+     - class 0 8/9 (a and b 4/9 each), class 3 1/9 (c and d 1/18 each)
+
+Each line was run once by ``scripts/run_tests.sh`` on the 64-port testbench
+of this tree, whose arbiters do not rank by virtual time yet. The figures
+are the lowest and highest share of an input against its expected share
+(and, for ``share_vtime_classes``, of a class against its weight share):
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - measured
+     - result
+   * - ``share_vtime_lengths``, one row
+     - 1-flit input 0.087, 33-flit input 1.913
+     - fails (known failure)
+   * - ``share_vtime_lengths``, two rows
+     - 1-flit input 0.059, 33-flit input 1.941
+     - fails (known failure)
+   * - ``share_vtime_rows``
+     - 0.998 to 1.002
+     - passes
+   * - ``share_vtime_two_vcs``
+     - input on two VCs 1.334, input on one VC 0.666
+     - fails (known failure)
+   * - ``share_vtime_classes``
+     - classes 1.000 to 1.001, inputs 0.999 to 1.001
+     - passes
+
 Register writes and heads in chosen cycles
 ------------------------------------------
 

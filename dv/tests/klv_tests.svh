@@ -51,6 +51,7 @@
 `include "test_hotspot_shares.svh"
 `include "test_dr23_stamp_wrap.svh"
 `include "test_output_shares.svh"
+`include "test_vtime_shares.svh"
 `include "test_link_dead_write.svh"
 `include "test_route_reg_timing.svh"
 
@@ -135,6 +136,10 @@
 `KLV_TEST(share_mixed_column_c_row_first)
 `KLV_TEST(share_mixed_column_b_row_first)
 `KLV_TEST(share_mixed_column_shared_row)
+`KLV_TEST(share_vtime_lengths)
+`KLV_TEST(share_vtime_rows)
+`KLV_TEST(share_vtime_two_vcs)
+`KLV_TEST(share_vtime_classes)
 `KLV_TEST(link_dead_write_sweep)
 `KLV_TEST(link_dead_write_live)
 `KLV_TEST(route_reg_router_id)
