@@ -1253,6 +1253,92 @@ are the lowest and highest share of an input against its expected share
      - classes 1.000 to 1.001, inputs 0.999 to 1.001
      - passes
 
+One class per input, two classes in one row
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two more tests send one class from every input, so no link partner chooses
+between classes, and still put two classes into one column-buffer queue.
+Input x0 sends class 0 and x3 class 3 from one row, and y3 sends class 3
+from another. In ``share_split_classes_two_rows`` class 0 should then get
+8/9 of the output and x3 and y3 1/18 each. ``share_split_classes_three_rows``
+adds z0, which sends class 0 from a third row, so x0 and z0 should get 4/9
+each and x3 and y3 1/18 each. The setup, window and pass rule are those of
+the mixed-column tests. ``+SHARE_OUTPUT`` picks the placement at that output
+and ``+SHARE_FLITS`` the packet length, and every placement has a line with
+1-flit and a line with 4-flit packets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - output (row)
+     - x0, x3, y3 and z0 (row)
+   * - ``share_split_classes_two_rows``
+     - 37 (4)
+     - 23 (2), 20 (2), 6 (0)
+   * - ``share_split_classes_two_rows``
+     - 14 (1)
+     - 10 (1), 11 (1), 43 (5)
+   * - ``share_split_classes_two_rows``
+     - 27 (3)
+     - 37 (4), 39 (4), 4 (0)
+   * - ``share_split_classes_two_rows``
+     - 53 (6)
+     - 21 (2), 19 (2), 38 (4)
+   * - ``share_split_classes_two_rows``
+     - 17 (2)
+     - 13 (1), 9 (1), 4 (0)
+   * - ``share_split_classes_two_rows``
+     - 54 (6)
+     - 52 (6), 51 (6), 16 (2)
+   * - ``share_split_classes_three_rows``
+     - 30 (3)
+     - 36 (4), 35 (4), 42 (5), 0 (0)
+
+``hotspot_class_per_input`` is the 63-to-1 hotspot with input ``p`` in class
+``p % 4`` and 1-flit packets. It counts 100,000 cycles after 3,000 cycles of
+warm-up, and the output's partner grants 256 credits per VC. Each class must
+be within 5% of its weight share, and each input within 0.95 to 1.05 of an
+equal share among the inputs of its class. Class ``out % 4`` of output
+``out`` has 15 inputs and the others 16. ``+HOTSPOT_OUTPUT`` picks the output
+and ``+CLASS_WEIGHTS`` the weights. Its lines use outputs 41, 12, 48 and 40
+with the reset weights, and output 7 with weights 2, 10, 5 and 11.
+``hotspot_classes_split`` deals the classes out differently and checks the
+class shares only.
+
+Each line was run once by ``scripts/run_tests.sh`` on the 64-port testbench
+of this tree, which gave these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - classes, of their weight share
+     - inputs, of their share
+     - result
+   * - ``share_split_classes_two_rows``, 1-flit packets, each placement
+     - class 0 0.900, class 3 1.800
+     - x0 0.900, x3 and y3 1.800
+     - fails (known failure)
+   * - ``share_split_classes_two_rows``, 4-flit packets, each placement
+     - class 0 0.818, class 3 2.455 to 2.456
+     - x0 0.818, x3 1.636 to 1.638, y3 3.274
+     - fails (known failure)
+   * - ``share_split_classes_three_rows``, 1-flit packets
+     - 1.000
+     - x0 0.666, x3 0.667, y3 and z0 1.334
+     - fails (known failure)
+   * - ``share_split_classes_three_rows``, 4-flit packets
+     - 1.000
+     - 1.000
+     - passes
+   * - ``hotspot_class_per_input``, each output
+     - 1.000
+     - 0.789 to 1.680 of an equal share in the class. The input of class
+       ``out % 4`` in the output's row gets 1.618 to 1.680, and its
+       row-mates 0.789 to 0.937
+     - fails (known failure)
+
 Register writes and heads in chosen cycles
 ------------------------------------------
 

@@ -238,6 +238,83 @@ function automatic void hs_check_classes(input string name, input int weight[NUM
   end
 endfunction
 
+// Each sender's share of every class it sends against an equal share among the senders of
+// that class
+function automatic void hs_check_within_classes(input string name);
+  int members[NUM_SCLASSES];
+  real ratio;
+  real low;
+  real high;
+  int low_port;
+  int low_class;
+  int high_port;
+  int high_class;
+  string line;
+
+  for (int c = 0; c < NUM_SCLASSES; c++) begin
+    members[c] = 0;
+    for (int p = 0; p < NUM_PORTS; p++) members[c] += int'(hs_sender[p] && hs_offers[p][c]);
+  end
+
+  low = 1.0e9;
+  high = 0.0;
+  low_port = -1;
+  low_class = -1;
+  high_port = -1;
+  high_class = -1;
+  for (int row = 0; row < TILE_ROWS; row++) begin
+    line = $sformatf("%s: row %0d, input/class and share of an equal share in the class:", name,
+                     row);
+    for (int col = 0; col < TILE_COLS; col++) begin
+      int p;
+      p = row * TILE_COLS + col;
+      if (!hs_sender[p]) continue;
+      for (int c = 0; c < NUM_SCLASSES; c++) begin
+        if (!hs_offers[p][c]) continue;
+        ratio = (hs_flits_class[c] == 0) ? 0.0 :
+                real'(hs_flits_from_class[p][c]) * real'(members[c]) / real'(hs_flits_class[c]);
+        line = {line, $sformatf(" %0d/%0d %0.3f", p, c, ratio)};
+        if (ratio < low) begin
+          low = ratio;
+          low_port = p;
+          low_class = c;
+        end
+        if (ratio > high) begin
+          high = ratio;
+          high_port = p;
+          high_class = c;
+        end
+      end
+    end
+    $display("%s", line);
+  end
+
+  for (int c = 0; c < NUM_SCLASSES; c++) begin
+    real member_low;
+    real member_high;
+    if (members[c] == 0) continue;
+    member_low = 1.0e9;
+    member_high = 0.0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!hs_sender[p] || !hs_offers[p][c]) continue;
+      ratio = (hs_flits_class[c] == 0) ? 0.0 :
+              real'(hs_flits_from_class[p][c]) * real'(members[c]) / real'(hs_flits_class[c]);
+      if (ratio < member_low) member_low = ratio;
+      if (ratio > member_high) member_high = ratio;
+    end
+    $display("%s: class %0d, %0d inputs, %0d flits, each %0.3f to %0.3f of an equal share", name,
+             c, members[c], hs_flits_class[c], member_low, member_high);
+  end
+
+  tb_figure({name, "_min_share_in_class"}, low, ">=", 1.0 - HotspotTolerance);
+  tb_figure({name, "_max_share_in_class"}, high, "<=", 1.0 + HotspotTolerance);
+  if (hs_flits_total == 0 || low < 1.0 - HotspotTolerance || high > 1.0 + HotspotTolerance) begin
+    hs_failures.push_back($sformatf(
+        "%s: input %0d has %0.3f of an equal share in class %0d and input %0d %0.3f in class %0d",
+        name, low_port, low, low_class, high_port, high, high_class));
+  end
+endfunction
+
 // Longest head wait from the input-queue front, as the age probe took it since
 // age_wait_start, against the threshold plus 64 cycles. Returns the miss, or "" when the
 // bound holds.

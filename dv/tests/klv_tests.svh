@@ -52,6 +52,7 @@
 `include "test_dr23_stamp_wrap.svh"
 `include "test_output_shares.svh"
 `include "test_vtime_shares.svh"
+`include "test_split_class_shares.svh"
 `include "test_link_dead_write.svh"
 `include "test_route_reg_timing.svh"
 
@@ -140,6 +141,9 @@
 `KLV_TEST(share_vtime_rows)
 `KLV_TEST(share_vtime_two_vcs)
 `KLV_TEST(share_vtime_classes)
+`KLV_TEST(share_split_classes_two_rows)
+`KLV_TEST(share_split_classes_three_rows)
+`KLV_TEST(hotspot_class_per_input)
 `KLV_TEST(link_dead_write_sweep)
 `KLV_TEST(link_dead_write_live)
 `KLV_TEST(route_reg_router_id)
