@@ -3,9 +3,11 @@
 
 import argparse
 import collections
+import random
 import sys
 
 WEIGHTS = [8, 4, 2, 1]
+RESET_WEIGHTS = list(WEIGHTS)
 ROWS = 8
 COLUMNS = 8
 
@@ -22,6 +24,12 @@ WANT_DELAY = 6
 ROW_CAP = 2
 BROADCAST_DELAY = 8
 BROADCAST_STEP = 1
+VTIME_SCALE = 63
+VTIME_LEAD_MAX = 4096
+VRANK_SHIFT = 3
+VRANK_LOW = -512
+VRANK_HIGH = 511
+MIXED_LENGTHS = (1, 33)
 
 # present  class deficits everywhere, one row deficit per row at the output
 # R1       row deficits per (row, class), a class stays active while a head of it is in a column buffer
@@ -46,6 +54,17 @@ BROADCAST_STEP = 1
 #          the rows and sent back with the clock; R4nq counts only packets still at the input,
 #          R4ns also an input whose stamp for the class is ahead of the clock, R4nv only the latter;
 #          the stamp compare is swept over the 64 outputs, so each bit is refreshed every 64 cycles
+# VT       stamps per input, output and class from the global clock T, S = max(T, V) as the head
+#          leaves the input, V = min(S + length x K, T + 4096), rank (S - T) >> 3 within -512..511;
+#          class deficits above the rank at the subswitch and the output, the subswitch's as in
+#          present, the output's with a class active while a head of it is anywhere in a
+#          column-buffer queue, refilled to min(D + W, W), an absent class paying back W a refill;
+#          no row deficits; the input picks by class deficits; VT1 shares one stamp among the classes
+# VTs      VT with a clock per class, the stamp of the output's last sent flit of that class, in
+#          place of T at the input, in the lead bound and in every rank
+# VTn      VT with the advance length x (sum of W over the classes held) x n[c] / W[c], n[c] as in
+#          R4n, in fractions of a cycle, ranks across classes and no class deficits at the
+#          subswitch or the output; VTn-out keeps the output's class deficits
 RANKED = ("R4cls", "V1", "V1h", "VC")
 HIDDEN = ("R4cls", "V1h", "VC")
 COUNTED = ("R4n", "R4nq", "R4ns", "R4nv")
@@ -58,7 +77,10 @@ BANKED = tuple(f"R1b{b}{point}" for b in ("2W", "64", "256") for point in ("", "
 RULES = ("present", "R1", "R2", "R2pulse", "R3", "R3fan", "R3out", "R4", "R4in", "R4out") + BANKED + (
     "subfix", "R1+subfix", "R1b64-out+subfix", "R1b256-out+subfix", "R1b64-sub+R1")
 RULES += tuple(r + "L" for r in ("R1", "R1b64", "R1b256", "R1b64-out", "R1+subfix", "R1b64-out+subfix"))
-RULES += COUNTED + RANKED
+GLOBAL_CLOCK = ("VT", "VT1", "VTs", "VTn", "VTn-out")
+CLASS_CLOCKED = ("VTs",)
+WEIGHED = ("VTn", "VTn-out")
+RULES += COUNTED + RANKED + GLOBAL_CLOCK
 
 
 def output_mode(rule):
@@ -136,6 +158,18 @@ class Deficits:
             elif self.count[k] > 0:
                 self.count[k] = 0
 
+    def refill_capped(self, active):
+        """Refill to at most W; an absent class drops a credit and pays back W of a debt."""
+        if not active or any(self.count[k] > 0 for k in active):
+            return
+        for k in self.count:
+            if k in active:
+                self.count[k] = min(self.count[k] + self.weight(k), self.weight(k))
+            elif self.count[k] > 0:
+                self.count[k] = 0
+            else:
+                self.count[k] = min(self.count[k] + self.weight(k), 0)
+
     def bank(self, live, ready, limit):
         """Live keys take their quantum whenever no key that can be served now is positive."""
         if not ready or any(self.count[k] > 0 for k in ready):
@@ -149,6 +183,10 @@ class Deficits:
 
     def charge(self, k):
         self.count[k] = max(self.floor, self.count[k] - 1)
+
+
+def vtime_rank(stamp, clock):
+    return max(VRANK_LOW, min(VRANK_HIGH, int((stamp - clock) // (1 << VRANK_SHIFT))))
 
 
 def round_robin(candidates, pointer, size):
@@ -170,6 +208,12 @@ class Partner:
         self.current = None
         self.left = 0
         self.credits = INPUT_BUFFER
+        self.draw = random.Random(port)
+
+    def packet_length(self):
+        if self.length:
+            return self.length
+        return self.draw.choice(MIXED_LENGTHS)
 
     def step(self, now, link):
         if self.credits == 0:
@@ -179,9 +223,10 @@ class Partner:
             picks = [(self.deficits.positive(c), c) for c in self.classes]
             self.current = round_robin(picks, self.pointer, 4)
             self.pointer = self.current
-            self.left = self.length
+            self.left = self.packet_length()
+            self.size = self.left
         c = self.current
-        flit = Flit(self.port, c, self.left == self.length, self.left == 1, self.length)
+        flit = Flit(self.port, c, self.left == self.size, self.left == 1, self.size)
         self.left -= 1
         self.deficits.charge(c)
         self.credits -= 1
@@ -191,8 +236,9 @@ class Partner:
 class Input:
     """Input buffer with one list per class, and the row-bus packet and flit pick."""
 
-    def __init__(self, port, rule, virtual):
+    def __init__(self, port, rule, virtual, scale=None):
         self.port = port
+        self.scale = scale
         self.rule = rule
         self.lists = [collections.deque() for _ in range(4)]
         self.deficits = Deficits(range(4), lambda c: WEIGHTS[c])
@@ -256,7 +302,17 @@ class Input:
         if not self.lists[c] or self.row_credits == 0:
             return
         flit = self.lists[c].popleft()
-        if self.virtual:
+        if self.rule in GLOBAL_CLOCK and flit.head:
+            key = 0 if self.rule == "VT1" else c
+            clock = system_time[c] if self.rule in CLASS_CLOCKED else now
+            step = self.scale
+            if self.rule in WEIGHED:
+                present = [k for k in range(4) if holders[k]]
+                step = sum(WEIGHTS[k] for k in present) * max(1, holders[c]) / WEIGHTS[c]
+            start = max(clock, self.stamp[key])
+            self.stamp[key] = min(start + flit.length * step, clock + VTIME_LEAD_MAX)
+            self.open_stamp = start
+        if self.virtual or self.rule in GLOBAL_CLOCK:
             flit.stamp = self.open_stamp
         if not self.virtual or self.rule in DEFICIT_PICK:
             self.deficits.refill({c} | {k for k in range(4) if self.lists[k]})
@@ -285,6 +341,7 @@ class Subswitch:
         self.limit = bound(rule) if self.mode == "bank" else None
         self.class_pointer = [0] * 4
         self.pointer_class = 0
+        self.clock = [0] * 4
         if self.mode == "fix":
             self.deficits.cap = lambda c: WEIGHTS[c]
 
@@ -340,6 +397,14 @@ class Subswitch:
                 self.deficits.refill(self.ranked_active())
                 picks = [((self.deficits.positive(self.queues[p][0].sclass), -self.queues[p][0].stamp), p)
                          for p in heads]
+            elif self.rule in GLOBAL_CLOCK:
+                self.deficits.refill({self.queues[p][0].sclass for p in self.ports if self.queues[p]})
+                picks = []
+                for p in heads:
+                    f = self.queues[p][0]
+                    clock = self.clock[f.sclass] if self.rule in CLASS_CLOCKED else now
+                    positive = self.rule in WEIGHED or self.deficits.positive(f.sclass)
+                    picks.append(((positive, -vtime_rank(f.stamp, clock)), p))
             elif virtual:
                 picks = [(-self.queues[p][0].stamp, p) for p in heads]
             else:
@@ -409,7 +474,7 @@ class Output:
         self.owner_class = None
         self.last_stamp = 0
         self.class_stamp = [0] * 4
-        self.hidden = self.mode != "present" or rule in HIDDEN
+        self.hidden = self.mode != "present" or rule in HIDDEN + GLOBAL_CLOCK
 
     def requester_count(self, key):
         return max(1, self.counts.get(key, 1))
@@ -440,11 +505,20 @@ class Output:
             if not heads:
                 return
             per_class = self.mode != "present"
-            if self.mode == "bank":
+            if self.rule in GLOBAL_CLOCK and self.rule != "VTn":
+                self.classes.refill_capped(self.class_active())
+            elif self.mode == "bank":
                 self._bank(heads)
             elif not virtual or self.rule in ("R3out", "R4out") + RANKED:
                 self.classes.refill(self.class_active())
-            if virtual:
+            if self.rule in GLOBAL_CLOCK:
+                picks = []
+                for r in heads:
+                    f = self.buffers[r][0]
+                    clock = self.class_stamp[f.sclass] if self.rule in CLASS_CLOCKED else now
+                    positive = self.rule == "VTn" or self.classes.positive(f.sclass)
+                    picks.append(((positive, -vtime_rank(f.stamp, clock)), r))
+            elif virtual:
                 picks = []
                 for r in heads:
                     f = self.buffers[r][0]
@@ -482,7 +556,7 @@ class Output:
         self.classes.charge(flit.sclass)
         if self.mode != "present":
             self.row_deficits.charge((r, flit.sclass))
-        elif not virtual:
+        elif not virtual and self.rule not in GLOBAL_CLOCK:
             self.row_deficits.charge(r)
         self.last_stamp = flit.stamp
         self.class_stamp[flit.sclass] = flit.stamp
@@ -528,8 +602,9 @@ def run(senders, output_port, rule, length, cycles, warmup, scale=None, off=None
         virtual = len(senders)
     elif rule in SELF_CLOCKED:
         virtual = 16
+    vtime_scale = len(senders) if VTIME_SCALE == "senders" else int(VTIME_SCALE)
     partners = {p: Partner(p, cl, length) for p, cl in senders.items()}
-    inputs = {p: Input(p, rule, virtual) for p in senders}
+    inputs = {p: Input(p, rule, virtual, vtime_scale) for p in senders}
     links = {p: Delay(LINK_DELAY) for p in senders}
     input_credits = {p: Delay(INPUT_CREDIT_DELAY) for p in senders}
     row_buses = {p: Delay(ROW_BUS_DELAY) for p in senders}
@@ -588,26 +663,29 @@ def run(senders, output_port, rule, length, cycles, warmup, scale=None, off=None
                     if f.source in last_head:
                         metrics["gap"] = max(metrics["gap"], now - last_head[f.source])
                     last_head[f.source] = now
-        if rule in VIRTUAL and rule != "VC" and now >= warmup:
+        if (rule in VIRTUAL or rule in GLOBAL_CLOCK) and rule != "VC" and now >= warmup:
             fronts = [output.buffers[r][0].stamp for r in rows if output.buffers[r]]
             if fronts:
                 metrics["spread"] = max(metrics["spread"], max(fronts) - min(fronts))
         if rule in ("R2", "R2pulse"):
             wants.send(now, output.wants())
-        if rule == "VC":
+        if rule == "VC" or rule in CLASS_CLOCKED:
             broadcast.append(tuple(s // BROADCAST_STEP * BROADCAST_STEP for s in output.class_stamp))
             system_time = broadcast.popleft() if len(broadcast) > BROADCAST_DELAY else (0,) * 4
         else:
             broadcast.append(output.last_stamp // BROADCAST_STEP * BROADCAST_STEP)
             system_time = broadcast.popleft() if len(broadcast) > BROADCAST_DELAY else 0
-        if rule not in SELF_CLOCKED:
+        if rule not in SELF_CLOCKED + CLASS_CLOCKED:
             system_time = None
+        if rule in CLASS_CLOCKED:
+            for r in rows:
+                switches[r].clock = list(system_time)
 
         # inputs holding each class, gathered per row and sent back with the clock
         holders = None
-        if rule in COUNTED:
+        if rule in COUNTED + WEIGHED:
             pairs = {(p, c) for p in senders for c in inputs[p].holds()}
-            for r in rows if rule == "R4n" else ():
+            for r in rows if rule in ("R4n",) + WEIGHED else ():
                 pairs |= {(f.source, f.sclass) for q in switches[r].queues.values() for f in q}
                 pairs |= {(f.source, f.sclass) for f in output.buffers[r]}
             held = [0] * 4
@@ -715,10 +793,21 @@ def case_senders(name):
         return {r * COLUMNS + k: [0] for r, n in enumerate(sizes) for k in range(n)}, 63
     if name == "hotspot4":
         return {p: [0, 1, 2, 3] for p in range(63)}, 63
+    if name.startswith("hotspot_split_"):
+        output_port = int(name.split("_")[2])
+        return {p: [p % 4] for p in range(ROWS * COLUMNS) if p != output_port}, output_port
     raise ValueError(name)
 
 
+def case_weights(name):
+    """A name ending in _weights_A_B_C_D runs with those class weights."""
+    if "_weights_" in name:
+        return [int(w) for w in name.split("_weights_")[1].split("_")]
+    return list(RESET_WEIGHTS)
+
+
 def summary(rule, case, length, cycles, warmup, scale=None):
+    WEIGHTS[:] = case_weights(case)
     senders, output_port = case_senders(case)
     if scale is None:
         scale = sum(WEIGHTS[c] for cl in senders.values() for c in cl)
@@ -741,16 +830,16 @@ def table(rules, cases, lengths, cycles, warmup, jobs):
     for s in results:
         classes = " ".join(f"{v:.3f}" for v in s["classes"].values())
         verdict = "pass" if s["pass"] else "miss"
-        print(f"| {s['rule']} | {s['case']} | {s['length']} | {classes} | {s['low']:.3f} to {s['high']:.3f}"
+        print(f"| {s['rule']} | {s['case']} | {s['length'] or '1/33'} | {classes} | {s['low']:.3f} to {s['high']:.3f}"
               f" | {s['busy']:.3f} | {s['gap']} | {s['spread']:.0f} | {verdict} |")
 
 
 def main():
-    global BROADCAST_DELAY, BROADCAST_STEP, WANT_DELAY, COUNT_DELAY, SWEEP
+    global BROADCAST_DELAY, BROADCAST_STEP, WANT_DELAY, COUNT_DELAY, SWEEP, VTIME_SCALE
     parser = argparse.ArgumentParser()
     parser.add_argument("--rule", default="present", choices=RULES)
     parser.add_argument("--case", default="case1", help="a named case, a name from --placements, or OUT:A:B:C")
-    parser.add_argument("--length", type=int, default=1)
+    parser.add_argument("--length", type=int, default=1, help="flits per packet, 0 for 1 and 33 mixed")
     parser.add_argument("--cycles", type=int, default=2400)
     parser.add_argument("--warmup", type=int, default=300)
     parser.add_argument("--scale", type=float, default=None, help="R3 scale, the sum of the weights of all flows if left out")
@@ -762,6 +851,8 @@ def main():
     parser.add_argument("--broadcast-step", type=int, default=BROADCAST_STEP)
     parser.add_argument("--count-delay", type=int, default=COUNT_DELAY,
                         help="cycles from an input's class bits to the output's count, before the broadcast")
+    parser.add_argument("--vtime-scale", default=str(VTIME_SCALE),
+                        help="K of the VT rules, or 'senders' for the number of senders")
     parser.add_argument("--sweep", type=int, default=SWEEP, help="cycles between two stamp compares of one input")
     parser.add_argument("--rules", default=",".join(RULES))
     parser.add_argument("--cases", default=None, help="the six named cases, or the placements' names if given")
@@ -769,6 +860,7 @@ def main():
                         help="comma-separated files of named cases, as OUT:A:B:C or OUTPUT PORT/CLASSES ...")
     parser.add_argument("--hotspot-cycles", type=int, default=30000)
     parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--lengths", default="1,4", help="packet lengths of --table, 0 for 1 and 33 mixed")
     args = parser.parse_args()
 
     BROADCAST_DELAY = args.broadcast_delay
@@ -776,6 +868,7 @@ def main():
     WANT_DELAY = args.want_delay
     COUNT_DELAY = args.count_delay
     SWEEP = args.sweep
+    VTIME_SCALE = args.vtime_scale if args.vtime_scale == "senders" else int(args.vtime_scale)
     off = tuple(int(x) for x in args.off.split(":")) if args.off else None
     cases = "case1,case1swap,case2,hotspot,hotspot4,rowsizes"
     if args.placements:
@@ -784,10 +877,11 @@ def main():
         cases = args.cases
 
     if args.table:
-        table(args.rules.split(","), cases.split(","), [1, 4],
+        table(args.rules.split(","), cases.split(","), [int(n) for n in args.lengths.split(",")],
               {False: args.cycles, True: args.hotspot_cycles}, args.warmup, args.jobs)
         return 0
 
+    WEIGHTS[:] = case_weights(args.case)
     senders, output_port = case_senders(args.case)
     scale = args.scale
     if scale is None:
@@ -799,7 +893,8 @@ def main():
     classes = " ".join(f"c{c}={v:.3f}" for c, v in class_ratio.items())
     worst = max(abs(v - 1) for v in list(class_ratio.values()) + list(input_ratio.values()))
     verdict = "pass" if worst <= 0.05 else "miss"
-    print(f"{args.rule:8s} {args.case:9s} len={args.length} classes {classes} inputs {low:.3f}..{high:.3f} {verdict}"
+    length = args.length or "1/33"
+    print(f"{args.rule:8s} {args.case:9s} len={length} classes {classes} inputs {low:.3f}..{high:.3f} {verdict}"
           f" link {metrics['busy']:.3f} gap {metrics['gap']} spread {metrics['spread']:.0f}")
     if args.detail:
         for (p, c), v in sorted(input_ratio.items()):
