@@ -65,6 +65,9 @@ MIXED_LENGTHS = (1, 33)
 # VTn      VT with the advance length x (sum of W over the classes held) x n[c] / W[c], n[c] as in
 #          R4n, in fractions of a cycle, ranks across classes and no class deficits at the
 #          subswitch or the output; VTn-out keeps the output's class deficits
+# VTbB     VT with B cycles of under-service banked, S = max(T - B, V), so an idle or stale stamp
+#          is brought up to T - B and not to T (VTb256, VTb1024, VTb4096); VTb1024c16k also lets
+#          V run to T + 16384, past the rank's saturation at T + 4096
 RANKED = ("R4cls", "V1", "V1h", "VC")
 HIDDEN = ("R4cls", "V1h", "VC")
 COUNTED = ("R4n", "R4nq", "R4ns", "R4nv")
@@ -77,10 +80,19 @@ BANKED = tuple(f"R1b{b}{point}" for b in ("2W", "64", "256") for point in ("", "
 RULES = ("present", "R1", "R2", "R2pulse", "R3", "R3fan", "R3out", "R4", "R4in", "R4out") + BANKED + (
     "subfix", "R1+subfix", "R1b64-out+subfix", "R1b256-out+subfix", "R1b64-sub+R1")
 RULES += tuple(r + "L" for r in ("R1", "R1b64", "R1b256", "R1b64-out", "R1+subfix", "R1b64-out+subfix"))
-GLOBAL_CLOCK = ("VT", "VT1", "VTs", "VTn", "VTn-out")
+BANKED_CLOCK = ("VTb256", "VTb1024", "VTb4096", "VTb1024c16k")
+GLOBAL_CLOCK = ("VT", "VT1", "VTs", "VTn", "VTn-out") + BANKED_CLOCK
 CLASS_CLOCKED = ("VTs",)
 WEIGHED = ("VTn", "VTn-out")
 RULES += COUNTED + RANKED + GLOBAL_CLOCK
+
+
+def vtime_bank(rule):
+    """Cycles of under-service a stamp keeps, and its lead bound over T."""
+    if rule not in BANKED_CLOCK:
+        return 0, VTIME_LEAD_MAX
+    bank, _, lead = rule[3:].partition("c")
+    return int(bank), int(lead.rstrip("k")) * 1024 if lead else VTIME_LEAD_MAX
 
 
 def output_mode(rule):
@@ -309,8 +321,9 @@ class Input:
             if self.rule in WEIGHED:
                 present = [k for k in range(4) if holders[k]]
                 step = sum(WEIGHTS[k] for k in present) * max(1, holders[c]) / WEIGHTS[c]
-            start = max(clock, self.stamp[key])
-            self.stamp[key] = min(start + flit.length * step, clock + VTIME_LEAD_MAX)
+            bank, lead = vtime_bank(self.rule)
+            start = max(clock - bank, self.stamp[key])
+            self.stamp[key] = min(start + flit.length * step, clock + lead)
             self.open_stamp = start
         if self.virtual or self.rule in GLOBAL_CLOCK:
             flit.stamp = self.open_stamp
@@ -593,8 +606,10 @@ class Output:
                 self.row_deficits.count[k] = 0
 
 
-def run(senders, output_port, rule, length, cycles, warmup, scale=None, off=None):
-    """senders: {port: [classes]}. Returns flits sent per (port, class) over the window."""
+def run(senders, output_port, rule, length, cycles, warmup, scale=None, off=None, lengths=None):
+    """senders: {port: [classes]}, lengths: {port: flits} for senders with a length of their own.
+    Returns flits sent per (port, class) over the window."""
+    lengths = lengths or {}
     virtual = None
     if rule in ("R3", "R3out"):
         virtual = scale
@@ -603,7 +618,7 @@ def run(senders, output_port, rule, length, cycles, warmup, scale=None, off=None
     elif rule in SELF_CLOCKED:
         virtual = 16
     vtime_scale = len(senders) if VTIME_SCALE == "senders" else int(VTIME_SCALE)
-    partners = {p: Partner(p, cl, length) for p, cl in senders.items()}
+    partners = {p: Partner(p, cl, lengths.get(p, length)) for p, cl in senders.items()}
     inputs = {p: Input(p, rule, virtual, vtime_scale) for p in senders}
     links = {p: Delay(LINK_DELAY) for p in senders}
     input_credits = {p: Delay(INPUT_CREDIT_DELAY) for p in senders}
@@ -725,6 +740,7 @@ def shares(counts, senders, expect=None):
 
 PLACEMENTS = {}
 SENDER_SETS = {}
+SENDER_LENGTHS = {}
 EXPECTED = {}
 
 
@@ -741,8 +757,9 @@ def placement_senders(spec):
 
 def load_placements(path):
     """One case a line, # starts a comment. Either name, output, a, b and c, or name, output
-    and PORT/CLASSES for every sender (2/03 sends classes 0 and 3 from port 2), then
-    optionally expect=CLASS:FRACTION,... to replace the class shares by weight."""
+    and PORT/CLASSES for every sender (2/03 sends classes 0 and 3 from port 2), or
+    PORT/CLASSES/LENGTH for a sender with packets of its own length, then optionally
+    expect=CLASS:FRACTION,... to replace the class shares by weight."""
     names = []
     for line in open(path):
         fields = line.split("#")[0].split()
@@ -759,8 +776,10 @@ def load_placements(path):
                     pairs = (item.split(":") for item in field[len("expect="):].split(","))
                     EXPECTED[name] = {int(c): eval_fraction(f) for c, f in pairs}
                     continue
-                port, classes = field.split("/")
+                port, classes, *length = field.split("/")
                 senders[int(port)] = [int(c) for c in classes]
+                if length:
+                    SENDER_LENGTHS.setdefault(name, {})[int(port)] = int(length[0])
             if len(senders) < 2 or not all(0 <= p < ROWS * COLUMNS for p in senders):
                 raise ValueError(f"case {name}: want OUTPUT then two or more PORT/CLASSES")
             SENDER_SETS[name] = (senders, int(ports[0]))
@@ -811,10 +830,14 @@ def summary(rule, case, length, cycles, warmup, scale=None):
     senders, output_port = case_senders(case)
     if scale is None:
         scale = sum(WEIGHTS[c] for cl in senders.values() for c in cl)
-    counts, metrics = run(senders, output_port, rule, length, cycles, warmup, scale)
+    lengths = SENDER_LENGTHS.get(case)
+    counts, metrics = run(senders, output_port, rule, length, cycles, warmup, scale, lengths=lengths)
+    if lengths:
+        length = "+".join(dict.fromkeys(str(lengths.get(p, length) or "1/33") for p in senders))
     class_ratio, input_ratio = shares(counts, senders, EXPECTED.get(case))
     worst = max(abs(v - 1) for v in list(class_ratio.values()) + list(input_ratio.values()))
-    return {"rule": rule, "case": case, "length": length, "classes": class_ratio,
+    scale = len(senders) if VTIME_SCALE == "senders" else VTIME_SCALE
+    return {"rule": rule, "case": case, "length": length, "scale": scale, "classes": class_ratio,
             "low": min(input_ratio.values()), "high": max(input_ratio.values()),
             "pass": worst <= 0.05, **metrics}
 
@@ -825,12 +848,13 @@ def table(rules, cases, lengths, cycles, warmup, jobs):
             for r in rules for c in cases for n in lengths]
     with multiprocessing.Pool(jobs) as pool:
         results = pool.starmap(summary, runs)
-    print("| rule | case | flits | class shares / target | inputs / equal share | link | head gap | stamp spread | verdict |")
-    print("|---|---|---|---|---|---|---|---|---|")
+    print("| rule | K | case | flits | class shares / target | inputs / equal share | link | head gap | stamp spread"
+          " | verdict |")
+    print("|---|---|---|---|---|---|---|---|---|---|")
     for s in results:
         classes = " ".join(f"{v:.3f}" for v in s["classes"].values())
         verdict = "pass" if s["pass"] else "miss"
-        print(f"| {s['rule']} | {s['case']} | {s['length'] or '1/33'} | {classes} | {s['low']:.3f} to {s['high']:.3f}"
+        print(f"| {s['rule']} | {s['scale']} | {s['case']} | {s['length'] or '1/33'} | {classes} | {s['low']:.3f} to {s['high']:.3f}"
               f" | {s['busy']:.3f} | {s['gap']} | {s['spread']:.0f} | {verdict} |")
 
 
@@ -886,7 +910,9 @@ def main():
     scale = args.scale
     if scale is None:
         scale = sum(WEIGHTS[c] for cl in senders.values() for c in cl)
-    counts, metrics = run(senders, output_port, args.rule, args.length, args.cycles, args.warmup, scale, off)
+    lengths = SENDER_LENGTHS.get(args.case)
+    counts, metrics = run(senders, output_port, args.rule, args.length, args.cycles, args.warmup, scale, off,
+                          lengths)
     class_ratio, input_ratio = shares(counts, senders, EXPECTED.get(args.case))
     low = min(input_ratio.values())
     high = max(input_ratio.values())
