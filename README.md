@@ -191,6 +191,8 @@ Shorter share tests put a few senders on one output for 5,000 cycles:
 | class 0 on one input and class 3 on another, in one row and in two rows, 1- and 8-flit packets | 0.95 to 1.05 of each class's weight share | 0.997 to 1.001 | `share_class_pair` |
 | 63 inputs, input `p` in class `p % 4`, 1-flit packets | 0.95 to 1.05 of each class's weight share | 0.994 to 1.003 | `share_class_per_input` |
 | one input alone in its row against six in another row (DR-4) | 0.95 to 1.05 of an equal share | 1.000 to 1.001 | `share_lone_row` |
+| one input alone in its row against three in another, 8-flit packets, `VTIME_SCALE` 4 | 0.95 to 1.05 of an equal share | 0.998 to 1.002 | `share_vtime_rows` |
+| class 0 from two inputs and class 3 from two, one of each in one row, 1-flit packets, `VTIME_SCALE` 4 | 0.95 to 1.05 of each class's weight share and of each input's share in its class | classes 1.000 to 1.001, inputs 0.999 to 1.001 | `share_vtime_classes` |
 
 ### Synthesis and timing
 
@@ -200,30 +202,28 @@ at 2,222 ps (450 MHz) with the budgets of `syn/klv.sdc`. The tile is
 synthesized as a whole with every unit kept and timed on its own, the
 register block alone, and the top with 64 tile and register-block models.
 
-The last complete `make synth` ran on commit 0e34740, in 76 minutes with
-two synthesis jobs, and gave the same figures as the run before it on
-def9d41, whose RTL is the same. The output allocator and the tile output
-have changed since (per-class row deficits), and this tree has not been
-through a complete `make synth`. Its figures:
+The last complete `make synth` ran on commit 2446695, whose RTL is this
+tree's, in 90 minutes with three synthesis jobs on a machine shared with
+other builds. Its figures:
 
 | block | cells | area (um2) | macros | worst slack (ps) | flop to flop (ps) |
 |---|---|---|---|---|---|
-| `klv_tile` (whole tile) | 760,480 | 115,447 | 218 | -2,223.8 | -2,223.8 |
-| `klv_input_port` | 190,524 | 31,575 | 26 | -1,084.7 | -1,084.7 |
-| `klv_input_front` | 14,565 | 2,175 | 0 | 158.1 | 539.2 |
-| `klv_route_unit` | 18,939 | 5,116 | 8 | 39.0 | 39.0 |
-| `klv_input_buffer` | 74,553 | 14,157 | 18 | -42.7 | 1,006.2 |
-| `klv_rowbus_arbiter` | 68,300 | 8,366 | 0 | -842.6 | -7.2 |
-| `klv_tile_switch` | 399,409 | 54,466 | 96 | -2,223.8 | -2,223.8 |
-| `klv_subswitch_alloc` | 159,443 | 17,375 | 0 | -903.4 | -127.2 |
+| `klv_tile` (whole tile) | 793,526 | 119,413 | 218 | -2,291.8 | -2,291.8 |
+| `klv_input_port` | 190,864 | 31,666 | 26 | -971.4 | -971.4 |
+| `klv_input_front` | 14,593 | 2,184 | 0 | 240.6 | 666.4 |
+| `klv_route_unit` | 18,667 | 5,102 | 8 | 37.3 | 37.3 |
+| `klv_input_buffer` | 75,547 | 14,292 | 18 | 8.9 | 1,034.0 |
+| `klv_rowbus_arbiter` | 67,526 | 8,292 | 0 | -849.2 | 20.3 |
+| `klv_tile_switch` | 400,835 | 54,607 | 96 | -2,291.8 | -2,291.8 |
+| `klv_subswitch_alloc` | 159,531 | 17,396 | 0 | -933.7 | -112.9 |
 | `klv_crossbar` | 67,959 | 8,133 | 0 | 702.5 | 1,752.9 |
 | `klv_vc_buffer` (row buffer) | 18,035 | 3,096 | 12 | 603.5 | 1,163.3 |
-| `klv_tile_output` | 151,377 | 26,648 | 96 | -227.4 | -227.4 |
-| `klv_output_alloc` | 37,305 | 4,607 | 0 | -110.3 | 222.8 |
+| `klv_tile_output` | 182,645 | 30,383 | 96 | -122.4 | -122.4 |
+| `klv_output_alloc` | 63,841 | 7,780 | 0 | -89.3 | 233.8 |
 | `klv_output_port` | 10,331 | 1,106 | 0 | 709.5 | 1,699.5 |
 | `klv_vc_buffer` (column buffer) | 10,751 | 2,257 | 12 | 723.8 | 1,155.1 |
 | `klv_regs` | 92,653 | 12,220 | 0 | 582.9 | 1,396.2 |
-| `klv_router` (top, with 64 tile and register-block models) | 20,032 | 7,385,405 | 0 | -344.9 | 1,261.9 |
+| `klv_router` (top, with 64 tile and register-block models) | 20,032 | 7,639,332 | 0 | -312.1 | 1,367.8 |
 
 | block | reset recovery (ps) | reset removal (ps) |
 |---|---|---|
@@ -232,25 +232,25 @@ through a complete `make synth`. Its figures:
 | `klv_router` (its own flops and the blocks' reset pins) | 27.3 | 74.3 |
 
 The worst slack includes the paths from and to the unit's ports with their
-budgets, and the flop-to-flop slack leaves the ports out. The tile now misses
-by 2,224 ps in the switch slice, from a row buffer's count through the
-subswitch allocator's column-VC allocation into its round-robin pointers and
-reservations. On commit b7bf02b, before the next-owner change that lets the
-owner's own next head compete at the subswitch and ranks switch allocation
-by class, the switch slice missed by 567 ps and the subswitch allocator by
-737 ps, so that change cost about 1.7 ns on this path and must be pipelined
-or taken back. The input port misses by 1,085 ps from the input front's
-write control into the row-bus arbiter's error tails and the input buffer's
-list heads and tails, the row-bus arbiter by 843 ps from its list inputs,
-the tile output by 227 ps and the output allocator by 110 ps. The output
-allocator of this tree, synthesized alone (`doc/implementation.rst`, "A unit
-alone"), has 63,436 cells, a worst slack of -14.8 ps from the
-`buffer_alloc_second_class` port and +312.2 ps flop to flop. The allocator
-before the change gave -34.3 ps and 37,323 cells in the same kind of run,
-so the per-class row deficits add about 70% to its cells. The top misses
-by 345 ps from the `partner_ready` pin into the tile. Before placement the
-reset tree is an ideal net with a budget of 700 ps for its buffers, taken
-from the layout run below (`doc/implementation.rst`, "Reset release").
+budgets, and the flop-to-flop slack leaves the ports out. The tile misses by
+2,292 ps in the switch slice, from a row buffer's count through the
+subswitch allocator's column-VC allocation into its round-robin pointers
+and reservations. On commit b7bf02b, before the next-owner change that lets
+the owner's own next head compete at the subswitch and ranks switch
+allocation by class, the switch slice missed by 567 ps and the subswitch
+allocator by 737 ps, so that change cost about 1.7 ns on this path and must
+be pipelined or taken back. The input port misses by 971 ps from the input
+front's write control into the row-bus arbiter's error tails and the input
+buffer's list heads, and the row-bus arbiter by 849 ps from its list
+inputs. The RTL of the input port is the same as on commit 0e34740, whose
+run gave -1,084.7 ps there, so two runs of the flow on one input port can
+differ by about 110 ps; we have not traced why. The per-class row deficits
+took the output allocator from 37,305 to 63,841 cells and its worst slack
+from -110.3 to -89.3 ps, and the tile output from -227.4 to -122.4 ps. The
+top misses by 312 ps from the `partner_ready` pin into the tile. Before
+placement the reset tree is an ideal net with a budget of 700 ps for its
+buffers, taken from the layout run below (`doc/implementation.rst`, "Reset
+release").
 
 ### Formal
 
@@ -355,11 +355,11 @@ orders. Details are in `doc/implementation.rst`.
 
 | issue | figure and reason |
 |---|---|
-| Timing at 450 MHz (`make synth`) | missed. The last complete run (commit 0e34740, the RTL before the per-class row deficits, see "Synthesis and timing") gave the tile -2,223.8 ps in the switch slice, from a row buffer's count through the subswitch allocator's column-VC allocation, a path the next-owner change of the subswitch lengthened by about 1.7 ns (the switch slice was at -567.0 ps on commit b7bf02b); the input port -1,084.7, the row-bus arbiter -842.6, the subswitch allocator -903.4, the tile output -227.4, the output allocator -110.3 and the top -344.9 ps (`partner_ready` into the tile). The pick path of the input needs splitting into a pick and a grant cycle, which is not done |
+| Timing at 450 MHz (`make synth`) | missed. The complete run of this tree (commit 2446695, see "Synthesis and timing") gives the tile -2,291.8 ps in the switch slice, from a row buffer's count through the subswitch allocator's column-VC allocation, a path the next-owner change of the subswitch lengthened by about 1.7 ns (the switch slice was at -567.0 ps on commit b7bf02b); the input port -971.4, the row-bus arbiter -849.2, the subswitch allocator -933.7, the tile output -122.4, the output allocator -89.3 and the top -312.1 ps (`partner_ready` into the tile). The pick path of the input needs splitting into a pick and a grant cycle, which is not done |
 | Early reads of the input | the early read of a waiting open packet's front keeps the DR-2 follower at 34 cycles for 33 flits (35 without it, on `tb_ibuf_tile_stream`), but on the input port's unit synthesis it misses 450 MHz by 199.8 ps into `early_list_q` and 769.4 ps into `early_valid_q`, so it stands against the rule that a speculative read is kept only if it times |
-| DR-4, fair shares across rows, VCs and packet lengths | the next-owner choices now let the owner's own next head compete at the subswitch and the output, and switch allocation ranks by class, so the few-sender cases pass (`share_class_pair`, `share_class_per_input`, `share_lone_row`), but the 63-to-1 cases with uneven rows still miss: `hotspot_rows` 0.903 to 4.982, `hotspot_row_sizes` 0.806 to 1.615, `hotspot_mixed_lengths` 0.863 to 1.216 and `hotspot_two_vcs` 0.523 to 1.498 of an equal share against 0.95 to 1.05 (known failures). Ranking by virtual time (the architecture's Arbitration section) is not built, and `VTIME_SCALE` is stored and read back with no effect. |
-| Shares with two classes in one column-buffer queue | input a sends classes 0 and 3 on one VC, b class 0 and c class 3. The output keeps its row deficits per row, link VC and class, and keeps a row in a class's rounds while its heads of that class wait behind a flit of another class, so with a, b and c in three rows `share_mixed_column_c_row_first` and `share_mixed_column_b_row_first` give every input 1.000 of its share with 1- and 4-flit packets. With a and c in one row, `share_mixed_column_shared_row` still misses: class 3 gets 0.871 (1-flit) and 0.772 (4-flit packets) of its weight share, and the inputs 0.581 to 1.451 and 0.514 to 1.543 of theirs, against 0.95 to 1.05 (known failure). There the class mix is set at the subswitch, where a and c share one column output. A subswitch change that keeps class activity, switch tokens and round robin per class (kept on its own branch, not in this tree) made the 1-flit line pass but left the 4-flit line at the same figures, failed its own 4- and 8-flit unit test, and took `hotspot_mixed_lengths` from 0.863 to 0.723 at its low end, so it was not merged. In the abstract cycle model of one output, `dv/unit/output_share_model/share_model.py` (run by hand, `--table`, `--placements`; not in CI), the deficit rules miss every 4-flit shared-row placement. Self-clocked stamps per input, output and class pass the 20 placements of `dv/tests/cases/share_mixed_placements.txt` but weight a class by its number of inputs, against the rule, in the cases of `dv/tests/cases/share_unequal_counts.txt`; only such stamps advanced by the class's count of waiting inputs over its weight (rule `R4ns`) passed every model case, and they need per-class counts fed back to every input. None of this is built |
-| Inputs within a class in `hotspot_classes_split` | the test checks the class shares (1.000 of their weights) but prints the inputs' shares within each class without checking them. On this tree they are 0.922 to 1.028 of an equal share in classes 0 to 2 and 0.936 to 1.727 in class 3 (15 inputs), where the requirements' equal share within a class would need 0.95 to 1.05; the tree before gave 0.936 to 1.693 in class 3. Found while reading the logs, not traced, and no check was added |
+| DR-4, fair shares across rows, VCs and packet lengths | the next-owner choices now let the owner's own next head compete at the subswitch and the output, and switch allocation ranks by class, so the few-sender cases pass (`share_class_pair`, `share_class_per_input`, `share_lone_row`), but the 63-to-1 cases with uneven rows still miss: `hotspot_rows` 0.903 to 4.982, `hotspot_row_sizes` 0.806 to 1.615, `hotspot_mixed_lengths` 0.863 to 1.216 and `hotspot_two_vcs` 0.523 to 1.498 of an equal share against 0.95 to 1.05 (known failures). The few-sender tests with `VTIME_SCALE` set to the sender count show the same faults: `share_vtime_lengths` gives a 1-flit sender 0.087 (one row) and 0.059 (two rows) of its share against a 33-flit sender, and `share_vtime_two_vcs` an input on two VCs 1.334 and one on one VC 0.666 (known failures); `share_vtime_rows` and `share_vtime_classes` pass. Ranking by virtual time (the architecture's Arbitration section) is not built, and `VTIME_SCALE` is stored and read back with no effect. |
+| Shares with two classes in one column-buffer queue | input a sends classes 0 and 3 on one VC, b class 0 and c class 3. The output keeps its row deficits per row, link VC and class, and keeps a row in a class's rounds while its heads of that class wait behind a flit of another class, so with a, b and c in three rows `share_mixed_column_c_row_first` and `share_mixed_column_b_row_first` give every input 1.000 of its share with 1- and 4-flit packets. With a and c in one row, `share_mixed_column_shared_row` still misses: class 3 gets 0.871 (1-flit) and 0.772 (4-flit packets) of its weight share, and the inputs 0.581 to 1.451 and 0.514 to 1.543 of theirs, against 0.95 to 1.05 (known failure). There the class mix is set at the subswitch, where a and c share one column output. A subswitch change that keeps class activity, switch tokens and round robin per class (kept on its own branch, not in this tree) made the 1-flit line pass but left the 4-flit line at the same figures, failed its own 4- and 8-flit unit test, and took `hotspot_mixed_lengths` from 0.863 to 0.723 at its low end, so it was not merged. In the abstract cycle model of one output, `dv/unit/output_share_model/share_model.py` (run by hand, `--table`, `--placements`; not in CI), the deficit rules miss every 4-flit shared-row placement. Self-clocked stamps per input, output and class pass the 20 placements of `dv/tests/cases/share_mixed_placements.txt` but weight a class by its number of inputs, against the rule, in the cases of `dv/tests/cases/share_unequal_counts.txt`; only such stamps advanced by the class's count of waiting inputs over its weight (rule `R4ns`) passed every model case, and they need per-class counts fed back to every input. None of this is built. Single-class inputs of two classes in one row show the same fault: in `share_split_classes_two_rows` (x0 of class 0 and x3 of class 3 in one row, y3 of class 3 in another) class 0 gets 0.900 (1-flit) and 0.818 (4-flit packets) of its weight in all six placements, and in `share_split_classes_three_rows` (z0 of class 0 added in a third row) the inputs of the shared row get 0.666 of their share with 1-flit packets (known failures; the 4-flit line passes). The share model's rules with one global clock (`VT`, `VTb...`, the architecture's virtual time with stamps per input, output and class) pass every single-class case when `VTIME_SCALE` is the sender count, over 100,000 cycles, but miss the mixed-class placements over 20,000 cycles and these split-class cases, because the subswitch's class deficits rank above any order within a class and set the class mix of the shared queue. The output allocator with those ranks (on its own branch, not in this tree) failed `tb_output_alloc_mixed_row` (a, b and c at 0.500, 1.500 and 1.500 of their shares), which passes in this tree, so it was not merged |
+| Inputs within a class, one class per input | `hotspot_class_per_input` is the 63-to-1 hotspot with input `p` in class `p % 4`, and checks each input's share within its class as well as the class shares. At outputs 41, 12, 48 and 40 with the reset weights and at output 7 with weights 2, 10, 5 and 11 the classes hold (1.000 of their weights), but the input of class `out % 4` in the output's own row, the only one of its class there, gets 1.618 to 1.680 of an equal share in its class and its row-mates 0.789 to 0.937 (known failure). `hotspot_classes_split` deals the classes out otherwise and checks the class shares only. The subswitch of that row feeds the row's classes into one column-buffer queue by the class weights, so the lone input takes its class's weight of the row's flits, and the output cannot reorder the queue |
 | DR-15 and DR-19, VC-1 past a stopped or slow VC-0 owner | `dr15_vc_past_stalled` 0.331, `dr15_stalled_column` 0.313, `dr15_slow_owner` 0.482 and `dr15_slow_column` 0.321 flits per cycle against 0.99 (known failures), and `tb_switch_stalled_owner` 0.333 on one switch slice (known failure). The stalled VC-0 packet owns its column VC, so it is not blocked and keeps every shared slot. The architecture's fix (shared slots only against downstream credits forwarded to the owner) is not built |
 | An owner that starts after a waiting packet of the same input | `tb_switch_waiting_first` streams 33 flits in 41 cycles against at most 37 (known failure), the price of letting whole waiting packets leave the input queue |
 | Row-front lift and stamp wrap | the stamps of heads behind a row-buffer front are compared, but not those behind a column-buffer front, and a head behind a front has no wait counter, so a wait past the 17-bit stamp's wrap (threshold plus 65,536 cycles) would read as not escalated there. Escalation is not sticky in this tree. `dr23_stamp_wrap` passes on it, so it does not show a wrap fault here, and at the pins it cannot tell a rank from an escalation. `escalation_row_slots` passes by 32 cycles on one seed |
