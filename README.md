@@ -107,14 +107,16 @@ target or covers a design-review row is in CI with its full window. The
 wall-clock limits of `dv/tests/cases/regression.list` are five times each
 line's measured CPU time plus 120 s.
 
-| run (clean clone, empty `HOME`, 23 December 2026) | wall time | CPU time (user and system) | result |
+| run (clean clone, empty `HOME`, 24 December 2026) | wall time | CPU time (user and system) | result |
 |---|---|---|---|
-| `bash .ci/run`, all 8 cores of the development machine, commit dfb7743 (this tree's RTL; later commits change only README.md and doc/) | 37 min 58 s | 14,963 s | `167 passed, 0 failed`, 15 known failures run |
+| `bash .ci/run`, all 8 cores of the development machine, commit bda9210 (this tree's RTL and tests; later commits change only README.md and doc/), with other builds running beside it | 55 min 58 s | 16,184 s | `170 passed, 0 failed`, 36 known failures run |
 
 The CPU time of its steps, from the `ci: cpu` lines: testbench build with
-an empty ccache 2,361 s, `make formal` 659 s, `make lint` 47 s, `make elab`
-37 s, unit testbenches 1,296 s, unit mutant rows 914 s, the narrow-stamp
-reduced build and its list 212 s, and the regression of 94 lines 9,433 s.
+an empty ccache 2,239 s, `make formal` 634 s, `make lint` 49 s, `make elab`
+38 s, unit testbenches 1,147 s, unit mutant rows 810 s, the narrow-stamp
+reduced build and its list 215 s, and the regression of 118 lines
+11,050 s. The machine ran two unit syntheses and a testbench build at the
+same time, so the wall time is longer than the CPU time alone would give.
 A two-core run of this tree has not been made (see the known issues).
 
 The second seeds and adaptive-on copies of
@@ -373,4 +375,4 @@ orders. Details are in `doc/implementation.rst`.
 | `make regress-extra`, `make mutants-top` | not run on this tree |
 | Arrival order across service classes | packets of different service classes on one input VC may pass each other, as the interface specification states; `+ORDER_PER_VC` makes the scoreboard check the stricter order |
 | `GROUP_COUNT` lowered under traffic | `route_reg_group_count` checks a raise only. An intermediate group drawn under the old count can stay held after a decrease, and the reference model's rule that the intermediate group is below `GROUP_COUNT` would then reject an exit that the draw rules allow, so the specification does not yet say which is meant |
-| CI on two cores | not run on this tree. The clean-clone run here used 14,963 s of CPU on 8 cores; a two-core run of the tree of 7,069 s took 60 minutes. At that rate this tree's CPU time puts a two-core run near or over the 120-minute limit. It has not been cut down yet |
+| CI on two cores | not run on this tree. The clean-clone run here used 16,184 s of CPU on 8 cores, so a two-core run would take at least 135 minutes, over the 120-minute limit. The 19 share lines added for single-class inputs of two classes in one row account for about 3,800 s of it, 3,300 s of that in the five 63-to-1 lines of `hotspot_class_per_input`. It has not been cut down yet |
