@@ -359,7 +359,7 @@ orders. Details are in `doc/implementation.rst`.
 |---|---|
 | Timing at 450 MHz (`make synth`) | missed. The complete run of this tree (commit 2446695, see "Synthesis and timing") gives the tile -2,291.8 ps in the switch slice, from a row buffer's count through the subswitch allocator's column-VC allocation, a path the next-owner change of the subswitch lengthened by about 1.7 ns (the switch slice was at -567.0 ps on commit b7bf02b); the input port -971.4, the row-bus arbiter -849.2, the subswitch allocator -933.7, the tile output -122.4, the output allocator -89.3 and the top -312.1 ps (`partner_ready` into the tile). The pick path of the input needs splitting into a pick and a grant cycle, which is not done |
 | Early reads of the input | the early read of a waiting open packet's front keeps the DR-2 follower at 34 cycles for 33 flits (35 without it, on `tb_ibuf_tile_stream`), but on the input port's unit synthesis it misses 450 MHz by 199.8 ps into `early_list_q` and 769.4 ps into `early_valid_q`, so it stands against the rule that a speculative read is kept only if it times |
-| DR-4, fair shares across rows, VCs and packet lengths | the next-owner choices now let the owner's own next head compete at the subswitch and the output, and switch allocation ranks by class, so the few-sender cases pass (`share_class_pair`, `share_class_per_input`, `share_lone_row`), but the 63-to-1 cases with uneven rows still miss: `hotspot_rows` 0.903 to 4.982, `hotspot_row_sizes` 0.806 to 1.615, `hotspot_mixed_lengths` 0.863 to 1.216 and `hotspot_two_vcs` 0.523 to 1.498 of an equal share against 0.95 to 1.05 (known failures). The few-sender tests with `VTIME_SCALE` set to the sender count show the same faults: `share_vtime_lengths` gives a 1-flit sender 0.087 (one row) and 0.059 (two rows) of its share against a 33-flit sender, and `share_vtime_two_vcs` an input on two VCs 1.334 and one on one VC 0.666 (known failures); `share_vtime_rows` and `share_vtime_classes` pass. Ranking by virtual time (the architecture's Arbitration section) is not built, and `VTIME_SCALE` is stored and read back with no effect. |
+| DR-4, fair shares across rows, VCs and packet lengths | the next-owner choices now let the owner's own next head compete at the subswitch and the output, and switch allocation ranks by class, so the few-sender cases pass (`share_class_pair`, `share_class_per_input`, `share_lone_row`), but the 63-to-1 cases with uneven rows still miss: `hotspot_rows` 0.903 to 4.982, `hotspot_row_sizes` 0.806 to 1.615, `hotspot_mixed_lengths` 0.863 to 1.216 and `hotspot_two_vcs` 0.523 to 1.498 of an equal share against 0.95 to 1.05 (known failures). The few-sender tests with `VTIME_SCALE` set to the sender count show the same faults: `share_vtime_lengths` gives a 1-flit sender 0.087 (one row) and 0.059 (two rows) of its share against a 33-flit sender, and `share_vtime_two_vcs` an input on two VCs 1.334 and one on one VC 0.666 (known failures); `share_vtime_rows` and `share_vtime_classes` pass. Ranking by virtual time (the architecture's Arbitration section) is not in this tree, and `VTIME_SCALE` is stored and read back with no effect. A build of it with stamps per input, output and class at the input and ranks within a class at the subswitch and the output (kept apart, not in this tree) gave, on the 64-port testbench, `hotspot_rows` 0.997 to 1.002, `hotspot_row_sizes` 0.998 to 1.002, `hotspot_mixed_lengths` 0.979 to 1.023, `hotspot_two_vcs` 0.925 to 1.017, `share_vtime_lengths` 1.000 and `share_vtime_two_vcs` 0.999 to 1.001, with latency 13 and `hotspot_age_min` 1,177 and 2,195, but `uniform_random` fell to 0.819 and 0.818 against 0.87, and `share_lone_row` (0.899 to 1.568), `share_mixed_column_c_row_first` and `_b_row_first` (0.307 to 1.693 with 1-flit packets) and `share_vtime_classes` (0.666 to 1.336) failed, so it was not merged. 41 of the 118 regression lines were run on it. |
 | Shares with two classes in one column-buffer queue | input a sends classes 0 and 3 on one VC, b class 0 and c class 3. The output keeps its row deficits per row, link VC and class, and keeps a row in a class's rounds while its heads of that class wait behind a flit of another class, so with a, b and c in three rows `share_mixed_column_c_row_first` and `share_mixed_column_b_row_first` give every input 1.000 of its share with 1- and 4-flit packets. With a and c in one row, `share_mixed_column_shared_row` still misses: class 3 gets 0.871 (1-flit) and 0.772 (4-flit packets) of its weight share, and the inputs 0.581 to 1.451 and 0.514 to 1.543 of theirs, against 0.95 to 1.05 (known failure). There the class mix is set at the subswitch, where a and c share one column output. A subswitch change that keeps class activity, switch tokens and round robin per class (kept on its own branch, not in this tree) made the 1-flit line pass but left the 4-flit line at the same figures, failed its own 4- and 8-flit unit test, and took `hotspot_mixed_lengths` from 0.863 to 0.723 at its low end, so it was not merged. In the abstract cycle model of one output, `dv/unit/output_share_model/share_model.py` (run by hand, `--table`, `--placements`; not in CI), the deficit rules miss every 4-flit shared-row placement. Self-clocked stamps per input, output and class pass the 20 placements of `dv/tests/cases/share_mixed_placements.txt` but weight a class by its number of inputs, against the rule, in the cases of `dv/tests/cases/share_unequal_counts.txt`; only such stamps advanced by the class's count of waiting inputs over its weight (rule `R4ns`) passed every model case, and they need per-class counts fed back to every input. None of this is built. Single-class inputs of two classes in one row show the same fault: in `share_split_classes_two_rows` (x0 of class 0 and x3 of class 3 in one row, y3 of class 3 in another) class 0 gets 0.900 (1-flit) and 0.818 (4-flit packets) of its weight in all six placements, and in `share_split_classes_three_rows` (z0 of class 0 added in a third row) the inputs of the shared row get 0.666 of their share with 1-flit packets (known failures; the 4-flit line passes). The share model's rules with one global clock (`VT`, `VTb...`, the architecture's virtual time with stamps per input, output and class) pass every single-class case when `VTIME_SCALE` is the sender count, over 100,000 cycles, but miss the mixed-class placements over 20,000 cycles and these split-class cases, because the subswitch's class deficits rank above any order within a class and set the class mix of the shared queue. The output allocator with those ranks (on its own branch, not in this tree) failed `tb_output_alloc_mixed_row` (a, b and c at 0.500, 1.500 and 1.500 of their shares), which passes in this tree, so it was not merged |
 | Inputs within a class, one class per input | `hotspot_class_per_input` is the 63-to-1 hotspot with input `p` in class `p % 4`, and checks each input's share within its class as well as the class shares. At outputs 41, 12, 48 and 40 with the reset weights and at output 7 with weights 2, 10, 5 and 11 the classes hold (1.000 of their weights), but the input of class `out % 4` in the output's own row, the only one of its class there, gets 1.618 to 1.680 of an equal share in its class and its row-mates 0.789 to 0.937 (known failure). `hotspot_classes_split` deals the classes out otherwise and checks the class shares only. The subswitch of that row feeds the row's classes into one column-buffer queue by the class weights, so the lone input takes its class's weight of the row's flits, and the output cannot reorder the queue |
 | DR-15 and DR-19, VC-1 past a stopped or slow VC-0 owner | `dr15_vc_past_stalled` 0.331, `dr15_stalled_column` 0.313, `dr15_slow_owner` 0.482 and `dr15_slow_column` 0.321 flits per cycle against 0.99 (known failures), and `tb_switch_stalled_owner` 0.333 on one switch slice (known failure). The stalled VC-0 packet owns its column VC, so it is not blocked and keeps every shared slot. The architecture's fix (shared slots only against downstream credits forwarded to the owner) is not built |
