@@ -159,27 +159,21 @@ class Deficits:
         self.cap = cap
         self.floor = floor
 
-    def refill(self, active):
+    def refill(self, active, payback=False):
+        """With payback, an active count refills to at most W and an absent class pays back
+        W of a debt."""
         if not active or any(self.count[k] > 0 for k in active):
             return
         for k in self.count:
             if k in active:
                 self.count[k] += self.weight(k)
-                if self.cap is not None:
+                if payback:
+                    self.count[k] = min(self.count[k], self.weight(k))
+                elif self.cap is not None:
                     self.count[k] = min(self.count[k], self.cap(k))
             elif self.count[k] > 0:
                 self.count[k] = 0
-
-    def refill_capped(self, active):
-        """Refill to at most W; an absent class drops a credit and pays back W of a debt."""
-        if not active or any(self.count[k] > 0 for k in active):
-            return
-        for k in self.count:
-            if k in active:
-                self.count[k] = min(self.count[k] + self.weight(k), self.weight(k))
-            elif self.count[k] > 0:
-                self.count[k] = 0
-            else:
+            elif payback:
                 self.count[k] = min(self.count[k] + self.weight(k), 0)
 
     def bank(self, live, ready, limit):
@@ -519,7 +513,7 @@ class Output:
                 return
             per_class = self.mode != "present"
             if self.rule in GLOBAL_CLOCK and self.rule != "VTn":
-                self.classes.refill_capped(self.class_active())
+                self.classes.refill(self.class_active(), payback=True)
             elif self.mode == "bank":
                 self._bank(heads)
             elif not virtual or self.rule in ("R3out", "R4out") + RANKED:
